@@ -1,0 +1,928 @@
+.. ===========================================================================
+.. interface.rst : Headland-DFE interface specification
+.. ===========================================================================
+
+==========================================
+Headland-DFE Interface Specification
+==========================================
+
+1. Design
+=========
+
+Headland-DFE (``hld_dfe_top``) is a synchronous four-path transmit digital
+front end. Each path accepts one complex sample per clock, reduces its crest
+factor in two peak-cancellation stages, interpolates by two and predistorts
+two samples per clock towards its DAC. One adaptation engine switches a
+single observation receiver between the four power amplifiers and refreshes
+the predistortion look-up tables of each path in turn.
+
+Everything runs on one clock at 368.64 MHz. This document is the reference
+for the ports, the flow control, the arithmetic of every transmit unit, the
+register map and every case where two requests meet on one resource. The
+transaction-level reference model and the tests are written from it.
+
+Notation. ``>>>`` is an arithmetic shift right (rounding towards minus
+infinity). ``sat16(v)`` clamps ``v`` to [-32768, 32767] and ``sat18(v)`` to
+[-131072, 131071]. ``cmul(a, b)`` is the complex product
+``(a.re*b.re - a.im*b.im, a.re*b.im + a.im*b.re)`` on exact integers.
+Unless stated otherwise every intermediate value is an exact integer, so the
+widths chosen by the implementation never change a result.
+
+2. Ports
+========
+
+2.1 Port list
+-------------
+
+The ports of ``hld_dfe_top`` are listed in the table below. Per-path buses
+are packed with path 0 in the least significant slice.
+
++--------------------------+-----+-------+--------------------------------------------+
+| Port                     | Dir | Width | Description                                |
++==========================+=====+=======+============================================+
+| ``clk``                  | in  | 1     | Clock, 368.64 MHz                          |
++--------------------------+-----+-------+--------------------------------------------+
+| ``rst_n``                | in  | 1     | Synchronous reset, active low              |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axis_tx_tvalid``     | in  | 4     | Input stream valid, one bit per path       |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axis_tx_tready``     | out | 4     | Input stream ready                         |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axis_tx_tdata``      | in  | 128   | 32 bits per path: ``[15:0]`` I,            |
+|                          |     |       | ``[31:16]`` Q                              |
++--------------------------+-----+-------+--------------------------------------------+
+| ``m_axis_dac_tvalid``    | out | 4     | DAC stream valid                           |
++--------------------------+-----+-------+--------------------------------------------+
+| ``m_axis_dac_tready``    | in  | 4     | DAC stream ready                           |
++--------------------------+-----+-------+--------------------------------------------+
+| ``m_axis_dac_tdata``     | out | 256   | 64 bits per path: ``[15:0]`` I0,           |
+|                          |     |       | ``[31:16]`` Q0, ``[47:32]`` I1,            |
+|                          |     |       | ``[63:48]`` Q1. Sample 0 is the earlier.   |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axis_obs_tvalid``    | in  | 1     | Observation stream valid                   |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axis_obs_tready``    | out | 1     | Observation stream ready                   |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axis_obs_tdata``     | in  | 64    | Two observed samples, packed as the DAC    |
+|                          |     |       | stream                                     |
++--------------------------+-----+-------+--------------------------------------------+
+| ``obs_path_sel``         | out | 2     | Path whose PA output the observation       |
+|                          |     |       | switch must select                         |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axil_awaddr``        | in  | 16    | AXI4-Lite write address (byte address)     |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axil_awprot``        | in  | 3     | Ignored                                    |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axil_awvalid``       | in  | 1     |                                            |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axil_awready``       | out | 1     |                                            |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axil_wdata``         | in  | 32    |                                            |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axil_wstrb``         | in  | 4     | Ignored, every write is a full word        |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axil_wvalid``        | in  | 1     |                                            |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axil_wready``        | out | 1     |                                            |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axil_bresp``         | out | 2     | OKAY (0) or SLVERR (2)                     |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axil_bvalid``        | out | 1     |                                            |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axil_bready``        | in  | 1     |                                            |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axil_araddr``        | in  | 16    | AXI4-Lite read address (byte address)      |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axil_arprot``        | in  | 3     | Ignored                                    |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axil_arvalid``       | in  | 1     |                                            |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axil_arready``       | out | 1     |                                            |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axil_rdata``         | out | 32    |                                            |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axil_rresp``         | out | 2     | OKAY (0) or SLVERR (2)                     |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axil_rvalid``        | out | 1     |                                            |
++--------------------------+-----+-------+--------------------------------------------+
+| ``s_axil_rready``        | in  | 1     |                                            |
++--------------------------+-----+-------+--------------------------------------------+
+| ``irq``                  | out | 1     | Level interrupt, OR of ``IRQ_STATUS``      |
++--------------------------+-----+-------+--------------------------------------------+
+
+All outputs are driven from registers except ``irq``, which is one OR gate
+after registers. No output depends combinationally on an input.
+
+2.2 Sample formats
+------------------
+
+Every sample is a pair of two's complement 16-bit integers, full scale
++/-32768. The AXI4-Stream ports carry no ``tlast``, ``tkeep`` or ``tuser``.
+
+3. Clock, reset and flow control
+================================
+
+3.1 Resets
+----------
+
+There are three resets. Their reach is given in the table below.
+
++-------------------+--------------------------+--------------------------------------+
+| Reset             | Source                   | What it clears                       |
++===================+==========================+======================================+
+| ``rst_n``         | Port, synchronous,       | Every register of the block. All     |
+|                   | active low               | banks become invalid and every       |
+|                   |                          | register returns to its reset value. |
++-------------------+--------------------------+--------------------------------------+
+| Path reset        | ``PATH_CTRL.RESET`` of   | The path pipeline (every position    |
+|                   | one path, held while 1   | becomes an empty sample), the input  |
+|                   |                          | and output slices, the pulse         |
+|                   |                          | generators of both stages, the       |
+|                   |                          | sample index, the boundary counter,  |
+|                   |                          | the swap drain count and the path    |
+|                   |                          | counters. A pending carrier commit   |
+|                   |                          | is cancelled and the bank it was     |
+|                   |                          | building becomes null.               |
++-------------------+--------------------------+--------------------------------------+
+| Engine reset      | ``CTRL.ENGINE_RESET``,   | The current job, the scheduler and   |
+|                   | held while 1             | health run-time state and the        |
+|                   |                          | observation capture.                 |
++-------------------+--------------------------+--------------------------------------+
+
+A path reset keeps the path's configuration, its shadow carrier settings,
+the active pulse bank, both predistortion banks with their valid flags, the
+predistortion bank select and an armed swap. A load into the inactive
+predistortion bank that is in progress completes. An engine reset keeps the
+coefficient store, the configuration and every path's banks.
+
+No port accepts a transfer while the logic behind it is in reset:
+
+* during ``rst_n`` low every ``tready``, ``tvalid``, AXI4-Lite ready and
+  response valid is low, and ``irq`` is low;
+* during a path reset that path's ``s_axis_tx_tready`` and
+  ``m_axis_dac_tvalid`` are low;
+* during an engine reset ``s_axis_obs_tready`` is low.
+
+Every port accepts a transfer in the first clock after its reset ends. In
+that clock ``s_axis_tx_tready`` is 1, the AXI4-Lite ``awready``,
+``wready`` and ``arready`` are 1, and ``s_axis_obs_tready`` is 1.
+
+3.2 Path flow control
+---------------------
+
+Each path is one fixed-latency pipeline that moves on a single advance
+enable. The input slice and the output slice each hold two entries. For
+every clock ``t`` outside a reset of the path, with ``in_count(t)`` and
+``out_count(t)`` the slice occupancies at the start of the clock:
+
+* ``s_axis_tx_tready(t) = (in_count(t) < 2)``;
+* ``adv(t) = (out_count(t) < 2)``;
+* on a clock with ``adv(t) = 1`` the path takes one sample. If
+  ``in_count(t) > 0`` it takes the oldest entry of the input slice.
+  Otherwise it inserts an empty sample, with both components zero, and the
+  path's underflow counter is incremented. A sample accepted at the input in
+  clock ``t`` can be taken at the earliest in clock ``t+1``;
+* on the same clock the beat leaving the pipeline is written to the output
+  slice, unless it is empty. Empty beats are never presented at the DAC
+  port;
+* ``m_axis_dac_tvalid(t) = (out_count(t) > 0)`` with the oldest entry on
+  ``m_axis_dac_tdata``.
+
+The advance enable therefore depends on registered state only, and no
+combinational path runs from ``m_axis_dac_tready`` to ``s_axis_tx_tready``.
+Only backpressure of the path's own DAC stops a path. Paths never stall
+each other.
+
+3.3 Sample index and latency
+----------------------------
+
+The samples taken by a path are numbered by the sample index ``s``: the
+sample taken in the first advance after a path reset (or ``rst_n``) has
+``s = 0`` and each later advance adds one. The index is 32 bits and wraps.
+``SAMPLE_INDEX`` reads the index that the next sample taken will get.
+
+The sample with index ``s`` reaches each unit of the path at a fixed
+advance count. The table below gives the advance at which it is at the
+input of each unit.
+
++------------------------------+-------------------+-------------------+
+| Unit input                   | Advance           | Unit latency      |
++==============================+===================+===================+
+| Input register               | ``s``             | 1                 |
++------------------------------+-------------------+-------------------+
+| CFR stage 1                  | ``s + 1``         | 45                |
++------------------------------+-------------------+-------------------+
+| CFR stage 2                  | ``s + 46``        | 45                |
++------------------------------+-------------------+-------------------+
+| Half-band interpolator       | ``s + 91``        | 12                |
++------------------------------+-------------------+-------------------+
+| Predistortion actuator       | ``s + 103``       | 16                |
++------------------------------+-------------------+-------------------+
+| Output register              | ``s + 119``       | 1                 |
++------------------------------+-------------------+-------------------+
+| Output slice (written)       | ``s + 120``       |                   |
++------------------------------+-------------------+-------------------+
+
+With a DAC that is always ready, a sample accepted in clock ``t`` leaves on
+the DAC port in clock ``t + 122`` whatever the gaps in the input. This
+input-to-DAC latency of 122 clocks is one constant of the design,
+identical on all paths, and is unchanged by swaps, carrier commits and
+input gaps. The specification's limit is 128 clocks.
+
+An empty sample flows through the path with value zero. Every unit output
+that belongs to an empty sample is forced to zero, so neighbouring real
+samples see zeros in its place.
+
+3.4 Observation port
+--------------------
+
+``s_axis_obs_tready`` is 1 in every clock outside ``rst_n`` and the engine
+reset. Observed beats are discarded except inside a capture window
+(section 6.2). ``obs_path_sel`` changes only at a slot start.
+
+4. Transmit path arithmetic
+===========================
+
+4.1 Crest reduction stage
+-------------------------
+
+Each path has two identical stages in series. A stage sees the sequence
+``x(n)`` of its input samples (zeros for empty samples) and produces
+``y(n)``. The stage uses the threshold ``A`` (15 bits, unsigned) of the
+pulse bank selected for the sample (section 4.2). ``A = 0`` or a null bank
+disables peak detection for that sample.
+
+Peak detection. With ``p(n) = x.re(n)^2 + x.im(n)^2``, sample ``n`` is a
+peak when all of the following hold:
+
+* ``p(n) > A*A``;
+* ``p(n) >= p(n-1)``;
+* ``p(n) > p(n+1)``.
+
+Samples before the first sample after a path reset count as zero.
+
+Excess. The excess ``e`` of a peak is computed at scale 4 (two fraction
+bits) by a 16-iteration CORDIC that needs no divider. With ``I``, ``Q`` the
+components of ``x(n)``:
+
+1. ``X = 4*I``, ``Y = 4*Q``, ``U = (A*39797 + 2^13) >> 14``, ``V = 0``.
+   39797 is ``round(2^16 / K)`` with ``K`` the gain of 16 iterations.
+2. If ``X < 0``: ``X = -X``, ``Y = -Y`` and ``neg = 1``, else ``neg = 0``.
+3. For ``i = 0 .. 15``, using the values from before the iteration on the
+   right-hand side:
+
+   * if ``Y >= 0``: ``X += Y >>> i``, ``Y -= X >>> i``,
+     ``U -= V >>> i``, ``V += U >>> i``;
+   * else: ``X -= Y >>> i``, ``Y += X >>> i``, ``U += V >>> i``,
+     ``V -= U >>> i``.
+
+4. If ``neg = 1``: ``U = -U``, ``V = -V``.
+5. ``e = (4*I - U, 4*Q - V)``.
+
+``(U, V)`` approximates ``4*A*x/|x|``, so ``x - e/4`` lies on the
+threshold circle.
+
+Pulse pool. The stage has 8 pulse generators numbered 0 to 7. Peaks are
+taken in sample order. A generator allocated to the peak at sample ``n0``
+is busy for the peaks at ``n0+1`` to ``n0+47`` and free again for a peak at
+``n0+48`` or later. Each peak is given to the lowest-numbered free
+generator and the stage's pulse counter is incremented. The generator
+latches the pulse bank of the peak sample and contributes
+``cmul(e, P[m - n0 + 24])`` to the output samples ``m = n0-24 .. n0+23``.
+When all 8 generators are busy the peak is clipped: ``cmul(e, (65536, 0))``
+is subtracted from sample ``n0`` alone and the stage's clip counter is
+incremented.
+
+Output. With ``S(m)`` the sum of all contributions to sample ``m``:
+
+``y(m) = sat16(((x(m) << 18) - S(m) + 2^17) >>> 18)`` per component,
+
+and ``y(m) = 0`` when sample ``m`` is empty.
+
+4.2 Pulse table and carrier commit
+----------------------------------
+
+Each path has two pulse banks. A bank holds the pulse ``P[k]``,
+``k = 0 .. 47``, as 18-bit I and Q at scale ``2^16`` (``P[24] = 65536``),
+the two stage thresholds and a null flag. Both stages of the path read the
+same banks. After ``rst_n`` both banks are null.
+
+Software writes the shadow settings of section 5.5 (thresholds, two carriers
+each with enable, frequency word ``F``, budget weight ``b`` and a
+prototype ``hp[0..24]``) and then writes ``CFR_COMMIT``. With ``s_c`` the
+value of ``SAMPLE_INDEX`` in the clock of the commit write, the switch
+sample is ``s_sw = s_c + 512``, which ``SWITCH_INDEX`` reports. Peaks whose
+sample index is ``s_sw`` or later, in either stage, use the new bank, and
+all earlier peaks use the old one (indices compared as
+``(s - s_sw) >= 0`` in 32-bit two's complement). The threshold of each
+stage also comes from the bank selected by the sample's index.
+
+The new bank is computed from the shadow settings as follows. Carrier ``c``
+takes part when its enable is 1.
+
+1. ``D = sum over enabled c of b_c * hp_c[0]`` (``hp`` signed 16-bit,
+   ``b`` unsigned 16-bit). If no carrier is enabled or ``D <= 0`` the bank
+   is null.
+2. ``W_c = min(2^32 - 1, floor(b_c * 2^32 / D))``.
+3. For ``k = 0 .. 47`` with ``d = k - 24``: ``h_c = hp_c[|d|]``, phase
+   ``ph = (F_c * d) mod 2^16``, table index ``i = ((ph + 128) >> 8) mod 256``
+   and
+
+   ``P[k].re = sat18((sum over enabled c of W_c*h_c*COS[i_c] + 2^30) >>> 31)``
+
+   ``P[k].im = sat18((sum over enabled c of W_c*h_c*SIN[i_c] + 2^30) >>> 31)``.
+
+4. ``P[24]`` is then set to ``(65536, 0)``.
+
+``COS[i] = round(32767*cos(2*pi*i/256))`` and
+``SIN[i] = round(32767*sin(2*pi*i/256))``. The carrier centre frequency is
+``F * 368.64 MHz / 2^16``.
+
+A commit is pending from its write until ``SAMPLE_INDEX`` reaches
+``s_sw``. While a commit is pending, a second commit and any write to a
+shadow carrier or threshold register are refused with SLVERR. The
+narrowest supported carrier is 40 MHz. A carrier disabled while its pulses
+are in flight leaves those pulses unchanged, because each generator keeps
+the bank it started with.
+
+4.3 Half-band interpolator
+--------------------------
+
+The interpolator maps the stage-2 output ``x`` to one beat per sample with
+two lanes:
+
+``lane0(s) = x(s)``
+
+``lane1(s) = sat16((sum over j = 0..5 of c_j*(x(s-j) + x(s+1+j)) + 2^16) >>> 17)``
+
+with the coefficients in the table below. Both lanes are zero for an empty
+sample.
+
++-----+---------+
+| j   | ``c_j`` |
++=====+=========+
+| 0   | 82377   |
++-----+---------+
+| 1   | -24393  |
++-----+---------+
+| 2   | 11479   |
++-----+---------+
+| 3   | -5541   |
++-----+---------+
+| 4   | 2387    |
++-----+---------+
+| 5   | -773    |
++-----+---------+
+
+The passband reaches 140 MHz with 0.08 dB ripple and the image is at least
+44 dB down.
+
+4.4 Predistortion actuator
+--------------------------
+
+The actuator works on the DAC-rate sequence ``u(2s) = lane0(s)``,
+``u(2s+1) = lane1(s)``. Each of its two banks holds, for 8 terms
+``t = 0 .. 7``, an enable ``en_t``, a signal delay ``m_t`` and an envelope
+delay ``l_t`` (each 0 to 3 DAC samples) and a 64-entry table ``LUT_t`` of
+18-bit I and Q at scale ``2^16``. With ``idx(n) = min(63, isqrt((u.re(n)^2 +
+u.im(n)^2) >> 18))``, the output sample ``n`` of beat ``s`` is
+
+``v(n) = sat16((sum over t with en_t = 1 of cmul(u(n - m_t), LUT_t[idx(n - l_t)]) + 2^15) >>> 16)``
+
+where every term, delay and enable come from the bank selected for beat
+``s``. When the selected bank is not valid, ``v(n) = u(n)``. The DAC beat
+carries ``v(2s)`` as sample 0 and ``v(2s+1)`` as sample 1.
+
+Bank select and swap. A swap, once armed, takes effect at the first
+boundary beat that enters the actuator while it is armed. That beat and all
+later beats use the other bank, which becomes valid, and the swap is no
+longer armed. The bank select travels with the beats, so both lanes and
+every term of one beat use one bank. ``SWAP_INDEX`` reports the sample
+index of the swap beat.
+
+Boundary rule. A boundary counter ``c`` is 0 after a path reset. On every
+advance the beat at the actuator input is a boundary beat when
+``c = BOUNDARY_OFFSET``, and then ``c`` becomes 0 if ``c = PERIOD - 1``
+and ``c + 1`` otherwise. A ``BOUNDARY_PERIOD`` of 0 acts as 1. With an
+offset not below the period no beat is a boundary. A write to
+``BOUNDARY_PERIOD`` or ``BOUNDARY_OFFSET`` sets ``c`` to 0 for the next
+advance. The beat of sample ``s`` enters the actuator at advance
+``s + 103``, so with no such write since the path reset it is a boundary
+beat when ``(s + 103) mod PERIOD = BOUNDARY_OFFSET``.
+
+Writes to the inactive bank. ``DPD_TERM_CFG`` and the LUT window always
+address the inactive bank. They are refused with SLVERR from the clock in
+which a swap is armed until 16 advances after the swap beat entered the
+actuator, because beats still in the actuator read the old bank until then
+(``PATH_STATUS.DPD_WRITE_BLOCKED``). A path reset clears this drain count
+but not an armed swap. While the path is in ADAPT mode (section 6) these
+writes and ``SWAP_REQ`` are refused too.
+
+5. Register interface
+=====================
+
+5.1 AXI4-Lite behaviour
+-----------------------
+
+The slave has one outstanding transaction per channel. Write address and
+write data are accepted independently, in either order and with any
+valid-to-ready timing. ``awready`` is 1 while no write address is held,
+and ``wready`` while no write data is held. Once both are held the write
+is performed in the next clock and ``bvalid`` rises in the clock after
+that. Both are released by the B handshake. ``arready`` is 1 while no read
+is in progress, and ``rvalid`` rises two clocks after the AR handshake,
+with the data sampled one clock after the handshake. A write and a read
+in progress together are independent and their order of effect is free,
+except that a read sampled in the clock in which a write is performed
+returns the old value.
+
+Every access is a full 32-bit word, and the two low address bits are
+ignored. An access to an unmapped address, a read of a write-only window,
+a write to a read-only register and every refused write of this document
+get SLVERR. A refused write changes nothing. Reserved bits read 0 and
+writes to them are ignored.
+
+5.2 Access types
+----------------
+
+The access types used in the map are defined in the table below.
+
++-------+---------------------------------------------------------------+
+| Type  | Meaning                                                       |
++=======+===============================================================+
+| RW    | Read and write                                                |
++-------+---------------------------------------------------------------+
+| RO    | Read only. A write gets SLVERR.                               |
++-------+---------------------------------------------------------------+
+| RC    | Read-only counter, 32 bits, saturating at 0xFFFFFFFF. Any     |
+|       | write clears it. An event in the clock of the clearing write  |
+|       | is counted, so the counter then reads 1.                      |
++-------+---------------------------------------------------------------+
+| W1C   | Write 1 to clear. A new event in the clock of the clearing    |
+|       | write sets the bit again, so the event is never lost.         |
++-------+---------------------------------------------------------------+
+| WO    | Command, write only. Reads return 0 with OKAY.                |
++-------+---------------------------------------------------------------+
+| WW    | Write-only window. A read gets SLVERR.                        |
++-------+---------------------------------------------------------------+
+
+5.3 Address map
+---------------
+
+The 64 KiB address space is divided as the table below shows.
+
++-------------------+------------------------------------------+
+| Range             | Contents                                 |
++===================+==========================================+
+| 0x0000 - 0x00FF   | Global registers                         |
++-------------------+------------------------------------------+
+| 0x0100 - 0x0FFF   | Adaptation engine registers              |
++-------------------+------------------------------------------+
+| 0x1000 - 0x1FFF   | Path 0                                   |
++-------------------+------------------------------------------+
+| 0x2000 - 0x2FFF   | Path 1                                   |
++-------------------+------------------------------------------+
+| 0x3000 - 0x3FFF   | Path 2                                   |
++-------------------+------------------------------------------+
+| 0x4000 - 0x4FFF   | Path 3                                   |
++-------------------+------------------------------------------+
+| 0x8000 - 0xBFFF   | Engine read windows                      |
++-------------------+------------------------------------------+
+
+Every address not listed in section 5.4 to 5.7 is unmapped.
+
+5.4 Global registers
+--------------------
+
+The global registers are listed in the table below.
+
++--------+------------------+------+-------------+------------------------------------+
+| Offset | Name             | Type | Reset       | Fields                             |
++========+==================+======+=============+====================================+
+| 0x0000 | ``ID``           | RO   | 0x484C4446  | Block identifier ("HLDF")          |
++--------+------------------+------+-------------+------------------------------------+
+| 0x0004 | ``VERSION``      | RO   | 0x00010000  | [31:16] major, [15:0] minor        |
++--------+------------------+------+-------------+------------------------------------+
+| 0x0008 | ``CTRL``         | RW   | 0           | [0] ``ENGINE_RESET``               |
++--------+------------------+------+-------------+------------------------------------+
+| 0x0010 | ``IRQ_STATUS``   | W1C  | 0           | ``IRQ_RAW & IRQ_ENABLE``. Writing  |
+|        |                  |      |             | 1 clears the event flag in         |
+|        |                  |      |             | ``IRQ_RAW``                        |
++--------+------------------+------+-------------+------------------------------------+
+| 0x0014 | ``IRQ_ENABLE``   | RW   | 0           | One enable per event bit           |
++--------+------------------+------+-------------+------------------------------------+
+| 0x0018 | ``IRQ_RAW``      | RO   | 0           | Sticky event flags                 |
++--------+------------------+------+-------------+------------------------------------+
+
+The interrupt event bits are given in the table below. Bit ``4*k + p``
+belongs to path ``p``. A flag is set by the event and cleared only by a
+write of 1 to ``IRQ_STATUS``, whether or not it is enabled. ``irq`` is 1
+while any bit of ``IRQ_STATUS`` is 1.
+
++---------+-------------------+-----------------------------------------------+
+| Bits    | Name              | Event                                         |
++=========+===================+===============================================+
+| [3:0]   | ``SWAP_DONE``     | A predistortion swap took effect              |
++---------+-------------------+-----------------------------------------------+
+| [7:4]   | ``CFR_SWITCH``    | A carrier commit reached its switch sample    |
++---------+-------------------+-----------------------------------------------+
+| [11:8]  | ``CFR_CLIP``      | A peak was clipped in either stage            |
++---------+-------------------+-----------------------------------------------+
+| [15:12] | ``UNDERFLOW``     | An empty sample was inserted                  |
++---------+-------------------+-----------------------------------------------+
+| [19:16] | ``JOB_FAULT``     | An adaptation job ended with a fault          |
++---------+-------------------+-----------------------------------------------+
+| [23:20] | ``QUARANTINE``    | The path was quarantined                      |
++---------+-------------------+-----------------------------------------------+
+| [27:24] | ``DEADLINE_MISS`` | A deadline miss was counted                   |
++---------+-------------------+-----------------------------------------------+
+
+5.5 Path registers
+------------------
+
+The registers of path ``p`` sit at ``0x1000 * (p + 1)`` plus the offsets
+in the table below.
+
++---------------+-----------------------+------+-------+--------------------------------------+
+| Offset        | Name                  | Type | Reset | Fields                               |
++===============+=======================+======+=======+======================================+
+| 0x000         | ``PATH_CTRL``         | RW   | 0     | [0] ``RESET``, holds the path reset  |
++---------------+-----------------------+------+-------+--------------------------------------+
+| 0x004         | ``PATH_STATUS``       | RO   | 0     | See the field table below            |
++---------------+-----------------------+------+-------+--------------------------------------+
+| 0x008         | ``SWAP_REQ``          | WO   |       | [0] write 1 to arm a swap            |
++---------------+-----------------------+------+-------+--------------------------------------+
+| 0x00C         | ``BOUNDARY_PERIOD``   | RW   | 1     | [23:0] boundary period in beats      |
++---------------+-----------------------+------+-------+--------------------------------------+
+| 0x010         | ``BOUNDARY_OFFSET``   | RW   | 0     | [23:0] boundary offset in beats      |
++---------------+-----------------------+------+-------+--------------------------------------+
+| 0x014         | ``SAMPLE_INDEX``      | RO   | 0     | Index of the next sample taken       |
++---------------+-----------------------+------+-------+--------------------------------------+
+| 0x018         | ``SWAP_INDEX``        | RO   | 0     | Sample index of the last swap beat   |
++---------------+-----------------------+------+-------+--------------------------------------+
+| 0x01C         | ``SWITCH_INDEX``      | RO   | 0     | ``s_sw`` of the last accepted commit |
++---------------+-----------------------+------+-------+--------------------------------------+
+| 0x020         | ``UNDERFLOW_COUNT``   | RC   | 0     | Empty samples inserted               |
++---------------+-----------------------+------+-------+--------------------------------------+
+| 0x024         | ``CFR1_PULSE_COUNT``  | RC   | 0     | Stage 1 generator allocations        |
++---------------+-----------------------+------+-------+--------------------------------------+
+| 0x028         | ``CFR1_CLIP_COUNT``   | RC   | 0     | Stage 1 clipped peaks                |
++---------------+-----------------------+------+-------+--------------------------------------+
+| 0x02C         | ``CFR2_PULSE_COUNT``  | RC   | 0     | Stage 2 generator allocations        |
++---------------+-----------------------+------+-------+--------------------------------------+
+| 0x030         | ``CFR2_CLIP_COUNT``   | RC   | 0     | Stage 2 clipped peaks                |
++---------------+-----------------------+------+-------+--------------------------------------+
+| 0x040         | ``CFR_THRESH1``       | RW   | 0     | [14:0] stage 1 threshold ``A``,      |
+|               |                       |      |       | shadow                               |
++---------------+-----------------------+------+-------+--------------------------------------+
+| 0x044         | ``CFR_THRESH2``       | RW   | 0     | [14:0] stage 2 threshold, shadow     |
++---------------+-----------------------+------+-------+--------------------------------------+
+| 0x048         | ``CFR_COMMIT``        | WO   |       | [0] write 1 to commit the shadow     |
++---------------+-----------------------+------+-------+--------------------------------------+
+| 0x050 + 16c   | ``CAR_CTRL[c]``       | RW   | 0     | [0] ``ENABLE``, shadow               |
++---------------+-----------------------+------+-------+--------------------------------------+
+| 0x054 + 16c   | ``CAR_FREQ[c]``       | RW   | 0     | [15:0] frequency word ``F``, signed, |
+|               |                       |      |       | shadow                               |
++---------------+-----------------------+------+-------+--------------------------------------+
+| 0x058 + 16c   | ``CAR_WEIGHT[c]``     | RW   | 0     | [15:0] budget weight ``b``, shadow   |
++---------------+-----------------------+------+-------+--------------------------------------+
+| 0x100 + 128c  | ``CAR_PROTO[c][k]``   | RW   | 0     | [15:0] ``hp_c[k]``, signed,          |
+| + 4k          |                       |      |       | ``k = 0 .. 24``, shadow              |
++---------------+-----------------------+------+-------+--------------------------------------+
+| 0x200 + 4t    | ``DPD_TERM_CFG[t]``   | RW   | 0     | Inactive bank, term ``t``: [0]       |
+|               |                       |      |       | ``EN``, [2:1] ``SIG_DELAY``, [4:3]   |
+|               |                       |      |       | ``ENV_DELAY``                        |
++---------------+-----------------------+------+-------+--------------------------------------+
+| 0x240         | ``DPD_LUT_STAGE``     | RW   | 0     | [17:0] I part of the next LUT write  |
++---------------+-----------------------+------+-------+--------------------------------------+
+| 0x800 + 256t  | ``DPD_LUT[t][i]``     | WW   |       | [17:0] Q part. The write stores      |
+| + 4i          |                       |      |       | ``(DPD_LUT_STAGE, Q)`` as entry      |
+|               |                       |      |       | ``i`` of term ``t`` of the inactive  |
+|               |                       |      |       | bank                                 |
++---------------+-----------------------+------+-------+--------------------------------------+
+
+``c`` is the carrier (0 or 1), ``t`` the term (0 to 7) and ``i`` the LUT
+entry (0 to 63). Signed fields read back sign-extended to 32 bits.
+``DPD_TERM_CFG`` reads the inactive bank. The fields of ``PATH_STATUS``
+are given in the table below.
+
++-------+-----------------------+----------------------------------------------+
+| Bit   | Name                  | Meaning                                      |
++=======+=======================+==============================================+
+| 0     | ``RESET_ACTIVE``      | The path is held in reset                    |
++-------+-----------------------+----------------------------------------------+
+| 1     | ``DPD_BANK``          | Bank selected for new beats                  |
++-------+-----------------------+----------------------------------------------+
+| 2     | ``DPD_VALID``         | The selected bank is valid                   |
++-------+-----------------------+----------------------------------------------+
+| 3     | ``SWAP_ARMED``        | A swap is armed                              |
++-------+-----------------------+----------------------------------------------+
+| 4     | ``DPD_WRITE_BLOCKED`` | Inactive bank writes are refused now         |
++-------+-----------------------+----------------------------------------------+
+| 5     | ``CFR_BANK``          | Pulse bank of the latest switch              |
++-------+-----------------------+----------------------------------------------+
+| 6     | ``CFR_ACTIVE``        | That bank is not null                        |
++-------+-----------------------+----------------------------------------------+
+| 7     | ``COMMIT_PENDING``    | A carrier commit is pending                  |
++-------+-----------------------+----------------------------------------------+
+| 9:8   | ``MODE_REQ``          | Requested adaptation mode                    |
++-------+-----------------------+----------------------------------------------+
+| 11:10 | ``MODE``              | Effective adaptation mode                    |
++-------+-----------------------+----------------------------------------------+
+
+A write of 1 to ``SWAP_REQ`` while a swap is armed is refused with
+SLVERR. ``BOUNDARY_PERIOD`` and ``BOUNDARY_OFFSET`` may be written at any
+time.
+
+5.6 Adaptation engine registers
+-------------------------------
+
+The engine registers are given in the table below. Per-path engine
+registers sit at ``0x0200 + 0x40*p`` plus the offset.
+
++------------------+-----------------------+------+--------+----------------------------------+
+| Offset           | Name                  | Type | Reset  | Fields                           |
++==================+=======================+======+========+==================================+
+| 0x0100           | ``ENG_SLOT_LEN``      | RW   | 180000 | [19:0] slot length in clocks     |
++------------------+-----------------------+------+--------+----------------------------------+
+| 0x0104           | ``ENG_SETTLE``        | RW   | 256    | [11:0] observed beats discarded  |
+|                  |                       |      |        | after a switch, at most 2048     |
++------------------+-----------------------+------+--------+----------------------------------+
+| 0x0108           | ``ENG_OBS_OFFSET``    | RW   | 64     | [11:0] observed capture start,   |
+|                  |                       |      |        | beats after the transmit start,  |
+|                  |                       |      |        | at most 2048                     |
++------------------+-----------------------+------+--------+----------------------------------+
+| 0x010C           | ``ENG_NUM_BASIS``     | RW   | 0      | [5:0] basis functions, 0 to 32   |
++------------------+-----------------------+------+--------+----------------------------------+
+| 0x0110           | ``ENG_MU``            | RW   | 0x8000 | [15:0] step ``mu``, scale 2^15   |
++------------------+-----------------------+------+--------+----------------------------------+
+| 0x0114           | ``ENG_LAMBDA``        | RW   | 0      | [15:0] regularization, scale     |
+|                  |                       |      |        | 2^-16 of the equilibrated unit   |
+|                  |                       |      |        | diagonal                         |
++------------------+-----------------------+------+--------+----------------------------------+
+| 0x0118           | ``ENG_FAULT_LIMIT``   | RW   | 4      | [7:0] consecutive faults to      |
+|                  |                       |      |        | quarantine                       |
++------------------+-----------------------+------+--------+----------------------------------+
+| 0x011C           | ``ENG_NMSE_MARGIN``   | RW   | 0x300  | [15:0] divergence margin, dB     |
+|                  |                       |      |        | scale 2^-8                       |
++------------------+-----------------------+------+--------+----------------------------------+
+| 0x0120           | ``ENG_NMSE_CEILING``  | RW   | 0xF600 | [15:0] NMSE ceiling, signed dB   |
+|                  |                       |      |        | scale 2^-8                       |
++------------------+-----------------------+------+--------+----------------------------------+
+| 0x0124           | ``ENG_OBS_POWER_MIN`` | RW   | 0x100  | [15:0] minimum observed segment  |
+|                  |                       |      |        | mean power, upper bits           |
++------------------+-----------------------+------+--------+----------------------------------+
+| 0x0128           | ``ENG_SAT_LIMIT``     | RW   | 8      | [9:0] saturated observed samples |
+|                  |                       |      |        | allowed per segment              |
++------------------+-----------------------+------+--------+----------------------------------+
+| 0x012C           | ``ENG_CORR_MIN``      | RW   | 0x4000 | [15:0] minimum normalized        |
+|                  |                       |      |        | correlation peak, scale 2^-16    |
++------------------+-----------------------+------+--------+----------------------------------+
+| 0x0130           | ``ENG_TX_POWER_MIN``  | RW   | 0x40   | [15:0] transmit segment power    |
+|                  |                       |      |        | below which a capture has no     |
+|                  |                       |      |        | signal                           |
++------------------+-----------------------+------+--------+----------------------------------+
+| 0x0134           | ``ENG_STATUS``        | RO   | 0      | [1:0] path in capture, [2]       |
+|                  |                       |      |        | capture busy, [4:3] path in      |
+|                  |                       |      |        | solve, [5] solve busy            |
++------------------+-----------------------+------+--------+----------------------------------+
+| 0x0138           | ``ENG_SLOT_INDEX``    | RO   | 0      | Slots since the engine reset     |
++------------------+-----------------------+------+--------+----------------------------------+
+| 0x0180 + 4j      | ``ENG_BASIS[j]``      | RW   | 0      | [2:0] term, [5:3] power,         |
+|                  |                       |      |        | ``j = 0 .. 31``                  |
++------------------+-----------------------+------+--------+----------------------------------+
+| +0x00            | ``MODE``              | RW   | 0      | [1:0] 0 OFF, 1 MONITOR, 2 ADAPT  |
++------------------+-----------------------+------+--------+----------------------------------+
+| +0x04            | ``JOB_PERIOD``        | RW   | 4      | [7:0] period in slots            |
++------------------+-----------------------+------+--------+----------------------------------+
+| +0x08            | ``JOB_DEADLINE``      | RW   | 4      | [7:0] relative deadline, slots   |
++------------------+-----------------------+------+--------+----------------------------------+
+| +0x0C            | ``JOB_PHASE``         | RW   | p      | [7:0] phase in slots             |
++------------------+-----------------------+------+--------+----------------------------------+
+| +0x10            | ``JOB_STATUS``        | RO   | 0      | [3:0] last outcome, [4]          |
+|                  |                       |      |        | quarantined, [15:8] consecutive  |
+|                  |                       |      |        | faults                           |
++------------------+-----------------------+------+--------+----------------------------------+
+| +0x14            | ``FAULT_COUNT``       | RC   | 0      | Jobs ended with a fault          |
++------------------+-----------------------+------+--------+----------------------------------+
+| +0x18            | ``MISS_COUNT``        | RC   | 0      | Deadline misses                  |
++------------------+-----------------------+------+--------+----------------------------------+
+| +0x1C            | ``MIN_SLACK``         | RO   | 0x7F   | [7:0] minimum slack, signed,     |
+|                  |                       |      |        | slots                            |
++------------------+-----------------------+------+--------+----------------------------------+
+| +0x20            | ``LAST_NMSE``         | RO   | 0      | [15:0] signed dB, scale 2^-8     |
++------------------+-----------------------+------+--------+----------------------------------+
+| +0x24            | ``CAPTURE_INDEX``     | RO   | 0      | Sample index of the last capture |
+|                  |                       |      |        | start                            |
++------------------+-----------------------+------+--------+----------------------------------+
+| +0x28            | ``QUARANTINE_CLEAR``  | WO   |        | [0] write 1 to clear quarantine  |
++------------------+-----------------------+------+--------+----------------------------------+
+| +0x2C            | ``GAIN_REF``          | RW   | 0x8000 | [15:0] loop gain magnitude       |
+|                  |                       |      |        | reference, scale 2^-15, 0 means  |
+|                  |                       |      |        | latch at the first ADAPT capture |
++------------------+-----------------------+------+--------+----------------------------------+
+| +0x30            | ``COMPLETE_COUNT``    | RC   | 0      | Jobs completed                   |
++------------------+-----------------------+------+--------+----------------------------------+
+
+The job outcome codes are 0 none, 1 committed, 2 rolled back, 3 capture
+gap, 4 feedback loss, 5 saturation, 6 alignment, 7 solver, 8 conversion,
+9 overrun, 10 no signal, 11 dropped.
+
+5.7 Engine windows
+------------------
+
+The windows of the engine are listed in the table below.
+
++-------------------------+------+-------------------------------------------+
+| Range                   | Type | Contents                                  |
++=========================+======+===========================================+
+| 0x0400 + 0x100p + 8j    | RW   | Coefficient store, starting vector of     |
+| (+0 re, +4 im)          |      | path ``p``, basis ``j``, signed 24-bit,   |
+|                         |      | scale 2^-16. Refused in ADAPT.            |
++-------------------------+------+-------------------------------------------+
+| 0x8000 + 16k            | RO   | Normal equations of the last accumulated  |
+| (+0 re, +4 im, +8 exp)  |      | capture, entry ``k = 0 .. 559`` (upper    |
+|                         |      | triangle row by row, then ``Phi^H e``)    |
++-------------------------+------+-------------------------------------------+
+| 0xA400 + 8j             | RO   | Solver result ``dc`` of the last solve,   |
+| (+0 re, +4 im)          |      | signed 32-bit, scale 2^-24                |
++-------------------------+------+-------------------------------------------+
+
+6. Adaptation engine
+====================
+
+6.1 Slots and scheduling
+------------------------
+
+The engine works in slots of ``ENG_SLOT_LEN`` clocks counted from the end of
+the engine reset. Each path's refresh is a periodic job with period ``T``,
+relative deadline ``D`` and phase ``P`` in slots. Job ``k`` of a path is
+released at slot ``P + k*T`` with absolute deadline ``P + k*T + D``. At each
+slot boundary ``t`` the scheduler does the following, in this order:
+
+1. It releases the due jobs. A job released while the previous job of the
+   same path has not completed is dropped and counted as a deadline miss,
+   and its slot stays idle.
+2. For each pending job it computes the slack ``d - t - 2``. A job with
+   negative slack is dropped and counted as a deadline miss. The minimum
+   slack of each path is kept in ``MIN_SLACK``.
+3. It dispatches the pending job with the earliest absolute deadline, the
+   lowest path number on a tie, unless that path's previous job is still
+   completing.
+
+The capture, alignment and accumulation of a job run in its dispatch slot.
+The solve, conversion and LUT load run in the next slot, in parallel with
+the next job's capture. A job completes when its new set takes effect at
+the swap boundary, or when it ends without a set. A completion after the
+absolute deadline is counted as a miss. Work unfinished at a slot end is
+aborted as an overrun. With the defaults every job is dispatched at its
+release, so the capture instants of a path do not depend on the others.
+
+The boundary period of a path in ADAPT mode must be at most 17,280 beats
+at the default slot length and period (2 ms less four slots). The sum of
+``ENG_SETTLE`` and ``ENG_OBS_OFFSET`` must be at most 4,096 beats so the
+capture fits in its slot.
+
+6.2 Capture
+-----------
+
+At the start of a dispatch slot ``obs_path_sel`` changes to the dispatched
+path and the next ``ENG_SETTLE`` observed beats are discarded. The capture
+does not start while a swap is armed on the path. The swap is applied
+first, and a swap request made during a capture waits for its end. The
+capture then takes 2,048 beats (4,096 samples) from the actuator input of
+the path and, ``ENG_OBS_OFFSET`` beats after the first of them, 2,048
+observed beats. ``CAPTURE_INDEX`` reports the sample index of the first
+transmit beat. Every beat of the transmit window must be a real sample on
+consecutive advances, or the job ends with a capture-gap fault. Every clock
+of the observed window must carry a valid observed beat, or the job ends
+with a feedback-loss fault.
+
+The capture is checked in 512-sample segments. A segment whose transmit
+power is below ``ENG_TX_POWER_MIN`` ends the job with the no-signal
+outcome, which keeps the set, counts no fault and resets nothing. Otherwise
+a segment whose observed power is below ``ENG_OBS_POWER_MIN`` is a
+feedback-loss fault, and one with more than ``ENG_SAT_LIMIT`` samples at
+full scale is a saturation fault.
+
+6.3 Alignment, accumulation and solve
+-------------------------------------
+
+The integer lag is the peak of the complex cross-correlation over 1,024
+samples and 65 lags around ``ENG_OBS_OFFSET``. A peak below
+``ENG_CORR_MIN`` or on the window edge is an alignment fault. The
+fractional delay, found by a parabolic fit at 1/32 sample, is applied by an
+8-tap fractional-delay filter. The loop gain ``g`` takes its phase from the
+least-squares fit and its magnitude from ``GAIN_REF`` (latched from the
+fit at the first ADAPT capture when ``GAIN_REF`` is 0), so a gain drift of
+the loop appears in the error and is corrected rather than refitted away.
+The error is ``e(n) = g*y(n) - u(n)`` and its energy against the transmit
+energy gives the NMSE of the applied set.
+
+The basis functions are ``phi_j(n) = u(n - m_j) * r(idx(n - l_j))^p_j`` for
+the basis table entries ``j``, with ``r(i) = (i + 0.5)/64``. The
+accumulator builds the upper triangle of ``Phi^H Phi`` and ``Phi^H z``,
+where ``z`` is the output of the applied set as loaded (including filled
+bins) minus ``mu*e``. The solver therefore fits the new coefficients
+directly to the set that was on air, and a set filled above its highest
+reached bin never makes the stored polynomial disagree with the loaded
+LUT. The highest bin reached in the capture is recorded. The solver
+equilibrates by powers of two, adds ``ENG_LAMBDA`` to the diagonal and
+factors by Cholesky. A non-positive pivot is a solver fault. The
+conversion evaluates ``LUT_t[i]`` for every bin. Bins above the highest
+reached bin take that bin's entry, and an out-of-range entry in a reached
+bin is a conversion fault with nothing loaded.
+
+6.4 Health monitor and rollback
+-------------------------------
+
+In ADAPT mode the NMSE of a capture judges the set applied during it. Only
+a candidate can diverge. A candidate whose NMSE exceeds the last good NMSE
+by more than ``ENG_NMSE_MARGIN``, or exceeds ``ENG_NMSE_CEILING``, is rolled
+back: the swap back to the bank with the last good set is armed and nothing
+is solved from the capture. A capture fault, feedback loss, saturation or
+alignment fault that ends a job while an unjudged candidate is applied also
+arms the swap back to the last good bank. A capture taken with the last good
+set applied replaces the reference NMSE and always solves a new candidate.
+Each fault increments ``FAULT_COUNT`` and the consecutive-fault count. At
+``ENG_FAULT_LIMIT`` the path is quarantined with its last good set applied
+and gets no jobs until ``QUARANTINE_CLEAR``. Nothing the engine does for one
+path writes any state of another path.
+
+6.5 Modes and ownership
+-----------------------
+
+A ``MODE`` write takes effect at the first slot boundary at which the path
+has no job in capture or solve and no armed swap. OFF runs no jobs. MONITOR
+runs capture, alignment and the health checks without solving. In both,
+software owns the inactive predistortion bank and the coefficient store. In
+ADAPT the engine owns them. Software writes to them and ``SWAP_REQ`` are
+then refused with SLVERR. The first ADAPT job converts and loads the
+starting vector from the coefficient store instead of capturing.
+
+7. Meeting requests
+===================
+
+Each case where two requests can meet on one register or resource is given
+in the table below with its outcome.
+
++-----------------------------------------------+------------------------------------------+
+| Case                                          | Outcome                                  |
++===============================================+==========================================+
+| Counter clear and counter event in one clock  | The event is counted, the counter reads  |
+|                                               | 1                                        |
++-----------------------------------------------+------------------------------------------+
+| ``IRQ_STATUS`` clear and new event in one     | The flag stays set                       |
+| clock                                         |                                          |
++-----------------------------------------------+------------------------------------------+
+| ``SWAP_REQ`` write in the clock of a boundary | The boundary is not taken. The swap      |
+| beat                                          | waits for the next boundary beat         |
++-----------------------------------------------+------------------------------------------+
+| ``SWAP_REQ`` write while a swap is armed      | SLVERR, nothing changes                  |
++-----------------------------------------------+------------------------------------------+
+| Inactive bank write while armed or draining   | SLVERR, nothing changes                  |
++-----------------------------------------------+------------------------------------------+
+| ``CFR_COMMIT`` while a commit is pending      | SLVERR, nothing changes                  |
++-----------------------------------------------+------------------------------------------+
+| Shadow carrier or threshold write while a     | SLVERR, nothing changes                  |
+| commit is pending                             |                                          |
++-----------------------------------------------+------------------------------------------+
+| Shadow write after a commit was accepted and  | Accepted, used by the next commit only   |
+| its switch was reached                        |                                          |
++-----------------------------------------------+------------------------------------------+
+| Carrier disabled while its pulses are in      | Pulses in flight unchanged. Peaks from   |
+| flight                                        | ``s_sw`` on use the new bank             |
++-----------------------------------------------+------------------------------------------+
+| Path reset with a swap armed                  | The swap stays armed and takes the first |
+|                                               | boundary after the reset                 |
++-----------------------------------------------+------------------------------------------+
+| Path reset with a commit pending              | The commit is cancelled, the bank being  |
+|                                               | built is null, the active bank stays     |
++-----------------------------------------------+------------------------------------------+
+| ``BOUNDARY_*`` write with a swap armed        | Accepted. The counter restarts and the   |
+|                                               | swap takes the next boundary of the new  |
+|                                               | rule                                     |
++-----------------------------------------------+------------------------------------------+
+| Engine swap request and capture start on one  | The swap is applied first, the capture   |
+| path                                          | starts after it                          |
++-----------------------------------------------+------------------------------------------+
+| Swap request during a capture                 | Waits for the end of the capture         |
++-----------------------------------------------+------------------------------------------+
+| ``MODE`` write while a job or armed swap of   | Takes effect at the first slot boundary  |
+| the path is in progress                       | after both have ended                    |
++-----------------------------------------------+------------------------------------------+
+| Coefficient store write in ADAPT              | SLVERR, nothing changes                  |
++-----------------------------------------------+------------------------------------------+
+| AXI4-Lite read and write in progress together | Order free. A read sampled in the clock  |
+|                                               | of the write returns the old value       |
++-----------------------------------------------+------------------------------------------+
+
+8. Implementation status
+========================
+
+The transmit paths, their registers and the global registers are
+implemented. The adaptation engine of section 6, its registers of section
+5.6 and its windows of section 5.7 are specified but not yet implemented.
+Their addresses are unmapped in the current release and answer SLVERR,
+``obs_path_sel`` stays 0 and observed beats are discarded. The mode fields
+of ``PATH_STATUS`` read 0 (OFF).

@@ -1,0 +1,98 @@
+// ============================================================================
+// hld_defs.vh : Headland-DFE shared widths and parameters
+// ============================================================================
+
+`ifndef HLD_DEFS_VH
+`define HLD_DEFS_VH
+
+// ----------------------------------------------------------------------------
+// Block shape
+// ----------------------------------------------------------------------------
+`define HLD_NUM_PATHS        4
+`define HLD_PATH_SEL_W       2
+`define HLD_SAMPLE_W         16
+`define HLD_IQ_W             32
+`define HLD_BEAT_W           64
+`define HLD_INDEX_W          32
+`define HLD_VERSION          32'h0001_0000
+`define HLD_ID               32'h484C_4446
+
+// ----------------------------------------------------------------------------
+// AXI4-Lite
+// ----------------------------------------------------------------------------
+`define HLD_AXIL_ADDR_W      16
+`define HLD_AXIL_DATA_W      32
+`define HLD_RESP_OKAY        2'b00
+`define HLD_RESP_SLVERR      2'b10
+
+// ----------------------------------------------------------------------------
+// Path latency in advances (sample s at unit input)
+// ----------------------------------------------------------------------------
+`define HLD_LAT_IN_REG       1
+`define HLD_LAT_CFR_STAGE    45
+`define HLD_LAT_HALFBAND     12
+`define HLD_LAT_DPD          16
+`define HLD_LAT_OUT_REG      1
+`define HLD_LAT_PIPE         120
+`define HLD_LAT_TOTAL        122
+`define HLD_DPD_INDEX_OFFSET 103
+
+// ----------------------------------------------------------------------------
+// Crest reduction
+// ----------------------------------------------------------------------------
+`define HLD_CFR_THRESH_W     15
+`define HLD_CFR_NUM_GEN      8
+`define HLD_CFR_GEN_W        3
+`define HLD_PULSE_LEN        48
+`define HLD_PULSE_CENTRE     24
+`define HLD_PULSE_ADDR_W     6
+`define HLD_PULSE_COEF_W     18
+`define HLD_PULSE_ENTRY_W    36
+`define HLD_PULSE_BANK_W     1728
+`define HLD_PULSE_ONE        18'sd65536
+`define HLD_CORDIC_ITER      16
+`define HLD_CORDIC_KINV      39797
+`define HLD_EXCESS_W         20
+`define HLD_NUM_CARRIERS     2
+`define HLD_PROTO_LEN        25
+`define HLD_PROTO_W          16
+`define HLD_CAR_FREQ_W       16
+`define HLD_CAR_WEIGHT_W     16
+`define HLD_CFR_SWITCH_DELAY 512
+`define HLD_NCO_TABLE_LEN    256
+
+// ----------------------------------------------------------------------------
+// Half-band interpolator taps (scale 2^17)
+// ----------------------------------------------------------------------------
+`define HLD_HB_C0            18'sd82377
+`define HLD_HB_C1            -18'sd24393
+`define HLD_HB_C2            18'sd11479
+`define HLD_HB_C3            -18'sd5541
+`define HLD_HB_C4            18'sd2387
+`define HLD_HB_C5            -18'sd773
+
+// ----------------------------------------------------------------------------
+// Predistortion actuator
+// ----------------------------------------------------------------------------
+`define HLD_DPD_NUM_TERMS    8
+`define HLD_DPD_TERM_W       3
+`define HLD_LUT_DEPTH        64
+`define HLD_LUT_ADDR_W       6
+`define HLD_LUT_COEF_W       18
+`define HLD_LUT_ENTRY_W      36
+`define HLD_DPD_DELAY_W      2
+`define HLD_TERM_CFG_W       5
+`define HLD_BOUNDARY_W       24
+`define HLD_DPD_DRAIN        16
+
+// ----------------------------------------------------------------------------
+// Adaptation engine
+// ----------------------------------------------------------------------------
+`define HLD_CAPTURE_BEATS    2048
+`define HLD_CAPTURE_ADDR_W   11
+`define HLD_MAX_BASIS        32
+`define HLD_SEGMENT_SAMPLES  512
+`define HLD_SLOT_LEN_DEFAULT 180000
+`define HLD_OUTCOME_W        4
+
+`endif
