@@ -5,9 +5,9 @@
 module hld_stream_fifo2 #(
     parameter WIDTH = 32
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             clear,
+    input wire clk,
+    input wire rst_n,
+    input wire clear,
 
     // s_tready depends on registered occupancy only
     input  wire             s_tvalid,

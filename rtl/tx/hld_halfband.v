@@ -5,13 +5,13 @@
 `include "hld_defs.vh"
 
 module hld_halfband (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   clear,
-    input  wire                   adv,
+    input wire clk,
+    input wire rst_n,
+    input wire clear,
+    input wire adv,
 
-    input  wire                   in_real,
-    input  wire [  `HLD_IQ_W-1:0] in_data,
+    input wire                 in_real,
+    input wire [`HLD_IQ_W-1:0] in_data,
 
     // {Q1, I1, Q0, I0}, HLD_LAT_HALFBAND advances later
     output wire                   out_real,
