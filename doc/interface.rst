@@ -334,6 +334,11 @@ takes part when its enable is 1.
 
 4. ``P[24]`` is then set to ``(65536, 0)``.
 
+Software sets the budget weight of a carrier to its EVM budget in units of
+0.001 % (3500 for a 3.5 % budget). The pulse then places the cancellation
+noise in the carriers in proportion to their budgets, and the programmed
+budget of carrier ``c`` is ``b_c / 1000`` percent.
+
 ``COS[i] = round(32767*cos(2*pi*i/256))`` and
 ``SIN[i] = round(32767*sin(2*pi*i/256))``. The carrier centre frequency is
 ``F * 368.64 MHz / 2^16``.

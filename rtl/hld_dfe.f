@@ -1,0 +1,8 @@
++incdir+rtl/include
+-f rtl/common/common.f
+-f rtl/tx/cfr.f
+-f rtl/tx/builder.f
+-f rtl/tx/dpd.f
+-f rtl/tx/path.f
+-f rtl/regs/regs.f
+-f rtl/top/top.f

@@ -1,0 +1,1 @@
+rtl/regs/hld_regfile.v

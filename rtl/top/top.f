@@ -1,0 +1,1 @@
+rtl/top/hld_dfe_top.v

@@ -1,0 +1,1 @@
+rtl/tx/hld_pulse_builder.v

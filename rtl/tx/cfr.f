@@ -1,0 +1,1 @@
+rtl/tx/hld_cfr_stage.v

@@ -1,0 +1,1 @@
+rtl/tx/hld_dpd_actuator.v

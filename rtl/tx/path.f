@@ -1,0 +1,2 @@
+rtl/tx/hld_halfband.v
+rtl/tx/hld_tx_path.v
