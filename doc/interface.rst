@@ -447,6 +447,13 @@ a write to a read-only register and every refused write of this document
 get SLVERR. A refused write changes nothing. Reserved bits read 0 and
 writes to them are ignored.
 
+Status fields, indices, counters and interrupt flags follow the path state
+with a delay of at most 3 clocks. A read sampled within 3 clocks of an event
+may or may not include it, and tests read them after the traffic that
+causes the event has stopped for longer than that. The clear and
+write-one-to-clear rules of section 5.2 apply in the clock in which the
+event reaches the register.
+
 5.2 Access types
 ----------------
 
