@@ -110,8 +110,9 @@ are packed with path 0 in the least significant slice.
 | ``irq``                  | out | 1     | Level interrupt, OR of ``IRQ_STATUS``      |
 +--------------------------+-----+-------+--------------------------------------------+
 
-All outputs are driven from registers except ``irq``, which is one OR gate
-after registers. No output depends combinationally on an input.
+All outputs are driven from registers, some through one gate with a reset
+register of the same block (``irq`` is one OR gate after registers). No
+output depends combinationally on an input.
 
 2.2 Sample formats
 ------------------
@@ -157,8 +158,9 @@ coefficient store, the configuration and every path's banks.
 
 No port accepts a transfer while the logic behind it is in reset:
 
-* during ``rst_n`` low every ``tready``, ``tvalid``, AXI4-Lite ready and
-  response valid is low, and ``irq`` is low;
+* from the first clock edge at which ``rst_n`` is sampled low until it is
+  sampled high, every ``tready``, ``tvalid``, AXI4-Lite ready and response
+  valid is low, and ``irq`` is low;
 * during a path reset that path's ``s_axis_tx_tready`` and
   ``m_axis_dac_tvalid`` are low;
 * during an engine reset ``s_axis_obs_tready`` is low.

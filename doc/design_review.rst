@@ -1,0 +1,106 @@
+.. ===========================================================================
+.. design_review.rst : Headland-DFE design review record
+.. ===========================================================================
+
+=============================
+Headland-DFE Design Review
+=============================
+
+1. Review of the plan
+=====================
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each finding is a concrete failing case. The
+table below gives each case, its severity, the fix now in the
+specification and the test or run that covers it. Test names refer to the
+top-level testbench (``hld_tb --test NAME``) unless a unit testbench is
+named.
+
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| ID    | Failing case                      | Severity     | Fix                                | Covered by                |
++=======+===================================+==============+====================================+===========================+
+| DR-1  | A 3 to 5 dB load rise makes the   | Loop hang    | Only a candidate can diverge. A    | Not built. Planned test   |
+|       | last good set measure worse than  |              | capture taken with the last good   | ``eng_load_step``         |
+|       | its own old NMSE, so it is rolled |              | set refreshes the reference and    |                           |
+|       | back to itself until quarantine   |              | always solves a new candidate      |                           |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| DR-2  | Captures stay below bin 42, the   | Loop hang    | The highest reached bin is         | Not built. Planned test   |
+|       | polynomial extrapolated above it  |              | recorded, higher bins copy its     | ``eng_low_bins``          |
+|       | leaves the LUT range, and every   |              | entry, and only reached bins are   |                           |
+|       | conversion faults                 |              | range-checked                      |                           |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| DR-3  | A carrier retune of about 18      | EVM, ACLR,   | Shadow carrier registers, a commit | ``cfr_retune``            |
+|       | writes rebuilt the pulse on every | model        | write and a switch a fixed 512     |                           |
+|       | write, so pulses mixed old and    | mismatch     | samples after it, reported as a    |                           |
+|       | new settings                      |              | sample index. A second commit      |                           |
+|       |                                   |              | while pending is refused           |                           |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| DR-4  | The path advanced only on         | Latency      | The path advances whenever the     | ``latency``, ``flow``     |
+|       | accepted input, so a 10,000-clock |              | output slice has room and inserts  |                           |
+|       | gap delayed the end of a burst by |              | an empty sample on an input gap    |                           |
+|       | 10,116 clocks                     |              |                                    |                           |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| DR-5  | A mode change in the middle of a  | Data         | Mode writes take effect at a slot  | Not built. Planned test   |
+|       | solver load let a half-new set go | corruption   | boundary with no job or armed swap | ``eng_mode_during_load``  |
+|       | on air                            |              | of the path. The store is          |                           |
+|       |                                   |              | engine-owned in ADAPT              |                           |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| DR-6  | A path reset cleared an armed     | Data         | A path reset keeps the bank        | ``reset_swap_armed``      |
+|       | swap, so the engine's view of the | corruption   | select, the valid flags and an     |                           |
+|       | banks and the store disagreed     |              | armed swap, and only restarts the  |                           |
+|       |                                   |              | boundary counter                   |                           |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| DR-7  | A boundary period of 131,072      | Refresh      | A job completes when its swap      | Transmit part:            |
+|       | samples stretched refresh         | target, miss | takes effect and a late completion | ``swap``. Scheduler part  |
+|       | intervals to 2.13 ms without a    | undetected   | is a miss. The boundary period in  | not built, planned test   |
+|       | counted miss                      |              | ADAPT is limited to 17,280 beats   | ``eng_boundary_period``   |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| DR-8  | A 32-tap pulse is wider than a 20 | EVM, ACLR    | A 48-tap pulse with a 15-clock     | ``papr_evm_narrow``,      |
+|       | MHz carrier, so one carrier's     |              | detection. The narrowest supported | ``papr_evm_wide``         |
+|       | noise landed in its neighbour     |              | carrier is 40 MHz                  |                           |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+
+2. Second review of the plan
+============================
+
+A second reading of the plan and the requirements found the cases below.
+Each held for the plan and changed the specification.
+
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| ID    | Failing case                      | Severity     | Fix                                | Covered by                |
++=======+===================================+==============+====================================+===========================+
+| DR-9  | A full least-squares gain refit   | PA overdrive | The loop gain takes its phase from | Not built. Planned test   |
+|       | on every capture hides a slow     |              | the fit and its magnitude from a   | ``eng_gain_creep``        |
+|       | rise of the predistorter gain of  |              | per-path reference (``GAIN_REF``)  |                           |
+|       | about mu times the NMSE per       |              |                                    |                           |
+|       | refresh                           |              |                                    |                           |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| DR-10 | A candidate that saturates the    | Bad set on   | A capture or alignment fault with  | Not built. Planned test   |
+|       | feedback is never judged, so it   | air          | an unjudged candidate applied arms | ``eng_bad_candidate``     |
+|       | stays on air through quarantine   |              | the swap back to the last good     |                           |
+|       |                                   |              | bank. Quarantine leaves the last   |                           |
+|       |                                   |              | good set applied                   |                           |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| DR-11 | After low-traffic refreshes the   | Loop hang    | The solver fits the new set to the | Not built. Planned test   |
+|       | stored polynomial disagrees with  |              | output of the set as loaded        | ``eng_low_then_full``     |
+|       | the filled LUT and every later    |              | (filled bins included) minus mu    |                           |
+|       | conversion faults                 |              | times the error                    |                           |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| DR-12 | Software could write a bank whose | Data         | Inactive-bank writes are refused   | ``swap_write_block``;     |
+|       | swap was already armed, so a      | corruption   | from the arming of a swap until 16 | mode part not built       |
+|       | mixed set went on air             |              | advances after it took effect. A   |                           |
+|       |                                   |              | mode change also waits for an      |                           |
+|       |                                   |              | armed swap                         |                           |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| DR-13 | A boundary period allowed as a    | Refresh      | The divisor option is removed. A   | Not built. Planned test   |
+|       | divisor of the refresh period     | target,      | job released while the previous    | ``eng_late_swap``         |
+|       | delayed a swap past its deadline  | isolation    | one of its path is unfinished is   |                           |
+|       | and moved another path's capture  |              | dropped as a miss and its slot     |                           |
+|       |                                   |              | stays idle                         |                           |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| DR-14 | A healthy path with no traffic is | Healthy path | Each segment's transmit power is   | Not built. Planned test   |
+|       | quarantined for feedback loss     | locked out   | checked too. Below                 | ``eng_no_signal``         |
+|       |                                   |              | ``ENG_TX_POWER_MIN`` the job ends  |                           |
+|       |                                   |              | with a no-signal outcome that is   |                           |
+|       |                                   |              | not a fault                        |                           |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
