@@ -70,4 +70,294 @@ module hld_tx_path (
     output wire [`HLD_INDEX_W-1:0] tap_index
 );
 
+    // ------------------------------------------------------------------------
+    // Declarations
+    // ------------------------------------------------------------------------
+    localparam IQ_W = `HLD_IQ_W;
+    localparam BEAT_W = `HLD_BEAT_W;
+    localparam INDEX_W = `HLD_INDEX_W;
+    localparam [INDEX_W-1:0] DPD_INDEX_START = -`HLD_DPD_INDEX_OFFSET;
+
+    wire                         adv;
+    wire                         out_ready;
+    wire                         in_slice_ready;
+    wire                         in_slice_valid;
+    wire [             IQ_W-1:0] in_slice_data;
+    wire [             IQ_W-1:0] taken_data;
+    wire                         out_slice_valid;
+    wire                         out_push;
+
+    reg  [          INDEX_W-1:0] index_reg;
+    reg  [          INDEX_W-1:0] index_next;
+    reg  [          INDEX_W-1:0] dpd_index_reg;
+    reg  [          INDEX_W-1:0] dpd_index_next;
+
+    reg                          in_reg_real;
+    reg  [             IQ_W-1:0] in_reg_data;
+    reg                          in_reg_bank;
+
+    wire                         sample_bank;
+    wire [`HLD_PULSE_BANK_W-1:0] pulse_bank0;
+    wire [`HLD_PULSE_BANK_W-1:0] pulse_bank1;
+    wire [`HLD_CFR_THRESH_W-1:0] thresh1_bank0;
+    wire [`HLD_CFR_THRESH_W-1:0] thresh1_bank1;
+    wire [`HLD_CFR_THRESH_W-1:0] thresh2_bank0;
+    wire [`HLD_CFR_THRESH_W-1:0] thresh2_bank1;
+    wire                         null_bank0;
+    wire                         null_bank1;
+    wire [                  1:0] bank_in_use1;
+    wire [                  1:0] bank_in_use2;
+
+    wire                         cfr1_real;
+    wire [             IQ_W-1:0] cfr1_data;
+    wire                         cfr1_bank;
+    wire                         cfr2_real;
+    wire [             IQ_W-1:0] cfr2_data;
+    // The bank tag ends at stage 2, the interpolator has no banks
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire                         cfr2_bank;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire                         hb_real;
+    wire [           BEAT_W-1:0] hb_data;
+    wire                         dpd_real;
+    wire [           BEAT_W-1:0] dpd_data;
+
+    reg                          out_reg_real;
+    reg  [           BEAT_W-1:0] out_reg_data;
+
+    // ------------------------------------------------------------------------
+    // Advance enable
+    // ------------------------------------------------------------------------
+    // The output slice ready is its registered not-full flag. The path reset
+    // is itself a register, so adv stays one gate after registers.
+    assign adv = out_ready & ~path_reset;
+
+    // ------------------------------------------------------------------------
+    // Input slice
+    // ------------------------------------------------------------------------
+    hld_stream_fifo2 #(
+        .WIDTH(IQ_W)
+    ) u_in_slice (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .clear   (path_reset),
+        .s_tvalid(s_axis_tx_tvalid),
+        .s_tready(in_slice_ready),
+        .s_tdata (s_axis_tx_tdata),
+        .m_tvalid(in_slice_valid),
+        .m_tready(adv),
+        .m_tdata (in_slice_data)
+    );
+
+    // Low in path reset so no transfer is accepted and dropped by the clear
+    assign s_axis_tx_tready = in_slice_ready & ~path_reset;
+
+    assign taken_data       = in_slice_valid ? in_slice_data : {IQ_W{1'b0}};
+    assign ev_underflow     = adv & ~in_slice_valid;
+
+    // ------------------------------------------------------------------------
+    // Sample index
+    // ------------------------------------------------------------------------
+    // A second counter runs 103 behind for the actuator, to avoid a 32-bit
+    // subtract in front of it.
+    always @* begin
+        index_next     = index_reg;
+        dpd_index_next = dpd_index_reg;
+        if (adv) begin
+            index_next     = index_reg + 1'b1;
+            dpd_index_next = dpd_index_reg + 1'b1;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n || path_reset) begin
+            index_reg     <= {INDEX_W{1'b0}};
+            dpd_index_reg <= DPD_INDEX_START;
+        end else begin
+            index_reg     <= index_next;
+            dpd_index_reg <= dpd_index_next;
+        end
+    end
+
+    assign sample_index = index_reg;
+
+    // ------------------------------------------------------------------------
+    // Input register
+    // ------------------------------------------------------------------------
+    always @(posedge clk) begin
+        if (!rst_n || path_reset) begin
+            in_reg_real <= 1'b0;
+            in_reg_data <= {IQ_W{1'b0}};
+            in_reg_bank <= 1'b0;
+        end else if (adv) begin
+            in_reg_real <= in_slice_valid;
+            in_reg_data <= taken_data;
+            in_reg_bank <= sample_bank;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Pulse banks
+    // ------------------------------------------------------------------------
+    hld_pulse_builder u_builder (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .clear            (path_reset),
+        .adv              (adv),
+        .sample_index     (index_reg),
+        .shadow_thresh1   (cfr_thresh1),
+        .shadow_thresh2   (cfr_thresh2),
+        .shadow_car_enable(car_enable),
+        .shadow_car_freq  (car_freq),
+        .shadow_car_weight(car_weight),
+        .shadow_car_proto (car_proto),
+        .commit           (cfr_commit),
+        .bank_in_use      (bank_in_use1 | bank_in_use2),
+        .pulse_bank0      (pulse_bank0),
+        .pulse_bank1      (pulse_bank1),
+        .thresh1_bank0    (thresh1_bank0),
+        .thresh1_bank1    (thresh1_bank1),
+        .thresh2_bank0    (thresh2_bank0),
+        .thresh2_bank1    (thresh2_bank1),
+        .null_bank0       (null_bank0),
+        .null_bank1       (null_bank1),
+        .sample_bank      (sample_bank),
+        .commit_pending   (commit_pending),
+        .switch_index     (switch_index),
+        .cfr_bank         (cfr_bank),
+        .cfr_active       (cfr_active),
+        .ev_switch        (ev_cfr_switch)
+    );
+
+    // ------------------------------------------------------------------------
+    // Crest reduction
+    // ------------------------------------------------------------------------
+    hld_cfr_stage u_cfr1 (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .clear       (path_reset),
+        .adv         (adv),
+        .in_real     (in_reg_real),
+        .in_data     (in_reg_data),
+        .in_bank     (in_reg_bank),
+        .out_real    (cfr1_real),
+        .out_data    (cfr1_data),
+        .out_bank    (cfr1_bank),
+        .pulse_bank0 (pulse_bank0),
+        .pulse_bank1 (pulse_bank1),
+        .thresh_bank0(thresh1_bank0),
+        .thresh_bank1(thresh1_bank1),
+        .null_bank0  (null_bank0),
+        .null_bank1  (null_bank1),
+        .bank_in_use (bank_in_use1),
+        .ev_pulse    (ev_pulse1),
+        .ev_clip     (ev_clip1)
+    );
+
+    hld_cfr_stage u_cfr2 (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .clear       (path_reset),
+        .adv         (adv),
+        .in_real     (cfr1_real),
+        .in_data     (cfr1_data),
+        .in_bank     (cfr1_bank),
+        .out_real    (cfr2_real),
+        .out_data    (cfr2_data),
+        .out_bank    (cfr2_bank),
+        .pulse_bank0 (pulse_bank0),
+        .pulse_bank1 (pulse_bank1),
+        .thresh_bank0(thresh2_bank0),
+        .thresh_bank1(thresh2_bank1),
+        .null_bank0  (null_bank0),
+        .null_bank1  (null_bank1),
+        .bank_in_use (bank_in_use2),
+        .ev_pulse    (ev_pulse2),
+        .ev_clip     (ev_clip2)
+    );
+
+    // ------------------------------------------------------------------------
+    // Interpolator
+    // ------------------------------------------------------------------------
+    hld_halfband u_halfband (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .clear   (path_reset),
+        .adv     (adv),
+        .in_real (cfr2_real),
+        .in_data (cfr2_data),
+        .out_real(hb_real),
+        .out_data(hb_data)
+    );
+
+    // ------------------------------------------------------------------------
+    // Predistortion
+    // ------------------------------------------------------------------------
+    hld_dpd_actuator u_dpd (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .clear           (path_reset),
+        .adv             (adv),
+        .in_real         (hb_real),
+        .in_data         (hb_data),
+        .in_index        (dpd_index_reg),
+        .out_real        (dpd_real),
+        .out_data        (dpd_data),
+        .swap_req        (swap_req),
+        .boundary_period (boundary_period),
+        .boundary_offset (boundary_offset),
+        .boundary_restart(boundary_restart),
+        .term_wr         (dpd_term_wr),
+        .term_sel        (dpd_term_sel),
+        .term_wdata      (dpd_term_wdata),
+        .term_rdata      (dpd_term_rdata),
+        .lut_wr          (dpd_lut_wr),
+        .lut_term        (dpd_lut_term),
+        .lut_idx         (dpd_lut_idx),
+        .lut_wdata       (dpd_lut_wdata),
+        .bank            (dpd_bank),
+        .bank_valid      (dpd_valid),
+        .swap_armed      (swap_armed),
+        .write_blocked   (dpd_write_blocked),
+        .swap_index      (swap_index),
+        .ev_swap_done    (ev_swap_done)
+    );
+
+    assign tap_adv   = adv;
+    assign tap_real  = hb_real;
+    assign tap_data  = hb_data;
+    assign tap_index = dpd_index_reg;
+
+    // ------------------------------------------------------------------------
+    // Output register and slice
+    // ------------------------------------------------------------------------
+    always @(posedge clk) begin
+        if (!rst_n || path_reset) begin
+            out_reg_real <= 1'b0;
+            out_reg_data <= {BEAT_W{1'b0}};
+        end else if (adv) begin
+            out_reg_real <= dpd_real;
+            out_reg_data <= dpd_data;
+        end
+    end
+
+    assign out_push = adv & out_reg_real;
+
+    hld_stream_fifo2 #(
+        .WIDTH(BEAT_W)
+    ) u_out_slice (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .clear   (path_reset),
+        .s_tvalid(out_push),
+        .s_tready(out_ready),
+        .s_tdata (out_reg_data),
+        .m_tvalid(out_slice_valid),
+        .m_tready(m_axis_dac_tready),
+        .m_tdata (m_axis_dac_tdata)
+    );
+
+    // Low in path reset, the cleared slice is empty from the next clock
+    assign m_axis_dac_tvalid = out_slice_valid & ~path_reset;
+
 endmodule
