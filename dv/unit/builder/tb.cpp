@@ -1,0 +1,659 @@
+// ============================================================================
+// tb.cpp : pulse builder unit testbench
+// ============================================================================
+
+#include <algorithm>
+#include <array>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <random>
+#include <string>
+
+#include "Vhld_pulse_builder.h"
+#include "verilated.h"
+
+namespace {
+
+// ============================================================================
+// Constants
+// ============================================================================
+
+constexpr int kTaps          = 48;
+constexpr int kCentre        = 24;
+constexpr int kProtoLen      = 25;
+constexpr int kEntryW        = 36;
+constexpr int kCoefW         = 18;
+constexpr uint32_t kDelay    = 512;
+constexpr double kSampleRate = 368.64;
+constexpr int kCommits       = 400;
+constexpr uint64_t kMaxClock = 2000000;
+constexpr int kWatchdog      = 20000;
+constexpr int kMaxDrain      = 200;
+
+// ============================================================================
+// Reference of the pulse table
+// ============================================================================
+
+struct Settings {
+    uint16_t thresh1 = 0;
+    uint16_t thresh2 = 0;
+    bool enable[2] = {false, false};
+    uint16_t freq[2] = {0, 0};
+    uint16_t budget[2] = {0, 0};
+    int16_t proto[2][kProtoLen] = {};
+};
+
+struct Bank {
+    bool null = true;
+    bool thresh_known = true;
+    bool taps_known = false;
+    uint16_t thresh1 = 0;
+    uint16_t thresh2 = 0;
+    int32_t re[kTaps] = {};
+    int32_t im[kTaps] = {};
+};
+
+int64_t g_cos[256];
+int64_t g_sin[256];
+
+void make_tables() {
+    for (int i = 0; i < 256; ++i) {
+        const double angle = 2.0 * M_PI * i / 256.0;
+        g_cos[i] = std::llround(32767.0 * std::cos(angle));
+        g_sin[i] = std::llround(32767.0 * std::sin(angle));
+    }
+}
+
+int32_t sat18(__int128 value) {
+    if (value > 131071) return 131071;
+    if (value < -131072) return -131072;
+    return static_cast<int32_t>(value);
+}
+
+// floor(value / 2^31), written without relying on the shift of a negative
+__int128 floor_shift31(__int128 value) {
+    const __int128 divisor = static_cast<__int128>(1) << 31;
+    __int128 quotient = value / divisor;
+    if (value % divisor != 0 && value < 0) quotient -= 1;
+    return quotient;
+}
+
+struct Stats {
+    int saturated_weights = 0;
+    int saturated_taps = 0;
+};
+
+Bank reference(const Settings& s, Stats& stats) {
+    Bank bank;
+    bank.thresh1 = s.thresh1;
+    bank.thresh2 = s.thresh2;
+    bank.thresh_known = true;
+
+    int64_t denom = 0;
+    bool any = false;
+    for (int c = 0; c < 2; ++c) {
+        if (!s.enable[c]) continue;
+        any = true;
+        denom += static_cast<int64_t>(s.budget[c]) * s.proto[c][0];
+    }
+    if (!any || denom <= 0) {
+        bank.null = true;
+        bank.taps_known = false;
+        return bank;
+    }
+
+    uint64_t weight[2] = {0, 0};
+    for (int c = 0; c < 2; ++c) {
+        const uint64_t quotient = (static_cast<uint64_t>(s.budget[c]) << 32) /
+                                  static_cast<uint64_t>(denom);
+        weight[c] = std::min<uint64_t>(quotient, 0xFFFFFFFFull);
+        if (s.enable[c] && quotient > 0xFFFFFFFFull) stats.saturated_weights++;
+    }
+
+    for (int k = 0; k < kTaps; ++k) {
+        const int d = k - kCentre;
+        __int128 re = 0;
+        __int128 im = 0;
+        for (int c = 0; c < 2; ++c) {
+            if (!s.enable[c]) continue;
+            const int64_t h = s.proto[c][std::abs(d)];
+            const uint32_t phase = static_cast<uint32_t>(static_cast<int64_t>(s.freq[c]) * d) & 0xFFFFu;
+            const int index = static_cast<int>(((phase + 128) >> 8) % 256);
+            re += static_cast<__int128>(weight[c]) * h * g_cos[index];
+            im += static_cast<__int128>(weight[c]) * h * g_sin[index];
+        }
+        const __int128 half = static_cast<__int128>(1) << 30;
+        const __int128 re_shift = floor_shift31(re + half);
+        const __int128 im_shift = floor_shift31(im + half);
+        bank.re[k] = sat18(re_shift);
+        bank.im[k] = sat18(im_shift);
+        if (k != kCentre && (bank.re[k] != re_shift || bank.im[k] != im_shift)) stats.saturated_taps++;
+    }
+    bank.re[kCentre] = 65536;
+    bank.im[kCentre] = 0;
+    bank.null = false;
+    bank.taps_known = true;
+    return bank;
+}
+
+// ============================================================================
+// Settings as software would write them, and random ones
+// ============================================================================
+
+class Stimulus {
+  public:
+    explicit Stimulus(uint64_t seed) : rng_(seed) {}
+
+    uint32_t bits(int width) { return static_cast<uint32_t>(rng_() & ((1ull << width) - 1)); }
+    int range(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng_); }
+    bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
+
+    // Hann-windowed sinc for a carrier of the given bandwidth, peak near full scale
+    void sinc_carrier(Settings& s, int c) {
+        const double bandwidth = range(40, 100);
+        const int reach = 140 - static_cast<int>(bandwidth / 2);
+        const double centre = range(-reach, reach);
+        const double scale = range(8000, 32767);
+        for (int k = 0; k < kProtoLen; ++k) {
+            const double x = k * bandwidth / kSampleRate;
+            const double sinc = (k == 0) ? 1.0 : std::sin(M_PI * x) / (M_PI * x);
+            const double window = 0.5 + 0.5 * std::cos(M_PI * k / kProtoLen);
+            s.proto[c][k] = static_cast<int16_t>(std::lround(scale * sinc * window));
+        }
+        const long word = std::lround(centre / kSampleRate * 65536.0);
+        s.freq[c] = static_cast<uint16_t>(static_cast<int32_t>(word));
+        s.budget[c] = static_cast<uint16_t>(range(500, 8000));
+    }
+
+    void random_carrier(Settings& s, int c) {
+        for (int k = 0; k < kProtoLen; ++k) {
+            const int pick = range(0, 9);
+            if (pick == 0) s.proto[c][k] = -32768;
+            else if (pick == 1) s.proto[c][k] = 32767;
+            else s.proto[c][k] = static_cast<int16_t>(bits(16));
+        }
+        const int pick = range(0, 5);
+        // 0x80 offsets put the table index on its rounding edge
+        if (pick == 0) s.freq[c] = 0;
+        else if (pick == 1) s.freq[c] = 0x8000;
+        else if (pick == 2) s.freq[c] = static_cast<uint16_t>(range(0, 3) * 0x4000 + 0x80);
+        else s.freq[c] = static_cast<uint16_t>(bits(16));
+        s.budget[c] = range(0, 4) == 0 ? 65535 : static_cast<uint16_t>(bits(16));
+    }
+
+    Settings draw(std::string& kind) {
+        Settings s;
+        s.thresh1 = static_cast<uint16_t>(bits(15));
+        s.thresh2 = static_cast<uint16_t>(bits(15));
+        const int shape = range(0, 9);
+        for (int c = 0; c < 2; ++c) {
+            if (shape < 5) sinc_carrier(s, c);
+            else random_carrier(s, c);
+            s.enable[c] = chance(0.7);
+        }
+        kind = shape < 5 ? "sinc" : "random";
+
+        // weights that saturate: the denominator is pulled below a budget
+        if (shape == 8 && s.enable[0]) {
+            kind = "saturating";
+            s.budget[0] = static_cast<uint16_t>(range(30000, 65535));
+            s.proto[0][0] = static_cast<int16_t>(range(1, 3));
+            if (s.enable[1]) {
+                s.budget[1] = static_cast<uint16_t>(range(1, 200));
+                s.proto[1][0] = static_cast<int16_t>(-range(0, 200));
+            }
+        }
+
+        // non-positive denominator
+        if (shape == 9) {
+            kind = "non-positive";
+            for (int c = 0; c < 2; ++c) s.proto[c][0] = static_cast<int16_t>(-range(0, 32768));
+            if (chance(0.3)) s.budget[0] = s.budget[1] = 0;
+        }
+        return s;
+    }
+
+    int drain_hold() {
+        const int pick = range(0, 3);
+        if (pick == 0) return 0;
+        if (pick == 1) return range(1, 20);
+        if (pick == 2) return range(100, 160);
+        return range(160, kMaxDrain);
+    }
+
+  private:
+    std::mt19937_64 rng_;
+};
+
+// ============================================================================
+// Port access
+// ============================================================================
+
+template <typename Wide>
+void put_bits(Wide& wide, int lsb, int width, uint32_t value) {
+    for (int i = 0; i < width; ++i) {
+        const int bit = lsb + i;
+        const uint32_t mask = 1u << (bit % 32);
+        if ((value >> i) & 1u) wide[bit / 32] |= mask;
+        else wide[bit / 32] &= ~mask;
+    }
+}
+
+template <typename Wide>
+uint32_t get_bits(const Wide& wide, int lsb, int width) {
+    uint32_t value = 0;
+    for (int i = 0; i < width; ++i) {
+        const int bit = lsb + i;
+        value |= ((wide[bit / 32] >> (bit % 32)) & 1u) << i;
+    }
+    return value;
+}
+
+int32_t signed18(uint32_t value) {
+    const int32_t raw = static_cast<int32_t>(value);
+    return (value & 0x20000u) ? raw - 0x40000 : raw;
+}
+
+void drive_settings(Vhld_pulse_builder& top, const Settings& s) {
+    top.shadow_thresh1 = s.thresh1;
+    top.shadow_thresh2 = s.thresh2;
+    top.shadow_car_enable = (s.enable[0] ? 1 : 0) | (s.enable[1] ? 2 : 0);
+    top.shadow_car_freq = s.freq[0] | (static_cast<uint32_t>(s.freq[1]) << 16);
+    top.shadow_car_weight = s.budget[0] | (static_cast<uint32_t>(s.budget[1]) << 16);
+    for (int c = 0; c < 2; ++c)
+        for (int k = 0; k < kProtoLen; ++k)
+            put_bits(top.shadow_car_proto, (c * kProtoLen + k) * 16, 16,
+                     static_cast<uint16_t>(s.proto[c][k]));
+}
+
+// compare one bank output with its expected content, empty string when equal
+std::string compare_bank(Vhld_pulse_builder& top, int index, const Bank& want) {
+    const bool null = index ? top.null_bank1 : top.null_bank0;
+    const uint32_t thresh1 = index ? top.thresh1_bank1 : top.thresh1_bank0;
+    const uint32_t thresh2 = index ? top.thresh2_bank1 : top.thresh2_bank0;
+    char text[256];
+    if (null != want.null) {
+        std::snprintf(text, sizeof text, "bank %d null %d, expected %d", index, null, want.null);
+        return text;
+    }
+    if (want.thresh_known && (thresh1 != want.thresh1 || thresh2 != want.thresh2)) {
+        std::snprintf(text, sizeof text, "bank %d thresholds %u %u, expected %u %u", index, thresh1, thresh2,
+                      want.thresh1, want.thresh2);
+        return text;
+    }
+    if (want.null || !want.taps_known) return "";
+    for (int k = 0; k < kTaps; ++k) {
+        const int32_t re = signed18(index ? get_bits(top.pulse_bank1, k * kEntryW, kCoefW)
+                                          : get_bits(top.pulse_bank0, k * kEntryW, kCoefW));
+        const int32_t im = signed18(index ? get_bits(top.pulse_bank1, k * kEntryW + kCoefW, kCoefW)
+                                          : get_bits(top.pulse_bank0, k * kEntryW + kCoefW, kCoefW));
+        if (re != want.re[k] || im != want.im[k]) {
+            std::snprintf(text, sizeof text, "bank %d P[%d] = (%d, %d), expected (%d, %d)", index, k, re, im,
+                          want.re[k], want.im[k]);
+            return text;
+        }
+    }
+    return "";
+}
+
+// ============================================================================
+// Result bookkeeping
+// ============================================================================
+
+struct Check {
+    const char* name;
+    long passed = 0;
+    long failed = 0;
+};
+
+class Results {
+  public:
+    void record(Check& check, bool ok, const std::string& detail, uint64_t clock) {
+        if (ok) {
+            check.passed++;
+            return;
+        }
+        check.failed++;
+        if (check.failed <= 5)
+            std::printf("FAIL %s at clock %llu: %s\n", check.name, static_cast<unsigned long long>(clock),
+                        detail.c_str());
+    }
+};
+
+}  // namespace
+
+// ============================================================================
+// Main
+// ============================================================================
+
+int main(int argc, char** argv) {
+    auto context = std::make_unique<VerilatedContext>();
+    context->commandArgs(argc, argv);
+    context->fatalOnError(false);
+    auto top_owner = std::make_unique<Vhld_pulse_builder>(context.get());
+    Vhld_pulse_builder& top = *top_owner;
+
+    uint64_t seed = 1;
+    for (int i = 1; i < argc; ++i) {
+        const char* prefix = "+verilator+seed+";
+        const size_t length = std::strlen(prefix);
+        if (std::strncmp(argv[i], prefix, length) == 0) seed = std::strtoull(argv[i] + length, nullptr, 10);
+    }
+    std::printf("builder: seed %llu, %d commits\n", static_cast<unsigned long long>(seed), kCommits);
+
+    make_tables();
+    Stimulus stim(seed * 0x9E3779B97F4A7C15ull + 7);
+    Results results;
+    Stats stats;
+
+    Check status_check{"status_outputs"};
+    Check tag_check{"sample_bank"};
+    Check active_check{"active_bank_contents"};
+    Check waiting_check{"inactive_bank_held"};
+    Check build_check{"built_bank_at_switch"};
+    Check event_check{"switch_event"};
+    Check cancel_check{"clear_cancels_commit"};
+    Check assert_check{"checker_assertions"};
+    Check watchdog_check{"watchdog"};
+
+    // ------------------------------------------------------------------------
+    // Reset
+    // ------------------------------------------------------------------------
+
+    Settings shadow;
+    drive_settings(top, shadow);
+    top.clk = 0;
+    top.rst_n = 0;
+    top.clear = 0;
+    top.adv = 0;
+    top.commit = 0;
+    top.bank_in_use = 0;
+    top.sample_index = 0;
+    for (int i = 0; i < 4; ++i) {
+        top.clk = 0;
+        top.eval();
+        top.clk = 1;
+        top.eval();
+    }
+    top.rst_n = 1;
+
+    // ------------------------------------------------------------------------
+    // Model state
+    // ------------------------------------------------------------------------
+
+    // the index starts below the wrap so early switch samples cross it
+    uint32_t index = 0xFFFFFFFFu - 700;
+    bool pending = false;
+    bool active = false;
+    bool cfr_active = false;
+    bool event = false;
+    uint32_t switch_index = 0;
+    Bank banks[2];
+    Bank building;
+    bool build_started = false;
+    uint64_t commit_clock = 0;
+    uint64_t start_clock = 0;
+    bool timing_open = false;
+    int drain[2] = {0, 0};
+    int clear_left = 0;
+    int commit_wait = 0;
+    double adv_rate = 1.0;
+    int commits = 0;
+    int switches = 0;
+    int cancels = 0;
+    int clears_idle = 0;
+    int commits_in_clear = 0;
+    int null_builds = 0;
+    int carriers_seen[3] = {0, 0, 0};
+    int held_builds = 0;
+    long worst_build = 0;
+    long worst_commit_to_built = 0;
+    int pending_clocks = 0;
+    bool pending_clear_planned = false;
+    bool cancel_due = false;
+    std::string kind;
+    int kinds_sinc = 0;
+    int kinds_random = 0;
+    int kinds_saturating = 0;
+    int kinds_nonpositive = 0;
+
+    uint64_t clock = 0;
+    for (; clock < kMaxClock && (switches + cancels < kCommits || cancel_due); ++clock) {
+        // --------------------------------------------------------------------
+        // Inputs of this clock
+        // --------------------------------------------------------------------
+
+        if (clock % 2000 == 0) {
+            const int pick = stim.range(0, 3);
+            adv_rate = pick == 0 ? 1.0 : pick == 1 ? 0.9 : pick == 2 ? 0.6 : 0.3;
+        }
+
+        bool clear = false;
+        if (clear_left > 0) {
+            clear = true;
+            clear_left--;
+        } else if (pending && pending_clear_planned && stim.chance(1.0 / 300)) {
+            clear = true;
+            clear_left = stim.range(0, 3);
+            pending_clear_planned = false;
+        } else if (!pending && stim.chance(1.0 / 1000)) {
+            clear = true;
+            clear_left = stim.range(0, 3);
+            clears_idle++;
+        }
+
+        const bool adv = stim.chance(adv_rate);
+        const bool target = !active;
+
+        bool commit = false;
+        if (!pending && commit_wait > 0) commit_wait--;
+        if (!pending && ((commit_wait == 0 && !clear) || (clear && stim.chance(0.2)))) {
+            commit = true;
+            shadow = stim.draw(kind);
+        } else if (!pending && stim.chance(0.05)) {
+            // shadow writes between commits are never read
+            std::string unused;
+            shadow = stim.draw(unused);
+        }
+
+        const uint32_t in_use = (active ? 2u : 1u) | (drain[0] > 0 ? 1u : 0u) | (drain[1] > 0 ? 2u : 0u);
+
+        drive_settings(top, shadow);
+        top.clear = clear;
+        top.adv = adv;
+        top.commit = commit;
+        top.sample_index = index;
+        top.bank_in_use = in_use;
+        top.clk = 0;
+        top.eval();
+        context->timeInc(1);
+
+        // --------------------------------------------------------------------
+        // Checks before the edge
+        // --------------------------------------------------------------------
+
+        {
+            const bool ok = top.commit_pending == pending && top.switch_index == switch_index &&
+                            top.cfr_bank == active && top.cfr_active == cfr_active;
+            char text[200] = "";
+            if (!ok)
+                std::snprintf(text, sizeof text, "pending %d/%d switch_index %08x/%08x bank %d/%d active %d/%d",
+                              top.commit_pending, pending, top.switch_index, switch_index, top.cfr_bank, active,
+                              top.cfr_active, cfr_active);
+            results.record(status_check, ok, text, clock);
+        }
+        {
+            const bool reached = pending && static_cast<int32_t>(index - switch_index) >= 0;
+            const bool want = reached ? !active : active;
+            results.record(tag_check, top.sample_bank == want, "sample_bank differs", clock);
+        }
+        if (cancel_due && !clear) {
+            const bool null = target ? top.null_bank1 : top.null_bank0;
+            const bool ok = !top.commit_pending && null && top.cfr_bank == active;
+            results.record(cancel_check, ok, "commit not cancelled or target not null after clear", clock);
+            cancel_due = false;
+        }
+        results.record(event_check, top.ev_switch == event, "ev_switch differs", clock);
+        {
+            const std::string diff = compare_bank(top, active, banks[active]);
+            results.record(active_check, diff.empty(), diff, clock);
+        }
+        if (!pending || !build_started) {
+            const std::string diff = compare_bank(top, target, banks[target]);
+            results.record(waiting_check, diff.empty(), diff, clock);
+        }
+
+        // build start, as the builder sees it
+        if (pending && !build_started && !clear && clock > commit_clock && !((in_use >> target) & 1u)) {
+            build_started = true;
+            start_clock = clock;
+            if (clock > commit_clock + 1) held_builds++;
+            timing_open = !building.null;
+        }
+        // build end: the target's null flag falls
+        if (pending && timing_open && build_started && clock > start_clock + 1 &&
+            !(target ? top.null_bank1 : top.null_bank0)) {
+            worst_build = std::max<long>(worst_build, static_cast<long>(clock - start_clock));
+            const long since_commit = static_cast<long>(clock - commit_clock);
+            worst_commit_to_built = std::max(worst_commit_to_built, since_commit);
+            timing_open = false;
+        }
+
+        const bool switching = pending && adv && !clear && static_cast<int32_t>(index - switch_index) >= 0;
+        if (switching) {
+            const std::string diff = compare_bank(top, target, building);
+            const std::string detail = diff.empty() ? "build never started" : diff;
+            results.record(build_check, diff.empty() && build_started, detail, clock);
+        }
+
+        if (context->gotError() && assert_check.failed == 0) {
+            results.record(assert_check, false, "a bound assertion fired", clock);
+        }
+
+        if (pending) {
+            pending_clocks++;
+            if (pending_clocks > kWatchdog) {
+                results.record(watchdog_check, false, "commit pending too long", clock);
+                break;
+            }
+        } else {
+            pending_clocks = 0;
+        }
+
+        // --------------------------------------------------------------------
+        // Edge and model update
+        // --------------------------------------------------------------------
+
+        top.clk = 1;
+        top.eval();
+        context->timeInc(1);
+
+        event = switching;
+        for (int b = 0; b < 2; ++b)
+            if (drain[b] > 0) drain[b]--;
+
+        if (clear) {
+            if (pending || commit) {
+                banks[target].null = true;
+                banks[target].taps_known = false;
+                if (build_started || commit) banks[target].thresh_known = false;
+                cancels++;
+                cancel_due = true;
+                if (commit) commits_in_clear++;
+                commit_wait = stim.range(1, 50);
+            }
+            if (commit) {
+                switch_index = index + kDelay;
+                commits++;
+            }
+            pending = false;
+            timing_open = false;
+            drain[0] = drain[1] = 0;
+        } else if (commit) {
+            pending = true;
+            switch_index = index + kDelay;
+            building = reference(shadow, stats);
+            build_started = false;
+            commit_clock = clock;
+            commits++;
+            pending_clear_planned = stim.chance(0.08);
+            const int enabled = (shadow.enable[0] ? 1 : 0) + (shadow.enable[1] ? 1 : 0);
+            carriers_seen[enabled]++;
+            if (building.null) null_builds++;
+            if (kind == "sinc") kinds_sinc++;
+            if (kind == "random") kinds_random++;
+            if (kind == "saturating") kinds_saturating++;
+            if (kind == "non-positive") kinds_nonpositive++;
+        }
+
+        if (switching) {
+            banks[target] = building;
+            drain[active] = stim.drain_hold();
+            active = target;
+            cfr_active = !building.null;
+            pending = false;
+            switches++;
+            commit_wait = stim.chance(0.5) ? 0 : stim.range(1, 400);
+        }
+
+        index = clear ? 0 : (adv ? index + 1 : index);
+
+        top.clk = 0;
+        top.eval();
+    }
+
+    if (switches + cancels < kCommits) {
+        results.record(watchdog_check, false, "run ended before all commits finished", clock);
+    } else {
+        results.record(watchdog_check, true, "", clock);
+    }
+    if (!context->gotError()) results.record(assert_check, true, "", clock);
+
+    top.final();
+
+    // ------------------------------------------------------------------------
+    // Summary
+    // ------------------------------------------------------------------------
+
+    std::printf("builder: %llu clocks, %d commits, %d switches, %d cancelled by clear (%d commits in clear), "
+                "%d clears while idle\n",
+                static_cast<unsigned long long>(clock), commits, switches, cancels, commits_in_clear, clears_idle);
+    std::printf("builder: settings %d windowed sinc, %d random, %d saturating, %d non-positive denominator\n",
+                kinds_sinc, kinds_random, kinds_saturating, kinds_nonpositive);
+    std::printf("builder: carriers enabled 0/1/2: %d/%d/%d, null banks %d, saturated weights %d, saturated taps %d\n",
+                carriers_seen[0], carriers_seen[1], carriers_seen[2], null_builds, stats.saturated_weights,
+                stats.saturated_taps);
+    std::printf("builder: %d builds waited for bank_in_use, worst build %ld clocks, worst commit to built %ld clocks\n",
+                held_builds, worst_build, worst_commit_to_built);
+
+    // monitors checked on every clock count once, events count each time
+    const Check* monitors[] = {&status_check, &tag_check, &event_check, &active_check, &waiting_check,
+                               &assert_check, &watchdog_check};
+    const Check* events[] = {&build_check, &cancel_check};
+    long passed = 0;
+    long failed = 0;
+    for (const Check* check : monitors) {
+        std::printf("  %-22s %8ld clocks passed %6ld failed\n", check->name, check->passed, check->failed);
+        if (check->failed > 0) {
+            std::printf("FAIL %s\n", check->name);
+            failed++;
+        } else {
+            passed++;
+        }
+    }
+    for (const Check* check : events) {
+        std::printf("  %-22s %8ld passed        %6ld failed\n", check->name, check->passed, check->failed);
+        passed += check->passed;
+        failed += check->failed;
+    }
+    if (build_check.passed == 0) {
+        std::printf("FAIL no built bank was compared\n");
+        failed++;
+    }
+    std::printf("builder: %ld passed, %ld failed\n", passed, failed);
+    return failed == 0 ? 0 : 1;
+}
