@@ -1,0 +1,1 @@
+rtl/common/hld_ram_sp.v
