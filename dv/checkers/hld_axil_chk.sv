@@ -1,0 +1,174 @@
+// ============================================================================
+// hld_axil_chk.sv : AXI4-Lite slave protocol and latency checker
+// ============================================================================
+
+module hld_axil_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [15:0] s_axil_awaddr,
+    input logic        s_axil_awvalid,
+    input logic        s_axil_awready,
+    input logic [31:0] s_axil_wdata,
+    input logic        s_axil_wvalid,
+    input logic        s_axil_wready,
+    input logic [ 1:0] s_axil_bresp,
+    input logic        s_axil_bvalid,
+    input logic        s_axil_bready,
+    input logic [15:0] s_axil_araddr,
+    input logic        s_axil_arvalid,
+    input logic        s_axil_arready,
+    input logic [31:0] s_axil_rdata,
+    input logic [ 1:0] s_axil_rresp,
+    input logic        s_axil_rvalid,
+    input logic        s_axil_rready,
+    input logic        irq
+);
+
+    // ------------------------------------------------------------------------
+    // Outstanding transfers
+    // ------------------------------------------------------------------------
+    logic aw_handshake;
+    logic w_handshake;
+    logic b_handshake;
+    logic ar_handshake;
+    logic r_handshake;
+    logic aw_held;
+    logic w_held;
+    logic ar_held;
+    logic pair_done;
+    logic run;
+
+    // The ports leave reset one clock after rst_n is sampled high
+    always_ff @(posedge clk) run <= rst_n;
+
+    assign aw_handshake = s_axil_awvalid && s_axil_awready;
+    assign w_handshake  = s_axil_wvalid && s_axil_wready;
+    assign b_handshake  = s_axil_bvalid && s_axil_bready;
+    assign ar_handshake = s_axil_arvalid && s_axil_arready;
+    assign r_handshake  = s_axil_rvalid && s_axil_rready;
+
+    // The second of the address and data handshakes
+    assign pair_done    = (aw_handshake && (w_held || w_handshake)) || (w_handshake && aw_held);
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            aw_held <= 1'b0;
+            w_held  <= 1'b0;
+            ar_held <= 1'b0;
+        end else begin
+            if (aw_handshake) aw_held <= 1'b1;
+            if (w_handshake) w_held <= 1'b1;
+            if (b_handshake) begin
+                aw_held <= 1'b0;
+                w_held  <= 1'b0;
+            end
+            if (ar_handshake) ar_held <= 1'b1;
+            if (r_handshake) ar_held <= 1'b0;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Reset
+    // ------------------------------------------------------------------------
+    a_reset_quiet :
+    assert property (@(posedge clk) !rst_n |=>
+        !s_axil_awready && !s_axil_wready && !s_axil_arready &&
+        !s_axil_bvalid && !s_axil_rvalid && !irq);
+
+    a_reset_exit_ready :
+    assert property (@(posedge clk) $rose(
+        rst_n
+    ) |=> s_axil_awready && s_axil_wready && s_axil_arready);
+
+    // ------------------------------------------------------------------------
+    // Handshake rules
+    // ------------------------------------------------------------------------
+    a_aw_hold :
+    assert property (@(posedge clk) disable iff (!rst_n || !run)
+        s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+        s_axil_awaddr
+    ));
+
+    a_w_hold :
+    assert property (@(posedge clk) disable iff (!rst_n || !run)
+        s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+        s_axil_wdata
+    ));
+
+    a_ar_hold :
+    assert property (@(posedge clk) disable iff (!rst_n || !run)
+        s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+        s_axil_araddr
+    ));
+
+    a_b_hold :
+    assert property (@(posedge clk) disable iff (!rst_n || !run)
+        s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+        s_axil_bresp
+    ));
+
+    a_r_hold :
+    assert property (@(posedge clk) disable iff (!rst_n || !run)
+        s_axil_rvalid && !s_axil_rready |=>
+        s_axil_rvalid && $stable(
+        s_axil_rdata
+    ) && $stable(
+        s_axil_rresp
+    ));
+
+    a_b_after_aw_w :
+    assert property (@(posedge clk) disable iff (!rst_n || !run) s_axil_bvalid |-> aw_held && w_held);
+
+    a_r_after_ar :
+    assert property (@(posedge clk) disable iff (!rst_n || !run) s_axil_rvalid |-> ar_held);
+
+    a_resp_code :
+    assert property (@(posedge clk) disable iff (!rst_n || !run)
+        (s_axil_bvalid |-> (s_axil_bresp == 2'b00 || s_axil_bresp == 2'b10)) and
+        (s_axil_rvalid |-> (s_axil_rresp == 2'b00 || s_axil_rresp == 2'b10)));
+
+    // One outstanding transfer per channel, ready exactly while none is held
+    a_awready_idle :
+    assert property (@(posedge clk) disable iff (!rst_n || !run) s_axil_awready == !aw_held);
+
+    a_wready_idle :
+    assert property (@(posedge clk) disable iff (!rst_n || !run) s_axil_wready == !w_held);
+
+    a_arready_idle :
+    assert property (@(posedge clk) disable iff (!rst_n || !run) s_axil_arready == !ar_held);
+
+    // ------------------------------------------------------------------------
+    // Latencies
+    // ------------------------------------------------------------------------
+    a_write_latency :
+    assert property (@(posedge clk) disable iff (!rst_n || !run)
+        pair_done |=> !s_axil_bvalid ##1 s_axil_bvalid);
+
+    a_read_latency :
+    assert property (@(posedge clk) disable iff (!rst_n || !run)
+        ar_handshake |=> !s_axil_rvalid ##1 s_axil_rvalid);
+
+endmodule
+
+bind hld_regfile hld_axil_chk u_hld_axil_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awaddr (s_axil_awaddr),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wdata  (s_axil_wdata),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_araddr (s_axil_araddr),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rresp  (s_axil_rresp),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .irq           (irq)
+);
