@@ -46,29 +46,29 @@ module hld_builder_chk (
     localparam logic [31:0] WEIGHT_MAX = 32'hFFFF_FFFF;
     localparam int BANK_ALL = `HLD_PULSE_BANK_W + 2 * `HLD_CFR_THRESH_W + 1;
 
-    wire build_busy = (build_state != BUILD_IDLE);
-    wire switch_now = commit_pending && adv && !clear && (sample_bank != cfr_bank);
-    wire signed [31:0] distance = sample_index - switch_index;
-    wire reached = (distance >= 0);
-    wire [31:0] commit_switch = sample_index + `HLD_CFR_SWITCH_DELAY;
-    wire [BANK_ALL-1:0] bank0 = {pulse_bank0, thresh1_bank0, thresh2_bank0, null_bank0};
-    wire [BANK_ALL-1:0] bank1 = {pulse_bank1, thresh1_bank1, thresh2_bank1, null_bank1};
-    wire [ENTRY_W-1:0] centre0 = pulse_bank0[CENTRE*ENTRY_W+:ENTRY_W];
-    wire [ENTRY_W-1:0] centre1 = pulse_bank1[CENTRE*ENTRY_W+:ENTRY_W];
-    wire active_null = cfr_bank ? null_bank1 : null_bank0;
+    wire                       build_busy = (build_state != BUILD_IDLE);
+    wire signed [        31:0] lead = sample_index - switch_index + 1;
+    wire                       reached = (lead >= 0);
+    wire                       switch_now = commit_pending && adv && !clear && reached;
+    wire        [        31:0] commit_switch = sample_index + `HLD_CFR_SWITCH_DELAY;
+    wire        [BANK_ALL-1:0] bank0 = {pulse_bank0, thresh1_bank0, thresh2_bank0, null_bank0};
+    wire        [BANK_ALL-1:0] bank1 = {pulse_bank1, thresh1_bank1, thresh2_bank1, null_bank1};
+    wire        [ ENTRY_W-1:0] centre0 = pulse_bank0[CENTRE*ENTRY_W+:ENTRY_W];
+    wire        [ ENTRY_W-1:0] centre1 = pulse_bank1[CENTRE*ENTRY_W+:ENTRY_W];
+    wire                       active_null = cfr_bank ? null_bank1 : null_bank0;
 
     // ------------------------------------------------------------------------
     // Previous clock
     // ------------------------------------------------------------------------
 
-    logic clear_q;
-    logic pending_q;
-    logic switch_q;
-    logic cfr_bank_q;
-    logic [1:0] in_use_q;
-    logic [31:0] commit_switch_q;
-    logic [BANK_ALL-1:0] bank0_q;
-    logic [BANK_ALL-1:0] bank1_q;
+    logic                      clear_q;
+    logic                      pending_q;
+    logic                      switch_q;
+    logic                      cfr_bank_q;
+    logic       [         1:0] in_use_q;
+    logic       [        31:0] commit_switch_q;
+    logic       [BANK_ALL-1:0] bank0_q;
+    logic       [BANK_ALL-1:0] bank1_q;
 
     always_ff @(posedge clk) begin
         clear_q         <= clear;
@@ -100,15 +100,15 @@ module hld_builder_chk (
     assert property (@(posedge clk) disable iff (!rst_n) commit && !clear |=> commit_pending)
     else $error("hld_builder_chk: accepted commit is not pending");
 
-    a_tag_before_switch :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        commit_pending && sample_bank != cfr_bank |-> reached)
-    else $error("hld_builder_chk: new bank tagged before the switch sample");
+    a_tag_active :
+    assert property (@(posedge clk) disable iff (!rst_n) sample_bank == cfr_bank)
+    else $error("hld_builder_chk: sample tagged with a bank that is not active");
 
-    a_tag_at_switch :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        commit_pending && reached |-> sample_bank != cfr_bank)
-    else $error("hld_builder_chk: switch sample not tagged with the new bank");
+    a_switch_at_sample :
+    assert property (@(posedge clk) disable iff (!rst_n) switch_now |=> cfr_bank != $past(
+        cfr_bank
+    ) && !commit_pending)
+    else $error("hld_builder_chk: bank not switched as SAMPLE_INDEX reaches the switch sample");
 
     a_switch_event :
     assert property (@(posedge clk) disable iff (!rst_n)

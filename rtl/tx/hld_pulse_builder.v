@@ -120,12 +120,15 @@ module hld_pulse_builder (
     // Switch sample and bank tag
     // ------------------------------------------------------------------------
 
-    wire [ INDEX_W-1:0] switch_distance = sample_index - switch_index_reg;
-    wire                reached = pending_reg & ~switch_distance[INDEX_W-1];
-    wire                switching = reached & adv & ~clear;
+    // The bank switches in the advance that takes sample s_sw - 1, so the
+    // commit stops pending as SAMPLE_INDEX reaches s_sw and the switch sample
+    // itself is tagged with the new active bank.
+    wire [ INDEX_W-1:0] switch_lead = sample_index - switch_index_reg + 1'b1;
+    wire                last_old = pending_reg & ~switch_lead[INDEX_W-1];
+    wire                switching = last_old & adv & ~clear;
     wire                build_bank = ~active_bank_reg;
 
-    assign sample_bank = reached ? build_bank : active_bank_reg;
+    assign sample_bank = active_bank_reg;
 
     // ------------------------------------------------------------------------
     // Shadow fields

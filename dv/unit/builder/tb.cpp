@@ -487,8 +487,7 @@ int main(int argc, char** argv) {
             results.record(status_check, ok, text, clock);
         }
         {
-            const bool reached = pending && static_cast<int32_t>(index - switch_index) >= 0;
-            const bool want = reached ? !active : active;
+            const bool want = active;
             results.record(tag_check, top.sample_bank == want, "sample_bank differs", clock);
         }
         if (cancel_due && !clear) {
@@ -523,7 +522,7 @@ int main(int argc, char** argv) {
             timing_open = false;
         }
 
-        const bool switching = pending && adv && !clear && static_cast<int32_t>(index - switch_index) >= 0;
+        const bool switching = pending && adv && !clear && static_cast<int32_t>(index + 1u - switch_index) >= 0;
         if (switching) {
             const std::string diff = compare_bank(top, target, building);
             const std::string detail = diff.empty() ? "build never started" : diff;
