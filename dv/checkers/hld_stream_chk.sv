@@ -193,6 +193,7 @@ module hld_tx_path_chk (
     input wire        clk,
     input wire        rst_n,
     input wire        path_reset,
+    input wire        run,
     input wire        adv,
     input wire [ 1:0] out_count,
     input wire        out_push,
@@ -217,7 +218,7 @@ module hld_tx_path_chk (
 
     // Flow control
     a_adv :
-    assert property (@(posedge clk) disable iff (!rst_n) adv == (out_count < 2'd2 && !path_reset))
+    assert property (@(posedge clk) disable iff (!rst_n) adv == (out_count < 2'd2 && !path_reset && run))
     else $error("hld_tx_path_chk: adv is not output slice not full");
 
     a_take :
@@ -238,7 +239,7 @@ module hld_tx_path_chk (
 
     // Path reset
     a_reset_ready :
-    assert property (@(posedge clk) disable iff (!rst_n) path_reset |-> !s_axis_tx_tready)
+    assert property (@(posedge clk) disable iff (!rst_n) path_reset || !run |-> !s_axis_tx_tready)
     else $error("hld_tx_path_chk: s_axis_tx_tready high in path reset");
 
     a_reset_valid :
@@ -321,6 +322,7 @@ bind hld_tx_path hld_tx_path_chk u_hld_tx_path_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .path_reset       (path_reset),
+    .run              (run_reg),
     .adv              (adv),
     .out_count        (u_out_slice.count_reg),
     .out_push         (out_push),

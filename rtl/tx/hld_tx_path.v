@@ -129,8 +129,20 @@ module hld_tx_path (
     // Advance enable
     // ------------------------------------------------------------------------
     // The output slice ready is its registered not-full flag. The path reset
-    // is itself a register, so adv stays one gate after registers.
-    assign adv = out_ready & ~path_reset;
+    // is itself a register, so adv stays one gate after registers. The run
+    // register keeps the path still until the clock after rst_n is sampled
+    // high, so the reset ends on one edge for every port of the block.
+    reg                          run_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            run_reg <= 1'b0;
+        end else begin
+            run_reg <= 1'b1;
+        end
+    end
+
+    assign adv = out_ready & ~path_reset & run_reg;
 
     // ------------------------------------------------------------------------
     // Input slice
@@ -141,7 +153,7 @@ module hld_tx_path (
         .clk     (clk),
         .rst_n   (rst_n),
         .clear   (path_reset),
-        .s_tvalid(s_axis_tx_tvalid),
+        .s_tvalid(s_axis_tx_tvalid & run_reg),
         .s_tready(in_slice_ready),
         .s_tdata (s_axis_tx_tdata),
         .m_tvalid(in_slice_valid),
@@ -150,7 +162,7 @@ module hld_tx_path (
     );
 
     // Low in path reset so no transfer is accepted and dropped by the clear
-    assign s_axis_tx_tready = in_slice_ready & ~path_reset;
+    assign s_axis_tx_tready = in_slice_ready & ~path_reset & run_reg;
 
     assign taken_data       = in_slice_valid ? in_slice_data : {IQ_W{1'b0}};
     assign ev_underflow     = adv & ~in_slice_valid;

@@ -221,7 +221,10 @@ int main(int argc, char **argv) {
     dut->dpd_lut_wdata = 0;
     dut->eval();
     for (int i = 0; i < 4; ++i) tick();
+
+    // The reset ends on the first edge that samples rst_n high
     dut->rst_n = 1;
+    tick();
 
     long clock = 0;
     int reset_left = 0;
