@@ -291,7 +291,9 @@ is busy for the peaks at ``n0+1`` to ``n0+47`` and free again for a peak at
 generator and the stage's pulse counter is incremented. The generator
 latches the pulse bank of the peak sample and contributes
 ``cmul(e, P[m - n0 + 24])`` to the output samples ``m = n0-24 .. n0+23``.
-When all 8 generators are busy the peak is clipped: ``cmul(e, (65536, 0))``
+The pulse or clip of the peak at sample ``n`` is counted in the advance in
+which sample ``n + 15`` enters the stage. When all 8 generators are busy the
+peak is clipped: ``cmul(e, (65536, 0))``
 is subtracted from sample ``n0`` alone and the stage's clip counter is
 incremented.
 

@@ -1,0 +1,49 @@
+# ============================================================================
+# Makefile : path models, self-test and waveform metrics
+# ============================================================================
+
+ROOT    := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+BUILD   ?= $(ROOT)/build/model
+CXX     ?= g++
+CXXFLAGS ?= -std=c++17 -O2 -Wall -Wextra
+CASES   := nr100q256_nr40qpsk nr40q256_nr40qpsk
+
+MODEL_OBJS := $(BUILD)/hld_tx_model.o $(BUILD)/hld_double_model.o $(BUILD)/hld_case.o
+
+.PHONY: all waves selftest metrics check clean
+
+all: $(BUILD)/model_selftest $(BUILD)/model_run
+
+$(BUILD)/%.o: $(ROOT)/dv/model/%.cpp $(wildcard $(ROOT)/dv/model/*.h)
+	@mkdir -p $(BUILD)
+	$(CXX) $(CXXFLAGS) -c $< -o $@
+
+$(BUILD)/model_selftest: $(BUILD)/model_selftest.o $(MODEL_OBJS)
+	$(CXX) -o $@ $^
+
+$(BUILD)/model_run: $(BUILD)/model_run.o $(MODEL_OBJS)
+	$(CXX) -o $@ $^
+
+# Waveforms
+waves: $(BUILD)/waves/.done
+
+$(BUILD)/waves/.done: $(ROOT)/dv/scripts/gen_waves.py
+	python3 $< $(BUILD)/waves
+	touch $@
+
+selftest: $(BUILD)/model_selftest waves
+	$(BUILD)/model_selftest $(addprefix $(BUILD)/waves/,$(CASES))
+
+# Both models on every case, then PAPR and EVM against the targets
+metrics: $(BUILD)/model_run waves
+	@set -e; for c in $(CASES); do \
+	  mkdir -p $(BUILD)/out/$$c; \
+	  $(BUILD)/model_run $(BUILD)/waves/$$c $(BUILD)/out/$$c; \
+	  python3 $(ROOT)/dv/scripts/metrics.py $(BUILD)/waves/$$c \
+	    $(BUILD)/out/$$c/dac_double.txt $(BUILD)/out/$$c/dac_fixed.txt; \
+	done
+
+check: selftest metrics
+
+clean:
+	rm -rf $(BUILD)
