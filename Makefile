@@ -1,0 +1,104 @@
+# ============================================================================
+# Makefile : Headland-DFE build, lint and test targets
+# ============================================================================
+
+SHELL       := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+JOBS        ?= $(shell nproc)
+SEED        ?= 1
+WAVES_ARGS  ?= build/waves
+MODEL_ARGS  ?= build/waves/nr100q256_nr40qpsk build/waves/nr40q256_nr40qpsk
+FLOW_HOME   ?= /opt/orfs/flow
+
+TOP         := hld_dfe_top
+RTL_LIST    := rtl/hld_dfe.f
+CHK_LIST    := dv/checkers/checkers.f
+MACRO_DEF   := HLD_ASAP7_MACROS
+MACRO_MODELS := dv/models/fakeregfile_128x64.v dv/models/fakeram7_2048x39.v
+
+# .v files are read as Verilog-2005, the bound checkers as SystemVerilog
+VERILATOR_LINT := verilator --lint-only -Wall +1364-2005ext+v --top-module $(TOP)
+SLANG_LINT     := slang -Werror --top $(TOP)
+
+export JOBS SEED WAVES_ARGS MODEL_ARGS
+
+.PHONY: all lint lint-behavioural lint-macros lint-checkers test elab mutants synth clean
+
+all: lint test elab
+
+# ============================================================================
+# Lint
+# ============================================================================
+
+lint: lint-behavioural lint-macros lint-checkers
+
+lint-behavioural:
+	$(VERILATOR_LINT) -f $(RTL_LIST)
+	$(SLANG_LINT) -f $(RTL_LIST)
+
+lint-macros:
+	$(VERILATOR_LINT) +define+$(MACRO_DEF) -f $(RTL_LIST) $(MACRO_MODELS)
+	$(SLANG_LINT) -D $(MACRO_DEF) -f $(RTL_LIST) $(MACRO_MODELS)
+
+lint-checkers:
+	$(VERILATOR_LINT) --assert -f $(RTL_LIST) -f $(CHK_LIST)
+	$(SLANG_LINT) -f $(RTL_LIST) -f $(CHK_LIST)
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+test:
+	bash scripts/run_tests.sh
+
+# ============================================================================
+# Elaboration checks
+# ============================================================================
+
+elab:
+	mkdir -p build/elab
+	rm -f build/elab/*.log
+	@if ! yosys -l build/elab/elab.log -s scripts/elab.ys > /dev/null 2>&1; then \
+	    echo "elab: failed, see build/elab/elab.log"; \
+	    if [[ -f build/elab/check.log ]]; then \
+	        echo "  latches          $$(grep -c . build/elab/latches.log)"; \
+	        echo "  logic loops      $$(grep -c 'found logic loop' build/elab/check.log)"; \
+	        echo "  undriven         $$(grep -c 'is used but has no driver' build/elab/check.log)"; \
+	        echo "  multiple driven  $$(grep -c 'multiple conflicting drivers' build/elab/check.log)"; \
+	    fi; \
+	    grep -m 3 '^ERROR' build/elab/elab.log; \
+	    exit 1; \
+	fi
+	@echo "elab: no latch, logic loop, undriven or multiply driven net"
+
+# ============================================================================
+# Mutants
+# ============================================================================
+
+mutants:
+	bash scripts/run_mutants.sh
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+
+SYN_WORK    := $(CURDIR)/build/syn
+SYN_REPORTS := $(SYN_WORK)/reports/asap7/hld_dfe/base
+SYN_FLOW    := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+               WORK_HOME=$(SYN_WORK) HLD_SRC=$(SYN_WORK)/src
+
+synth:
+	rm -rf $(SYN_WORK)
+	mkdir -p $(SYN_WORK)/src
+	cp -r rtl $(SYN_WORK)/src/
+	$(SYN_FLOW) synth
+	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report_synth.tcl RUN_LOG_NAME_STEM=1_3_report
+	@echo "synth: cells and area per unit instance (um^2, including submodules)"
+	@awk '/=== design hierarchy ===/ { on = 1 } on && /^$$/ { blank++ } \
+	    on && blank < 2 { print } blank >= 2 { exit }' $(SYN_REPORTS)/synth_stat.txt
+	@echo "synth: worst paths before placement, reset port excluded"
+	@cat $(SYN_REPORTS)/synth_paths_summary.rpt
+
+clean:
+	rm -rf build

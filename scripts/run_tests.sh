@@ -1,0 +1,240 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_tests.sh : build and run the testbenches, total the results
+# ============================================================================
+
+# Every runner must end its standard output with "<name>: N passed, N failed"
+# and name each failed test on a line "FAIL <test>", because only named
+# tests can be excused by the known-failing list.
+
+set -uo pipefail
+
+JOBS=${JOBS:-$(nproc)}
+SEED=${SEED:-1}
+RUN_TIMEOUT=${RUN_TIMEOUT:-600}
+WAVES_ARGS=${WAVES_ARGS:-build/waves}
+MODEL_ARGS=${MODEL_ARGS:-}
+KNOWN_LIST=dv/known_failing.txt
+LOG_DIR=build/test
+RESULTS=$LOG_DIR/results.tsv
+CLOSING='^[A-Za-z0-9_./-]+: [0-9]+ passed, [0-9]+ failed$'
+
+mkdir -p "$LOG_DIR"
+: > "$RESULTS"
+
+# ----------------------------------------------------------------------------
+# Result bookkeeping
+# ----------------------------------------------------------------------------
+
+# record <runner> <passed> <failed> <status> [failed test names]
+record() {
+    local name=$1 passed=$2 failed=$3 status=$4
+    shift 4
+    printf '%s\t%s\t%s\t%s\t%s\n' "$name" "$passed" "$failed" "$status" "$*" >> "$RESULTS"
+    printf '%-24s %-16s %s passed, %s failed\n' "$name" "$status" "$passed" "$failed"
+}
+
+# run_binary <runner> <log stem> <command ...>
+run_binary() {
+    local name=$1 stem=$2
+    shift 2
+    local out=$stem.out err=$stem.err rc closing passed failed names
+
+    timeout "$RUN_TIMEOUT" "$@" > "$out" 2> "$err"
+    rc=$?
+    names=$(sed -n -E 's/^FAIL:?[[:space:]]+([^[:space:]:]+).*/\1/p' "$out" | tr '\n' ' ')
+    closing=$(grep -v '^[[:space:]]*$' "$out" | tail -n 1)
+
+    if [[ $rc -eq 124 ]]; then
+        record "$name" 0 1 "timeout" "$name"
+        return
+    fi
+    if ! [[ $closing =~ $CLOSING ]]; then
+        record "$name" 0 1 "no-closing-line" "$name"
+        echo "  $name exited with $rc, see $err" >&2
+        return
+    fi
+    passed=$(sed -E 's/.*: ([0-9]+) passed, ([0-9]+) failed$/\1/' <<< "$closing")
+    failed=$(sed -E 's/.*: ([0-9]+) passed, ([0-9]+) failed$/\2/' <<< "$closing")
+    if [[ $rc -ne 0 && $failed -eq 0 ]]; then
+        record "$name" "$passed" 1 "exit-$rc" "$name"
+        return
+    fi
+    if [[ $failed -gt 0 ]]; then
+        record "$name" "$passed" "$failed" "failed" "$names"
+    else
+        record "$name" "$passed" 0 "ok"
+    fi
+}
+
+# ----------------------------------------------------------------------------
+# Runners
+# ----------------------------------------------------------------------------
+
+run_unit() {
+    local name=$1 dir=dv/unit/$1 build=build/unit/$1 part
+    for part in tb.cpp files.f top.txt; do
+        if [[ ! -f $dir/$part ]]; then
+            echo "  unit/$name has no $part" >&2
+            record "unit/$name" 0 1 "incomplete" "unit/$name"
+            return
+        fi
+    done
+
+    mkdir -p "$build"
+    if ! verilator --cc --exe --build -j "$JOBS" --assert --x-assign unique --x-initial unique \
+            -Wno-fatal -f "$dir/files.f" --top-module "$(tr -d '[:space:]' < "$dir/top.txt")" \
+            "$dir/tb.cpp" -Mdir "$build" -o tb -CFLAGS "-O1 -std=c++17" \
+            > "$build/build.log" 2>&1; then
+        echo "  unit/$name does not build, see $build/build.log" >&2
+        record "unit/$name" 0 1 "build-error" "unit/$name"
+        return
+    fi
+    run_binary "unit/$name" "$build/run" "$build/tb" +verilator+rand+reset+2 "+verilator+seed+$SEED"
+}
+
+run_model() {
+    local build=build/model sources=() file
+    if [[ ! -f dv/model/model_selftest.cpp ]]; then
+        echo "  dv/model/model_selftest.cpp is missing" >&2
+        record model_selftest 0 1 "incomplete" model_selftest
+        return
+    fi
+
+    # other mains belong to other programs
+    for file in dv/model/*.cpp; do
+        if [[ $file == dv/model/model_selftest.cpp ]] || ! grep -Eq '\bint[[:space:]]+main[[:space:]]*\(' "$file"; then
+            sources+=("$file")
+        fi
+    done
+
+    mkdir -p "$build"
+    if ! g++ -O2 -std=c++17 -Isw/include -Idv/model "${sources[@]}" -o "$build/model_selftest" \
+            > "$build/build.log" 2>&1; then
+        echo "  model_selftest does not build, see $build/build.log" >&2
+        record model_selftest 0 1 "build-error" model_selftest
+        return
+    fi
+    if ! run_waves; then
+        record model_selftest 0 1 "no-waves" model_selftest
+        return
+    fi
+    # shellcheck disable=SC2086
+    run_binary model_selftest "$build/run" "$build/model_selftest" $MODEL_ARGS
+}
+
+# the waves are generated once per run
+waves_state=""
+run_waves() {
+    if [[ -z $waves_state ]]; then
+        mkdir -p build/waves
+        # shellcheck disable=SC2086
+        if python3 dv/scripts/gen_waves.py $WAVES_ARGS > build/waves/gen_waves.log 2>&1; then
+            waves_state=ok
+        else
+            echo "  gen_waves.py failed, see build/waves/gen_waves.log" >&2
+            waves_state=failed
+        fi
+    fi
+    [[ $waves_state == ok ]]
+}
+
+run_top() {
+    local build=build/tb
+    if ! run_waves; then
+        record hld_tb 0 1 "no-waves" hld_tb
+        return
+    fi
+    if ! compgen -G 'dv/tb/*.cpp' > /dev/null; then
+        echo "  dv/tb has no sources" >&2
+        record hld_tb 0 1 "incomplete" hld_tb
+        return
+    fi
+
+    mkdir -p "$build"
+    if ! verilator --cc --exe --build -j "$JOBS" --assert --x-assign unique --x-initial unique \
+            -Wno-fatal -f rtl/hld_dfe.f -f dv/checkers/checkers.f --top-module hld_dfe_top \
+            -CFLAGS "-O2 -std=c++17 -I$PWD/sw/include -I$PWD/dv/model" \
+            dv/tb/*.cpp dv/model/hld_tx_model.cpp dv/model/hld_double_model.cpp \
+            -Mdir "$build" -o hld_tb > "$build/build.log" 2>&1; then
+        echo "  hld_tb does not build, see $build/build.log" >&2
+        record hld_tb 0 1 "build-error" hld_tb
+        return
+    fi
+    run_binary hld_tb "$build/run" "$build/hld_tb" "$@" +verilator+rand+reset+2
+}
+
+# ----------------------------------------------------------------------------
+# Runner selection
+# ----------------------------------------------------------------------------
+
+runners=("$@")
+if [[ ${#runners[@]} -eq 0 ]]; then
+    for dir in dv/unit/*/; do
+        [[ -d $dir ]] && runners+=("unit/$(basename "$dir")")
+    done
+    if [[ ${#runners[@]} -eq 0 ]]; then
+        echo "  no unit testbench under dv/unit" >&2
+        record unit 0 1 "incomplete" unit
+    fi
+    runners+=(model_selftest "hld_tb --all")
+fi
+
+for runner in "${runners[@]}"; do
+    read -r -a words <<< "$runner"
+    case "${words[0]}" in
+        unit/*)          run_unit "${words[0]#unit/}" ;;
+        model_selftest)  run_model ;;
+        hld_tb)          run_top "${words[@]:1}" ;;
+        *)               echo "  unknown runner $runner" >&2
+                         record "$runner" 0 1 "unknown" "$runner" ;;
+    esac
+done
+
+# ----------------------------------------------------------------------------
+# Known failures and total
+# ----------------------------------------------------------------------------
+
+declare -A known=()
+if [[ -f $KNOWN_LIST ]]; then
+    while read -r entry reason; do
+        [[ -z $entry || $entry == '#'* ]] && continue
+        if [[ -z $reason ]]; then
+            echo "  $KNOWN_LIST names $entry without a reason" >&2
+            record known_failing 0 1 "no-reason" known_failing
+            continue
+        fi
+        known[$entry]=1
+    done < "$KNOWN_LIST"
+fi
+
+total_passed=0
+total_failed=0
+blocking=0
+while IFS=$'\t' read -r name passed failed status names; do
+    total_passed=$((total_passed + passed))
+    total_failed=$((total_failed + failed))
+    [[ $failed -eq 0 ]] && continue
+
+    excused=0
+    if [[ -n ${known[$name]:-} ]]; then
+        excused=1
+    else
+        read -r -a listed <<< "$names"
+        if [[ ${#listed[@]} -eq $failed ]]; then
+            excused=1
+            for test in "${listed[@]}"; do
+                [[ -n ${known[$test]:-} ]] || excused=0
+            done
+        fi
+    fi
+    if [[ $excused -eq 1 ]]; then
+        echo "known failing in $name: ${names:-$name}"
+    else
+        echo "FAILING in $name ($status): ${names:-unnamed}"
+        blocking=1
+    fi
+done < "$RESULTS"
+
+echo "test: $total_passed passed, $total_failed failed"
+exit $blocking

@@ -1,0 +1,60 @@
+# ============================================================================
+# config.mk : OpenROAD flow settings for Headland-DFE on ASAP7
+# ============================================================================
+
+HLD_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+HLD_REPO    := $(abspath $(HLD_SYN_DIR)/..)
+HLD_SRC     ?= $(HLD_REPO)
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+
+export PLATFORM             = asap7
+export DESIGN_NAME          = hld_dfe_top
+export DESIGN_NICKNAME      = hld_dfe
+
+HLD_FILES := $(shell cd $(HLD_SRC) && bash $(HLD_REPO)/scripts/flist.sh rtl/hld_dfe.f)
+ifeq ($(strip $(HLD_FILES)),)
+  $(error config.mk: rtl/hld_dfe.f lists no source under $(HLD_SRC))
+endif
+
+export VERILOG_FILES        = $(addprefix $(HLD_SRC)/,$(HLD_FILES))
+export VERILOG_INCLUDE_DIRS = $(HLD_SRC)/rtl/include
+export VERILOG_DEFINES      = -D HLD_ASAP7_MACROS
+export SDC_FILE             = $(HLD_SYN_DIR)/constraints.sdc
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+
+export SYNTH_HDL_FRONTEND   = slang
+export SYNTH_ARGS           = -noabc
+export ADDER_MAP_FILE       =
+
+# Every unit is kept as its own module so that the cell report gives the
+# area of each unit.
+export SYNTH_HIERARCHICAL   = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 0
+
+# ----------------------------------------------------------------------------
+# Memories
+# ----------------------------------------------------------------------------
+
+# The flow refuses a memory above 4,096 bits, so HLD_ASAP7_MACROS maps the
+# large arrays onto these macros.
+export ADDITIONAL_LEFS      = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+                              $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS      = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+                              $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export GDS_ALLOW_EMPTY      = fake.*
+export MACRO_PLACE_HALO     = 2 2
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+
+export CORNER               = WC
+export CORNERS              = WC BC
+export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
