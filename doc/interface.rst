@@ -700,12 +700,18 @@ registers sit at ``0x0200 + 0x40*p`` plus the offset.
 +------------------+-----------------------+------+--------+----------------------------------+
 | 0x0134           | ``ENG_STATUS``        | RO   | 0      | [1:0] path in capture, [2]       |
 |                  |                       |      |        | capture busy, [4:3] path in      |
-|                  |                       |      |        | solve, [5] solve busy            |
+|                  |                       |      |        | solve, [5] solve busy, [7:6]     |
+|                  |                       |      |        | path of the last solve, [13:8]   |
+|                  |                       |      |        | highest bin of the last capture  |
 +------------------+-----------------------+------+--------+----------------------------------+
 | 0x0138           | ``ENG_SLOT_INDEX``    | RO   | 0      | Slots since the engine reset     |
 +------------------+-----------------------+------+--------+----------------------------------+
 | 0x0180 + 4j      | ``ENG_BASIS[j]``      | RW   | 0      | [2:0] term, [5:3] power,         |
 |                  |                       |      |        | ``j = 0 .. 31``                  |
++------------------+-----------------------+------+--------+----------------------------------+
+| 0x01C0 + 4t      | ``ENG_TERM_CFG[t]``   | RW   | 0      | [2:1] ``SIG_DELAY``, [4:3]       |
+|                  |                       |      |        | ``ENV_DELAY`` of term ``t`` in   |
+|                  |                       |      |        | the sets the engine loads        |
 +------------------+-----------------------+------+--------+----------------------------------+
 | +0x00            | ``MODE``              | RW   | 0      | [1:0] 0 OFF, 1 MONITOR, 2 ADAPT  |
 +------------------+-----------------------+------+--------+----------------------------------+
@@ -754,127 +760,268 @@ The windows of the engine are listed in the table below.
 +=========================+======+===========================================+
 | 0x0400 + 0x100p + 8j    | RW   | Coefficient store, starting vector of     |
 | (+0 re, +4 im)          |      | path ``p``, basis ``j``, signed 24-bit,   |
-|                         |      | scale 2^-16. Refused in ADAPT.            |
+|                         |      | scale 2^-16. Writes refused in ADAPT.     |
 +-------------------------+------+-------------------------------------------+
 | 0x8000 + 16k            | RO   | Normal equations of the last accumulated  |
 | (+0 re, +4 im, +8 exp)  |      | capture, entry ``k = 0 .. 559`` (upper    |
-|                         |      | triangle row by row, then ``Phi^H e``)    |
+|                         |      | triangle row by row, then ``B``)          |
 +-------------------------+------+-------------------------------------------+
-| 0xA400 + 8j             | RO   | Solver result ``dc`` of the last solve,   |
-| (+0 re, +4 im)          |      | signed 32-bit, scale 2^-24                |
+| 0xA400 + 8j             | RO   | Vector ``cn`` of the last solve, signed   |
+| (+0 re, +4 im)          |      | 24-bit, scale 2^-16                       |
 +-------------------------+------+-------------------------------------------+
+| 0xA800 + 0x100p + 8j    | RO   | Last good vector of path ``p``            |
+| (+0 re, +4 im)          |      |                                           |
++-------------------------+------+-------------------------------------------+
+
+Reads of these windows may take up to 64 clocks, so ``rvalid`` rises
+between two and 64 clocks after the AR handshake for them. Every other read
+keeps the timing of section 5.1.
 
 6. Adaptation engine
 ====================
 
+The engine refreshes the predistortion tables of one path at a time. A job
+of path ``p`` captures 4,096 transmit samples at the actuator input of
+``p`` and 4,096 observed samples of its PA, aligns them, builds the normal
+equations of a least-squares fit, solves them and loads the converted
+tables into the inactive bank of ``p``. All arithmetic below is on exact
+integers unless a rounding is written.
+
 6.1 Slots and scheduling
 ------------------------
 
-The engine works in slots of ``ENG_SLOT_LEN`` clocks counted from the end of
-the engine reset. Each path's refresh is a periodic job with period ``T``,
-relative deadline ``D`` and phase ``P`` in slots. Job ``k`` of a path is
-released at slot ``P + k*T`` with absolute deadline ``P + k*T + D``. At each
-slot boundary ``t`` the scheduler does the following, in this order:
+The engine counts clocks in slots of ``ENG_SLOT_LEN`` clocks. Slot 0 starts
+in the first clock after the engine reset (or ``rst_n``) ends, and
+``ENG_SLOT_INDEX`` reads the current slot ``t``. Writes to ``ENG_SLOT_LEN``
+take effect at the next slot boundary.
 
-1. It releases the due jobs. A job released while the previous job of the
-   same path has not completed is dropped and counted as a deadline miss,
-   and its slot stays idle.
-2. For each pending job it computes the slack ``d - t - 2``. A job with
-   negative slack is dropped and counted as a deadline miss. The minimum
-   slack of each path is kept in ``MIN_SLACK``.
-3. It dispatches the pending job with the earliest absolute deadline, the
-   lowest path number on a tie, unless that path's previous job is still
-   completing.
+Each path has a period ``T``, a relative deadline ``D`` and a phase ``P``
+in slots (``JOB_PERIOD``, ``JOB_DEADLINE``, ``JOB_PHASE``). A path whose
+effective mode is MONITOR or ADAPT and which is not quarantined releases a
+job at every slot ``t = P + k*T`` (``k = 0, 1, ...``) with absolute
+deadline ``d = t + D``. At each slot boundary the scheduler acts in this
+order:
 
-The capture, alignment and accumulation of a job run in its dispatch slot.
-The solve, conversion and LUT load run in the next slot, in parallel with
-the next job's capture. A job completes when its new set takes effect at
-the swap boundary, or when it ends without a set. A completion after the
-absolute deadline is counted as a miss. Work unfinished at a slot end is
-aborted as an overrun. With the defaults every job is dispatched at its
-release, so the capture instants of a path do not depend on the others.
+1. Jobs end. Work of the previous slot that is unfinished is aborted as an
+   overrun (section 6.7).
+2. Jobs are released. A job released while the previous job of the same
+   path has not completed is dropped, a deadline miss is counted and the
+   slot stays idle for that path.
+3. Each pending job gets the slack ``d - t - 2``. A job with negative slack
+   is dropped and counted as a deadline miss. ``MIN_SLACK`` keeps the
+   smallest slack seen for the path (reset value 127, signed 8 bits).
+4. The pending job with the earliest ``d`` is dispatched, the lowest path
+   number on a tie, unless that path's previous job is still in its solve
+   slot or waiting for its swap. At most one job is dispatched per slot.
 
-The boundary period of a path in ADAPT mode must be at most 17,280 beats
-at the default slot length and period (2 ms less four slots). The sum of
-``ENG_SETTLE`` and ``ENG_OBS_OFFSET`` must be at most 4,096 beats so the
-capture fits in its slot.
+A dispatched job captures, aligns and accumulates in its dispatch slot, and
+solves, converts and loads in the next slot, in parallel with the next
+job's capture. It completes when the swap that it armed takes effect, or at
+the end of its last slot when it arms no swap. A completion in a slot later
+than ``d`` counts a deadline miss. ``COMPLETE_COUNT`` counts completions.
+
+With the default period of 4 slots and phases 0 to 3, each path is
+dispatched in every fourth slot, so a path's capture instants do not depend
+on the other paths. The refresh interval of a path is then 4 slots plus
+the wait of its swap for the boundary beat, so the boundary period of a
+path in ADAPT must be at most 17,280 beats at the default slot length.
 
 6.2 Capture
 -----------
 
-At the start of a dispatch slot ``obs_path_sel`` changes to the dispatched
-path and the next ``ENG_SETTLE`` observed beats are discarded. The capture
-does not start while a swap is armed on the path. The swap is applied
-first, and a swap request made during a capture waits for its end. The
-capture then takes 2,048 beats (4,096 samples) from the actuator input of
-the path and, ``ENG_OBS_OFFSET`` beats after the first of them, 2,048
-observed beats. ``CAPTURE_INDEX`` reports the sample index of the first
-transmit beat. Every beat of the transmit window must be a real sample on
-consecutive advances, or the job ends with a capture-gap fault. Every clock
-of the observed window must carry a valid observed beat, or the job ends
-with a feedback-loss fault.
+At the start of the dispatch slot ``obs_path_sel`` becomes ``p`` and the
+next ``ENG_SETTLE`` valid observed beats are discarded. The transmit
+capture then starts at the first advance of path ``p`` at which no swap is
+armed on ``p``. A software swap request of ``p`` made while the capture is
+waiting or running is held and handed to the path when the capture ends.
+``CAPTURE_INDEX`` reports the sample index of the first captured beat.
 
-The capture is checked in 512-sample segments. A segment whose transmit
-power is below ``ENG_TX_POWER_MIN`` ends the job with the no-signal
-outcome, which keeps the set, counts no fault and resets nothing. Otherwise
-a segment whose observed power is below ``ENG_OBS_POWER_MIN`` is a
-feedback-loss fault, and one with more than ``ENG_SAT_LIMIT`` samples at
-full scale is a saturation fault.
+The transmit window is the 2,048 beats at the actuator input of ``p`` on
+2,048 consecutive clocks, starting with the first. Every one of these
+clocks must be an advance of ``p`` with a real beat, otherwise the job ends
+with a capture-gap fault. The observed window is the 2,048 clocks starting
+``ENG_OBS_OFFSET`` clocks after the first transmit clock. Each of them must
+carry a valid observed beat, otherwise the job ends with a feedback-loss
+fault. Beat ``k`` of a window gives samples ``2k`` and ``2k+1``, called
+``u(n)`` for the transmit window and ``y(n)`` for the observed window.
 
-6.3 Alignment, accumulation and solve
--------------------------------------
+Each window is checked in 8 segments of 512 samples as it is captured. With
+``Pu`` and ``Py`` the sums of ``I^2 + Q^2`` over a segment:
 
-The integer lag is the peak of the complex cross-correlation over 1,024
-samples and 65 lags around ``ENG_OBS_OFFSET``. A peak below
-``ENG_CORR_MIN`` or on the window edge is an alignment fault. The
-fractional delay, found by a parabolic fit at 1/32 sample, is applied by an
-8-tap fractional-delay filter. The loop gain ``g`` takes its phase from the
-least-squares fit and its magnitude from ``GAIN_REF`` (latched from the
-fit at the first ADAPT capture when ``GAIN_REF`` is 0), so a gain drift of
-the loop appears in the error and is corrected rather than refitted away.
-The error is ``e(n) = g*y(n) - u(n)`` and its energy against the transmit
-energy gives the NMSE of the applied set.
+* a transmit segment with ``(Pu >> 25) < ENG_TX_POWER_MIN`` ends the job with
+  the no-signal outcome, which is not a fault;
+* an observed segment with ``(Py >> 25) < ENG_OBS_POWER_MIN`` is a
+  feedback-loss fault;
+* an observed segment with more than ``ENG_SAT_LIMIT`` samples that have a
+  component at -32768 or 32767 is a saturation fault.
 
-The basis functions are ``phi_j(n) = u(n - m_j) * r(idx(n - l_j))^p_j`` for
-the basis table entries ``j``, with ``r(i) = (i + 0.5)/64``. The
-accumulator builds the upper triangle of ``Phi^H Phi`` and ``Phi^H z``,
-where ``z`` is the output of the applied set as loaded (including filled
-bins) minus ``mu*e``. The solver therefore fits the new coefficients
-directly to the set that was on air, and a set filled above its highest
-reached bin never makes the stored polynomial disagree with the loaded
-LUT. The highest bin reached in the capture is recorded. The solver
-equilibrates by powers of two, adds ``ENG_LAMBDA`` to the diagonal and
-factors by Cholesky. A non-positive pivot is a solver fault. The
-conversion evaluates ``LUT_t[i]`` for every bin. Bins above the highest
-reached bin take that bin's entry, and an out-of-range entry in a reached
-bin is a conversion fault with nothing loaded.
+A check acts at the end of its segment. The job ends at the first fault or
+outcome in time.
 
-6.4 Health monitor and rollback
--------------------------------
+6.3 Alignment
+-------------
 
-In ADAPT mode the NMSE of a capture judges the set applied during it. Only
-a candidate can diverge. A candidate whose NMSE exceeds the last good NMSE
-by more than ``ENG_NMSE_MARGIN``, or exceeds ``ENG_NMSE_CEILING``, is rolled
-back: the swap back to the bank with the last good set is armed and nothing
-is solved from the capture. A capture fault, feedback loss, saturation or
-alignment fault that ends a job while an unjudged candidate is applied also
-arms the swap back to the last good bank. A capture taken with the last good
-set applied replaces the reference NMSE and always solves a new candidate.
-Each fault increments ``FAULT_COUNT`` and the consecutive-fault count. At
-``ENG_FAULT_LIMIT`` the path is quarantined with its last good set applied
-and gets no jobs until ``QUARANTINE_CLEAR``. Nothing the engine does for one
-path writes any state of another path.
+Lag. For ``L = 0 .. 64``, ``c(L) = sum over n = 0..1023 of u(n) *
+conj(y(n + L))`` and ``cm(L) = (c(L).re >>> 16)^2 + (c(L).im >>> 16)^2``.
+``Lp`` is the ``L`` with the largest ``cm``, the lowest on a tie. With ``Eu``
+the sum of ``|u(n)|^2`` and ``Ey`` the sum of ``|y(n + 32)|^2``, both over
+``n = 0..1023`` and shifted right by 16, the job ends with an alignment
+fault when ``Lp < 4``, ``Lp > 60`` or ``cm(Lp) * 2^32 < ENG_CORR_MIN^2 * Eu *
+Ey``.
 
-6.5 Modes and ownership
+Fractional delay. With ``a = cm(Lp-1)``, ``m = cm(Lp)``, ``b = cm(Lp+1)`` and
+``den = 2*(2m - a - b)``, ``q = floor((64*|b - a| + den) / (2*den))`` by
+the sequential divider and ``f32 = sign(b - a) * min(q, 16)`` (0 when
+``den = 0``). The delay in 1/32 sample is ``dl = 32*Lp + f32``, split into
+``Li = dl >> 5`` and ``f = dl & 31``.
+
+Filter. The aligned observation for ``n = 0 .. 3967`` is
+
+``ya(n) = sat16((sum over k = 0..7 of FD[f][k] * y(n + Li - 3 + k) + 2^14) >>> 15)``
+
+per component. ``FD[f][k] = round(32768 * h(f, k) / sum over k of h(f, k))``
+with ``x = k - 3 - f/32`` and ``h = sinc(x) * (0.54 + 0.46*cos(pi*x/4))``.
+
+Gain. With ``cg = sum over n = 0..3967 of u(n) * conj(ya(n))``, the vector
+``(X, Y) = (cg.re >>> s, cg.im >>> s)`` is formed with the smallest ``s >=
+0`` that makes both components lie in [-2^17, 2^17). The loop gain
+``g = (gr, gi)`` at scale 2^15 is the CORDIC of section 4.1 applied to
+``I = X``, ``Q = Y`` with ``X = I``, ``Y = Q`` (no factor 4) and ``U = (G *
+39797 + 2^15) >> 16``, where ``G`` is ``GAIN_REF``, giving ``gr = U`` and
+``gi = V``. The gain therefore has the phase of ``cg`` and the magnitude
+``G``, so a drift of the loop gain shows in the error. When ``GAIN_REF`` is 0
+at an ADAPT capture, ``G = min(65535, floor(2^15 * Xm * 39797 * 2^s / (2^16
+* Eya)))`` is used and written to ``GAIN_REF``, where ``Xm`` is the final
+``X`` of the CORDIC and ``Eya`` the sum of ``|ya(n)|^2``.
+
+Error and NMSE. For ``n = 0 .. 3967``,
+
+``e(n) = ((cmul(g, ya(n)) + 2^14) >>> 15) - u(n)``
+
+per component, and ``Ee``, ``Eu2`` are the sums of ``|e(n)|^2`` and
+``|u(n)|^2``. ``LOG(x)`` of a positive integer is ``256*k + LT[j]`` with
+``k = bitlen(x) - 1``, ``j`` the six bits below the leading one (zeros
+appended when ``k < 6``) and ``LT[j] = round(256*log2(1 + j/64))``. The NMSE
+is ``LAST_NMSE = ((LOG(Ee) - LOG(Eu2)) * 771) >>> 8`` in dB at scale 2^-8
+(``Ee = 0`` counts as ``LOG = 0``).
+
+6.4 Normal equations
+--------------------
+
+The basis table holds ``ENG_NUM_BASIS`` entries ``j``, each with a term
+``t_j`` and a power ``p_j``. Term ``t`` has the signal delay ``m_t`` and the
+envelope delay ``l_t`` of ``ENG_TERM_CFG[t]``. With ``idx`` the magnitude
+index of section 4.4 computed on ``u`` and ``R[i][p] = round(32768 * ((i +
+0.5)/64)^p)``, for ``n = 3 .. 3967``:
+
+``phi_j(n) = (u(n - m_j) * R[idx(n - l_j)][p_j] + 2^14) >>> 15``
+
+``phiF_j(n)`` is the same with ``min(idx(n - l_j), H)``, where ``H`` is the
+highest bin of the set that was applied during the capture.
+
+The target of the fit is ``z(n) = xa(n) - ((mu * e(n) + 2^14) >>> 15)`` with
+``mu = ENG_MU`` and ``xa(n) = (sum over j of cmul(c_j, phiF_j(n)) + 2^15) >>>
+16``, where ``c`` is the coefficient vector of the applied set. ``xa`` is the
+output of the applied set as loaded, filled bins included, so a set filled
+above its highest reached bin never leaves the stored vector and the loaded
+tables disagreeing.
+
+The accumulator forms ``A[i][j] = sum over n of conj(phi_i(n)) *
+phi_j(n)`` for ``i <= j`` and ``B[i] = sum over n of conj(phi_i(n)) *
+z(n)``. Each entry is stored in block floating point as two 32-bit
+mantissas and an exponent ``s``: the smallest ``s >= 0`` for which both
+``re >>> s`` and ``im >>> s`` lie in [-2^31, 2^31). Entry ``k`` of the
+window runs through ``A`` row by row (``i = 0..N-1``, ``j = i..N-1``) and
+then ``B``. ``Hr``, the largest ``idx(n)`` over ``n = 0 .. 3967``, is the
+highest bin reached.
+
+6.5 Solver
+----------
+
+The solver works on the exact entries ``A = m * 2^s``. In this section
+``v >> k`` with a negative ``k`` means ``v << -k``. For each ``i``, ``e_i`` is
+the smallest integer (possibly negative) for which ``A[i][i] >> (2*e_i) <
+2^30``; a zero diagonal is a solver fault. With ``eb`` the smallest integer ``>= 0``
+for which every ``|B[i] >> e_i| >> eb < 2^30``:
+
+* ``At[i][j] = A[i][j] >> (e_i + e_j)`` per component (arithmetic shift),
+  and ``At[i][i] += ENG_LAMBDA << 14``;
+* ``Bt[i] = (B[i] >> e_i) >> eb``.
+
+Cholesky, column by column for ``j = 0 .. N-1``, all values at scale 2^30,
+products shifted right by 30 (arithmetic) as they are formed:
+
+* ``dj = At[j][j] - sum over k < j of |L[j][k]|^2``; ``dj <= 0`` is a solver
+  fault;
+* ``L[j][j] = isqrt(dj << 30)`` and ``inv_j = floor(2^60 / L[j][j])`` by the
+  sequential divider;
+* for ``i > j``: ``L[i][j] = ((conj(At[j][i]) - sum over k < j of L[i][k] *
+  conj(L[j][k])) * inv_j) >>> 30``.
+
+Substitution: ``w_i = ((Bt[i] - sum over k < i of L[i][k] * w_k) * inv_i)
+>>> 30`` for ``i = 0 .. N-1``, then ``x_i = ((w_i - sum over k > i of
+conj(L[k][i]) * x_k) * inv_i) >>> 30`` for ``i = N-1 .. 0``. A ``|w_i|`` or
+``|x_i|`` of 2^38 or more is a solver fault. With ``r = eb - e_i - 14`` the
+new vector at scale 2^16 is ``cn_i = x_i << r`` when ``r >= 0`` and ``cn_i =
+(x_i + 2^(-r-1)) >>> -r`` otherwise. A ``cn_i`` outside the signed 24-bit
+range is a solver fault.
+
+Conversion. For every term ``t`` and bin ``i = 0 .. 63``,
+
+``LUT_t[i] = (sum over j with t_j = t of cmul(cn_j, R[min(i, Hr)][p_j]) +
+2^14) >>> 15``
+
+An entry with a component outside [-131072, 131071] in a bin ``i <= Hr`` is
+a conversion fault and nothing is loaded. Otherwise the 512 entries and the
+term configurations (``ENG_TERM_CFG`` with the enable of each term that has
+a basis entry) are written to the inactive bank of ``p``, and the swap is
+armed. The starting vector is converted the same way with ``Hr = 63``.
+
+6.6 Health monitor
+------------------
+
+Each path keeps a last good vector ``cg`` with its bank and highest bin, a
+candidate vector ``cc``, and the reference NMSE. In ADAPT a capture judges
+the set applied during it:
+
+* With the last good set applied, the NMSE becomes the reference and a new
+  candidate is solved. The first capture after the starting vector is such
+  a capture.
+* With a candidate applied, the candidate diverged when its NMSE exceeds
+  the reference by more than ``ENG_NMSE_MARGIN`` or exceeds
+  ``ENG_NMSE_CEILING``. Then the swap back to the last good bank is armed,
+  nothing is solved, and the outcome is rolled back, which counts as a
+  fault. Otherwise the candidate becomes the last good set with its NMSE
+  as the reference, and a new candidate is solved.
+
+A capture-gap, feedback-loss, saturation or alignment fault while a
+candidate is applied also arms the swap back to the last good bank. Every
+fault increments ``FAULT_COUNT`` and the consecutive-fault count, which a
+committed or no-signal job clears. At ``ENG_FAULT_LIMIT`` consecutive faults
+the path is quarantined with its last good set applied and gets no jobs
+until ``QUARANTINE_CLEAR``. MONITOR jobs capture, align and check, report
+the NMSE and never solve. Nothing the engine does for one path writes any
+state of another path.
+
+6.7 Outcomes
+------------
+
+The outcome of each job is written to ``JOB_STATUS`` with the codes of
+section 5.6. Capture and alignment must finish in the dispatch slot and
+the solve, conversion and load in the next slot, otherwise the job is
+aborted with the overrun fault. A job with any fault raises ``JOB_FAULT``,
+quarantine raises ``QUARANTINE`` and each counted miss raises
+``DEADLINE_MISS``.
+
+6.8 Modes and ownership
 -----------------------
 
 A ``MODE`` write takes effect at the first slot boundary at which the path
-has no job in capture or solve and no armed swap. OFF runs no jobs. MONITOR
-runs capture, alignment and the health checks without solving. In both,
-software owns the inactive predistortion bank and the coefficient store. In
-ADAPT the engine owns them. Software writes to them and ``SWAP_REQ`` are
-then refused with SLVERR. The first ADAPT job converts and loads the
-starting vector from the coefficient store instead of capturing.
+has no job in capture or solve and no armed swap. OFF runs no jobs. In OFF
+and MONITOR software owns the inactive predistortion bank and the
+coefficient store. In ADAPT the engine owns them, and software writes to
+them and ``SWAP_REQ`` are refused with SLVERR. The first ADAPT job converts
+and loads the starting vector in its solve slot instead of capturing.
 
 7. Meeting requests
 ===================

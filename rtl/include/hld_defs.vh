@@ -94,5 +94,32 @@
 `define HLD_SEGMENT_SAMPLES  512
 `define HLD_SLOT_LEN_DEFAULT 180000
 `define HLD_OUTCOME_W        4
+`define HLD_BUF_ADDR_W       11
+`define HLD_BUF_DATA_W       39
+`define HLD_BASIS_CFG_W      6
+`define HLD_ENG_TERM_CFG_W   4
+`define HLD_COEF_W           24
+`define HLD_VEC_W            1536
+`define HLD_NE_ENTRIES       560
+`define HLD_NE_ADDR_W        10
+`define HLD_NE_DATA_W        72
+`define HLD_NMSE_W           16
+`define HLD_ALIGN_LEN        3968
+`define HLD_CORR_LAGS        65
+`define HLD_CORR_LEN         1024
+
+// Job outcome codes
+`define HLD_OUT_NONE         4'd0
+`define HLD_OUT_COMMITTED    4'd1
+`define HLD_OUT_ROLLED_BACK  4'd2
+`define HLD_OUT_CAPTURE_GAP  4'd3
+`define HLD_OUT_FEEDBACK     4'd4
+`define HLD_OUT_SATURATION   4'd5
+`define HLD_OUT_ALIGNMENT    4'd6
+`define HLD_OUT_SOLVER       4'd7
+`define HLD_OUT_CONVERSION   4'd8
+`define HLD_OUT_OVERRUN      4'd9
+`define HLD_OUT_NO_SIGNAL    4'd10
+`define HLD_OUT_DROPPED      4'd11
 
 `endif

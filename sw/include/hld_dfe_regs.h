@@ -104,6 +104,7 @@
 #define HLD_ENG_STATUS              0x0134u
 #define HLD_ENG_SLOT_INDEX          0x0138u
 #define HLD_ENG_BASIS(j)            (0x0180u + 4u * (j))
+#define HLD_ENG_TERM_CFG(t)         (0x01C0u + 4u * (t))
 
 #define HLD_ENG_PATH_BASE(p)        (0x0200u + 0x40u * (p))
 #define HLD_MODE(p)                 (HLD_ENG_PATH_BASE(p) + 0x00u)
@@ -127,6 +128,9 @@
 #define HLD_COEF_STORE(p, j)        (0x0400u + 0x100u * (p) + 8u * (j))
 #define HLD_NE_WINDOW(k)            (0x8000u + 16u * (k))
 #define HLD_SOLVE_WINDOW(j)         (0xA400u + 8u * (j))
+#define HLD_GOOD_WINDOW(p, j)       (0xA800u + 0x100u * (p) + 8u * (j))
+#define HLD_NE_ENTRIES              560u
+#define HLD_MAX_BASIS               32u
 
 /* AXI4-Lite responses */
 #define HLD_RESP_OKAY               0u
