@@ -816,7 +816,11 @@ order:
 
 A dispatched job captures, aligns and accumulates in its dispatch slot, and
 solves, converts and loads in the next slot, in parallel with the next
-job's capture. It completes when the swap that it armed takes effect, or at
+job's capture. The engine arms a swap only at a slot boundary, in step 1
+above: the swap of a loaded set at the end of its solve slot, and a swap
+back to the last good bank at the end of the slot in which it was decided.
+The arming clock is therefore known from the slot count alone. A job
+completes when the swap that it armed takes effect, or at
 the end of its last slot when it arms no swap. A completion in a slot later
 than ``d`` counts a deadline miss. ``COMPLETE_COUNT`` counts completions.
 
