@@ -78,7 +78,7 @@ module hld_eng_sched (
     // paths
     input  wire [`HLD_NUM_PATHS-1:0] ev_swap_done,
     input  wire [`HLD_NUM_PATHS-1:0] dpd_bank,
-    output wire [`HLD_NUM_PATHS-1:0] rollback_req,
+    output wire [`HLD_NUM_PATHS-1:0] arm_req,
     output wire [`HLD_NUM_PATHS-1:0] engine_owns,
 
     // status

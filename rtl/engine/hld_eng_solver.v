@@ -48,8 +48,7 @@ module hld_eng_solver (
     output wire                        lut_wr,
     output wire [ `HLD_DPD_TERM_W-1:0] lut_term,
     output wire [ `HLD_LUT_ADDR_W-1:0] lut_idx,
-    output wire [`HLD_LUT_ENTRY_W-1:0] lut_wdata,
-    output wire                        swap_req
+    output wire [`HLD_LUT_ENTRY_W-1:0] lut_wdata
 );
 
 endmodule
