@@ -923,7 +923,8 @@ index of section 4.4 computed on ``u`` and ``R[i][p] = round(32768 * ((i +
 ``phiF_j(n)`` is the same with ``min(idx(n - l_j), H)``, where ``H`` is the
 highest bin of the set that was applied during the capture.
 
-The target of the fit is ``z(n) = xa(n) - ((mu * e(n) + 2^14) >>> 15)`` with
+The target of the fit is ``z(n) = sat19(xa(n) - ((mu * e(n) + 2^14) >>> 15))``,
+where ``sat19`` clamps each component to [-262144, 262143], with
 ``mu = ENG_MU`` and ``xa(n) = (sum over j of cmul(c_j, phiF_j(n)) + 2^15) >>>
 16``, where ``c`` is the coefficient vector of the applied set. ``xa`` is the
 output of the applied set as loaded, filled bins included, so a set filled
