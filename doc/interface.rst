@@ -709,7 +709,7 @@ registers sit at ``0x0200 + 0x40*p`` plus the offset.
 | 0x0180 + 4j      | ``ENG_BASIS[j]``      | RW   | 0      | [2:0] term, [5:3] power,         |
 |                  |                       |      |        | ``j = 0 .. 31``                  |
 +------------------+-----------------------+------+--------+----------------------------------+
-| 0x01C0 + 4t      | ``ENG_TERM_CFG[t]``   | RW   | 0      | [2:1] ``SIG_DELAY``, [4:3]       |
+| 0x0140 + 4t      | ``ENG_TERM_CFG[t]``   | RW   | 0      | [2:1] ``SIG_DELAY``, [4:3]       |
 |                  |                       |      |        | ``ENV_DELAY`` of term ``t`` in   |
 |                  |                       |      |        | the sets the engine loads        |
 +------------------+-----------------------+------+--------+----------------------------------+

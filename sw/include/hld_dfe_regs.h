@@ -104,7 +104,7 @@
 #define HLD_ENG_STATUS              0x0134u
 #define HLD_ENG_SLOT_INDEX          0x0138u
 #define HLD_ENG_BASIS(j)            (0x0180u + 4u * (j))
-#define HLD_ENG_TERM_CFG(t)         (0x01C0u + 4u * (t))
+#define HLD_ENG_TERM_CFG(t)         (0x0140u + 4u * (t))
 
 #define HLD_ENG_PATH_BASE(p)        (0x0200u + 0x40u * (p))
 #define HLD_MODE(p)                 (HLD_ENG_PATH_BASE(p) + 0x00u)
