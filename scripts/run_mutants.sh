@@ -25,10 +25,12 @@ printf 'id\tunit\tclass\ttest\tresult\n' > "$SUMMARY"
 # ----------------------------------------------------------------------------
 
 # copy_tree <dir>
+# The copy is taken from the committed tree, so work in progress in the
+# checkout never leaks into a mutant run.
 copy_tree() {
     rm -rf "$1"
     mkdir -p "$1"
-    cp -r rtl dv sw "$1"/
+    git archive HEAD rtl dv sw | tar -x -C "$1"
 }
 
 # run_test <dir> <test>: prints the runner status of results.tsv
