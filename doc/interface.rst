@@ -748,7 +748,17 @@ registers sit at ``0x0200 + 0x40*p`` plus the offset.
 
 The job outcome codes are 0 none, 1 committed, 2 rolled back, 3 capture
 gap, 4 feedback loss, 5 saturation, 6 alignment, 7 solver, 8 conversion,
-9 overrun, 10 no signal, 11 dropped.
+9 overrun, 10 no signal, 11 dropped. A MONITOR job without a fault and the
+job that loads the starting vector report committed. ``MIN_SLACK``,
+``LAST_NMSE``, ``ENG_NMSE_CEILING`` and the vector windows are signed and
+read back sign-extended. The busy bits of ``ENG_STATUS`` show unit activity
+for diagnosis only.
+
+The work of a dispatch slot takes about 16,000 clocks plus 4,020 clocks for
+each pass of the accumulator, where a job at ``N`` basis functions needs
+``max(N, ceil((N*(N+1)/2 + N) / 16))`` passes (52,000 clocks at 8 basis
+functions, 157,000 at 32). ``ENG_SLOT_LEN`` must cover it, or every job
+ends as an overrun.
 
 5.7 Engine windows
 ------------------
@@ -833,7 +843,8 @@ path in ADAPT must be at most 17,280 beats at the default slot length.
 6.2 Capture
 -----------
 
-At the start of the dispatch slot ``obs_path_sel`` becomes ``p`` and the
+The steps of a slot boundary take the first clocks of the slot. Within the
+first 8 clocks of the dispatch slot ``obs_path_sel`` becomes ``p``, and the
 next ``ENG_SETTLE`` valid observed beats are discarded. The transmit
 capture then starts at the first advance of path ``p`` at which no swap is
 armed on ``p``. A software swap request of ``p`` made while the capture is
