@@ -5,4 +5,5 @@
 -f rtl/tx/dpd.f
 -f rtl/tx/path.f
 -f rtl/regs/regs.f
+-f rtl/engine/engine.f
 -f rtl/top/top.f

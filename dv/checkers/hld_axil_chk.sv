@@ -39,6 +39,14 @@ module hld_axil_chk (
     logic pair_done;
     logic run;
 
+    // Reads of the engine windows may take up to 64 clocks
+    localparam int WAIT_W = 7;
+    localparam logic [WAIT_W-1:0] WAIT_LIMIT = 7'd64;
+
+    logic              ar_window;
+    logic              read_window;
+    logic [WAIT_W-1:0] read_wait;
+
     // The ports leave reset one clock after rst_n is sampled high
     always_ff @(posedge clk) run <= rst_n;
 
@@ -47,6 +55,9 @@ module hld_axil_chk (
     assign b_handshake  = s_axil_bvalid && s_axil_bready;
     assign ar_handshake = s_axil_arvalid && s_axil_arready;
     assign r_handshake  = s_axil_rvalid && s_axil_rready;
+
+    // Engine windows at 0x0400 to 0x07FF and from 0x8000
+    assign ar_window    = (s_axil_araddr[15:10] == 6'b000001) || s_axil_araddr[15];
 
     // The second of the address and data handshakes
     assign pair_done    = (aw_handshake && (w_held || w_handshake)) || (w_handshake && aw_held);
@@ -65,6 +76,19 @@ module hld_axil_chk (
             end
             if (ar_handshake) ar_held <= 1'b1;
             if (r_handshake) ar_held <= 1'b0;
+        end
+    end
+
+    // Clocks since the AR handshake, held once rvalid rises
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            read_window <= 1'b0;
+            read_wait   <= '0;
+        end else if (ar_handshake) begin
+            read_window <= ar_window;
+            read_wait   <= 7'd1;
+        end else if (ar_held && !s_axil_rvalid && (read_wait < WAIT_LIMIT)) begin
+            read_wait <= read_wait + 7'd1;
         end
     end
 
@@ -147,7 +171,15 @@ module hld_axil_chk (
 
     a_read_latency :
     assert property (@(posedge clk) disable iff (!rst_n || !run)
-        ar_handshake |=> !s_axil_rvalid ##1 s_axil_rvalid);
+        ar_handshake && !ar_window |=> !s_axil_rvalid ##1 s_axil_rvalid);
+
+    a_window_read_early :
+    assert property (@(posedge clk) disable iff (!rst_n || !run)
+        ar_handshake && ar_window |=> !s_axil_rvalid);
+
+    a_window_read_late :
+    assert property (@(posedge clk) disable iff (!rst_n || !run)
+        ar_held && read_window && !s_axil_rvalid |-> read_wait < WAIT_LIMIT);
 
 endmodule
 

@@ -6,6 +6,10 @@
 
 // NE entry data is {exponent[7:0], im[31:0], re[31:0]}. Read port a serves
 // the solver and port b the register window. A read is held until its ack.
+//
+// The transmit buffers are read by the passes on phase 0 clocks and by the
+// target unit on phase 1 clocks. Passes that hold B entries start only after
+// every z(n) has been written over e(n).
 module hld_eng_corr (
     input wire clk,
     input wire rst_n,
@@ -13,7 +17,11 @@ module hld_eng_corr (
 
     // job control
     input  wire                       start,
+    // The engine interface names this port, so a lint run with this unit as
+    // the top sees a C++ word.
+    // verilator lint_off SYMRSVDWORD
     input  wire                       abort,
+    // verilator lint_on SYMRSVDWORD
     output wire                       busy,
     output wire                       done,
     output wire [`HLD_LUT_ADDR_W-1:0] highest_bin,
@@ -45,5 +53,505 @@ module hld_eng_corr (
     output wire [4*`HLD_BUF_DATA_W-1:0] buf_wdata,
     input  wire [4*`HLD_BUF_DATA_W-1:0] buf_rdata
 );
+
+    localparam ADDR_W = `HLD_BUF_ADDR_W;
+    localparam DATA_W = `HLD_BUF_DATA_W;
+    localparam IQ_W = `HLD_IQ_W;
+    localparam Z_W = 19;
+    localparam MACS = 16;
+    localparam CFG_W = 7;
+    localparam ACC_W = 96;
+    localparam GEN_LAT = 3;
+    localparam MAC_LAT = 3;
+    localparam READ_LAT = 3;
+    localparam [ADDR_W-1:0] LAST_WORD = 11'd1983;
+    localparam [ADDR_W:0] FIRST_N = 12'd3;
+    localparam [ADDR_W:0] LAST_N = 12'd3967;
+
+    // job states
+    localparam [2:0] ST_IDLE = 3'd0;
+    localparam [2:0] ST_SETUP = 3'd1;
+    localparam [2:0] ST_WAIT = 3'd2;
+    localparam [2:0] ST_STREAM = 3'd3;
+    localparam [2:0] ST_DRAIN = 3'd4;
+
+    // tag bits
+    localparam TAG_VALID = 0;
+    localparam TAG_ACC = 1;
+    localparam TAG_FIRST = 2;
+    localparam TAG_LAST = 3;
+
+    // ------------------------------------------------------------------------
+    // Job state
+    // ------------------------------------------------------------------------
+    reg [2:0] state_reg;
+    reg [2:0] state_next;
+    reg busy_reg;
+    reg done_reg;
+    reg phase_reg;
+    reg first_pass_reg;
+    reg z_ready_reg;
+    reg [5:0] pass_reg;
+    reg [ADDR_W-1:0] word_reg;
+    reg [4:0] cfg_q_reg;
+    reg [4:0] cfg_count_reg;
+    reg cfg_z_pass_reg;
+    reg [5:0] hr_reg;
+
+    wire store_busy;
+    wire target_done;
+    wire pass_end;
+    wire stop = abort || clear;
+    wire setup_done = (cfg_q_reg == MACS[4:0]) && !store_busy;
+    wire       job_end = (state_reg == ST_SETUP) && setup_done && (cfg_count_reg == 5'd0)
+                       && !first_pass_reg;
+    wire job_start = start && !busy_reg && !stop;
+    wire pass_rd = (state_reg == ST_STREAM) && !phase_reg;
+    wire pass_obs = pass_rd && cfg_z_pass_reg;
+    wire store_start = (state_reg == ST_DRAIN) && pass_end;
+
+    always @* begin
+        state_next = state_reg;
+        case (state_reg)
+            ST_IDLE: begin
+                if (job_start) begin
+                    state_next = ST_SETUP;
+                end
+            end
+            ST_SETUP: begin
+                if (setup_done) begin
+                    state_next = job_end ? ST_IDLE : ST_WAIT;
+                end
+            end
+            ST_WAIT: begin
+                if (!cfg_z_pass_reg || z_ready_reg) begin
+                    state_next = ST_STREAM;
+                end
+            end
+            ST_STREAM: begin
+                if (pass_rd && word_reg == LAST_WORD) begin
+                    state_next = ST_DRAIN;
+                end
+            end
+            ST_DRAIN: begin
+                if (pass_end) begin
+                    state_next = ST_SETUP;
+                end
+            end
+            default: begin
+                state_next = ST_IDLE;
+            end
+        endcase
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n || stop) begin
+            state_reg      <= ST_IDLE;
+            busy_reg       <= 1'b0;
+            done_reg       <= 1'b0;
+            phase_reg      <= 1'b0;
+            first_pass_reg <= 1'b0;
+            z_ready_reg    <= 1'b0;
+            pass_reg       <= 6'd0;
+            word_reg       <= {ADDR_W{1'b0}};
+        end else begin
+            state_reg <= state_next;
+            done_reg  <= job_end;
+            phase_reg <= !phase_reg && busy_reg;
+            if (job_start) begin
+                busy_reg       <= 1'b1;
+                first_pass_reg <= 1'b1;
+                z_ready_reg    <= 1'b0;
+                pass_reg       <= 6'd0;
+            end else if (job_end) begin
+                busy_reg <= 1'b0;
+            end
+            if (target_done) begin
+                z_ready_reg <= 1'b1;
+            end
+            if (state_reg == ST_WAIT) begin
+                word_reg <= {ADDR_W{1'b0}};
+            end else if (pass_rd) begin
+                word_reg <= word_reg + {{(ADDR_W - 1) {1'b0}}, 1'b1};
+            end
+            if (store_start) begin
+                pass_reg       <= pass_reg + 6'd1;
+                first_pass_reg <= 1'b0;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Entry walker, A row by row then B
+    // ------------------------------------------------------------------------
+    reg  [4:0] walk_i_reg;
+    reg  [4:0] walk_j_reg;
+    reg        walk_b_reg;
+    reg        walk_end_reg;
+
+    wire [4:0] last_basis = num_basis[4:0] - 5'd1;
+    wire       walk_step = (state_reg == ST_SETUP) && (cfg_q_reg != MACS[4:0]);
+    wire       walk_valid = !walk_end_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n || stop) begin
+            walk_i_reg   <= 5'd0;
+            walk_j_reg   <= 5'd0;
+            walk_b_reg   <= 1'b0;
+            walk_end_reg <= 1'b1;
+        end else if (job_start) begin
+            walk_i_reg   <= 5'd0;
+            walk_j_reg   <= 5'd0;
+            walk_b_reg   <= 1'b0;
+            walk_end_reg <= (num_basis == 6'd0);
+        end else if (walk_step && walk_valid) begin
+            if (walk_b_reg) begin
+                walk_i_reg <= walk_i_reg + 5'd1;
+                if (walk_i_reg == last_basis) begin
+                    walk_end_reg <= 1'b1;
+                end
+            end else if (walk_j_reg == last_basis) begin
+                if (walk_i_reg == last_basis) begin
+                    walk_b_reg <= 1'b1;
+                    walk_i_reg <= 5'd0;
+                end else begin
+                    walk_i_reg <= walk_i_reg + 5'd1;
+                    walk_j_reg <= walk_i_reg + 5'd1;
+                end
+            end else begin
+                walk_j_reg <= walk_j_reg + 5'd1;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Pass configuration, {power, env delay, sig delay} per operand
+    // ------------------------------------------------------------------------
+    function [CFG_W-1:0] decode;
+        input [5:0] basis_entry;
+        input [`HLD_DPD_NUM_TERMS*`HLD_ENG_TERM_CFG_W-1:0] terms;
+        reg [3:0] term_bits;
+        begin
+            term_bits = terms[4*basis_entry[2:0]+:4];
+            decode    = {basis_entry[5:3], term_bits[3:2], term_bits[1:0]};
+        end
+    endfunction
+
+    reg [MACS*CFG_W-1:0] cfg_left_reg;
+    reg [MACS*CFG_W-1:0] cfg_right_reg;
+    reg [      MACS-1:0] cfg_z_reg;
+    reg [      MACS-1:0] cfg_valid_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n || stop) begin
+            cfg_q_reg      <= 5'd0;
+            cfg_count_reg  <= 5'd0;
+            cfg_z_pass_reg <= 1'b0;
+            cfg_valid_reg  <= {MACS{1'b0}};
+        end else if (job_start || store_start) begin
+            cfg_q_reg      <= 5'd0;
+            cfg_count_reg  <= 5'd0;
+            cfg_z_pass_reg <= 1'b0;
+        end else if (walk_step) begin
+            cfg_q_reg                     <= cfg_q_reg + 5'd1;
+            cfg_valid_reg[cfg_q_reg[3:0]] <= walk_valid;
+            if (walk_valid) begin
+                cfg_count_reg <= cfg_count_reg + 5'd1;
+                if (walk_b_reg) begin
+                    cfg_z_pass_reg <= 1'b1;
+                end
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (walk_step) begin
+            cfg_left_reg[CFG_W*cfg_q_reg[3:0]+:CFG_W]  <= decode(basis[6*walk_i_reg+:6], term_cfg);
+            cfg_right_reg[CFG_W*cfg_q_reg[3:0]+:CFG_W] <= decode(basis[6*walk_j_reg+:6], term_cfg);
+            cfg_z_reg[cfg_q_reg[3:0]]                  <= walk_b_reg;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Pass read data, both lanes three clocks after the read
+    // ------------------------------------------------------------------------
+    reg     [READ_LAT-1:0] read_tag_reg;
+    reg     [  ADDR_W-1:0] read_word_reg                               [0:READ_LAT-1];
+    reg     [    IQ_W-1:0] hold_u_reg;
+    reg     [   2*Z_W-1:0] hold_z_reg;
+    reg     [    ADDR_W:0] hold_n_reg;
+    reg                    hold_valid_reg;
+    reg     [         3:0] s_tag_reg;
+    reg     [    IQ_W-1:0] s_u_reg;
+    reg     [   2*Z_W-1:0] s_z_reg;
+    integer                stage;
+    integer                tag_stage;
+    integer                z_stage;
+
+    wire                   read_valid = read_tag_reg[READ_LAT-1];
+    wire    [  ADDR_W-1:0] read_word = read_word_reg[READ_LAT-1];
+    wire    [    ADDR_W:0] read_n = {read_word, 1'b0};
+    wire    [    ADDR_W:0] sample_n = read_valid ? read_n : hold_n_reg;
+    wire                   sample_valid = read_valid || hold_valid_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n || stop) begin
+            read_tag_reg   <= {READ_LAT{1'b0}};
+            hold_valid_reg <= 1'b0;
+            s_tag_reg      <= 4'd0;
+        end else begin
+            read_tag_reg         <= {read_tag_reg[READ_LAT-2:0], pass_rd};
+            hold_valid_reg       <= read_valid;
+            s_tag_reg[TAG_VALID] <= sample_valid;
+            s_tag_reg[TAG_ACC]   <= sample_valid && (sample_n >= FIRST_N);
+            s_tag_reg[TAG_FIRST] <= sample_valid && (sample_n == FIRST_N);
+            s_tag_reg[TAG_LAST]  <= sample_valid && (sample_n == LAST_N);
+        end
+    end
+
+    always @(posedge clk) begin
+        read_word_reg[0] <= word_reg;
+        for (stage = 1; stage < READ_LAT; stage = stage + 1) begin
+            read_word_reg[stage] <= read_word_reg[stage-1];
+        end
+        if (read_valid) begin
+            s_u_reg    <= buf_rdata[IQ_W-1:0];
+            s_z_reg    <= buf_rdata[2*DATA_W+2*Z_W-1:2*DATA_W];
+            hold_u_reg <= buf_rdata[DATA_W+IQ_W-1:DATA_W];
+            hold_z_reg <= buf_rdata[3*DATA_W+2*Z_W-1:3*DATA_W];
+            hold_n_reg <= {read_word, 1'b1};
+        end else begin
+            s_u_reg <= hold_u_reg;
+            s_z_reg <= hold_z_reg;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Sample history
+    // ------------------------------------------------------------------------
+    wire [       3:0] hist_tag;
+    wire [4*IQ_W-1:0] u_hist;
+    wire [4*8*17-1:0] r_hist;
+    wire [ 2*Z_W-1:0] hist_z;
+    wire              idx_valid;
+    wire [       5:0] idx;
+
+    hld_eng_corr_stream u_stream (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (stop),
+        .in_tag   (s_tag_reg),
+        .in_u     (s_u_reg),
+        .in_z     (s_z_reg),
+        .idx_valid(idx_valid),
+        .idx      (idx),
+        .hist_tag (hist_tag),
+        .u_hist   (u_hist),
+        .r_hist   (r_hist),
+        .z_out    (hist_z)
+    );
+
+    // ------------------------------------------------------------------------
+    // Highest bin
+    // ------------------------------------------------------------------------
+    always @(posedge clk) begin
+        if (!rst_n || clear) begin
+            hr_reg <= 6'd0;
+        end else if (job_start) begin
+            hr_reg <= 6'd0;
+        end else if (busy_reg && idx_valid && (idx > hr_reg)) begin
+            hr_reg <= idx;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Tag and target alignment to the generator outputs
+    // ------------------------------------------------------------------------
+    reg [        3:0] gen_tag_reg  [0:GEN_LAT-1];
+    reg [  2*Z_W-1:0] gen_z_reg    [0:GEN_LAT-1];
+    reg [MAC_LAT-1:0] end_line_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n || stop) begin
+            for (tag_stage = 0; tag_stage < GEN_LAT; tag_stage = tag_stage + 1) begin
+                gen_tag_reg[tag_stage] <= 4'd0;
+            end
+            end_line_reg <= {MAC_LAT{1'b0}};
+        end else begin
+            gen_tag_reg[0] <= hist_tag;
+            for (tag_stage = 1; tag_stage < GEN_LAT; tag_stage = tag_stage + 1) begin
+                gen_tag_reg[tag_stage] <= gen_tag_reg[tag_stage-1];
+            end
+            end_line_reg <= {end_line_reg[MAC_LAT-2:0], gen_tag_reg[GEN_LAT-1][TAG_LAST]};
+        end
+    end
+
+    always @(posedge clk) begin
+        gen_z_reg[0] <= hist_z;
+        for (z_stage = 1; z_stage < GEN_LAT; z_stage = z_stage + 1) begin
+            gen_z_reg[z_stage] <= gen_z_reg[z_stage-1];
+        end
+    end
+
+    wire [      3:0] mac_tag = gen_tag_reg[GEN_LAT-1];
+    wire [2*Z_W-1:0] mac_z = gen_z_reg[GEN_LAT-1];
+
+    assign pass_end = end_line_reg[MAC_LAT-1];
+
+    // ------------------------------------------------------------------------
+    // Generators and multiply-accumulators
+    // ------------------------------------------------------------------------
+    wire [MACS*ACC_W-1:0] acc_bus;
+
+    genvar q;
+    generate
+        for (q = 0; q < MACS; q = q + 1) begin : g_mac
+            wire [CFG_W-1:0] left_cfg = cfg_left_reg[CFG_W*q+:CFG_W];
+            wire [CFG_W-1:0] right_cfg = cfg_right_reg[CFG_W*q+:CFG_W];
+            wire [IQ_W-1:0] left_phi;
+            wire [IQ_W-1:0] right_phi;
+            wire [2*Z_W-1:0] right_ext = {
+                {(Z_W - 16) {right_phi[31]}},
+                right_phi[31:16],
+                {(Z_W - 16) {right_phi[15]}},
+                right_phi[15:0]
+            };
+
+            hld_eng_corr_gen u_left (
+                .clk      (clk),
+                .sig_delay(left_cfg[1:0]),
+                .env_delay(left_cfg[3:2]),
+                .power    (left_cfg[6:4]),
+                .u_hist   (u_hist),
+                .r_hist   (r_hist),
+                .phi      (left_phi)
+            );
+
+            hld_eng_corr_gen u_right (
+                .clk      (clk),
+                .sig_delay(right_cfg[1:0]),
+                .env_delay(right_cfg[3:2]),
+                .power    (right_cfg[6:4]),
+                .u_hist   (u_hist),
+                .r_hist   (r_hist),
+                .phi      (right_phi)
+            );
+
+            hld_eng_corr_mac u_mac (
+                .clk      (clk),
+                .rst_n    (rst_n),
+                .clear    (stop),
+                .acc_en   (mac_tag[TAG_ACC] && cfg_valid_reg[q]),
+                .acc_first(mac_tag[TAG_FIRST]),
+                .left     (left_phi),
+                .right    (cfg_z_reg[q] ? mac_z : right_ext),
+                .acc      (acc_bus[ACC_W*q+:ACC_W])
+            );
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------------
+    // Target unit
+    // ------------------------------------------------------------------------
+    wire              target_tx_rd;
+    wire              target_obs_rd;
+    wire              target_obs_wr;
+    wire              target_lane;
+    wire [ADDR_W-1:0] target_addr;
+    wire [DATA_W-1:0] target_wdata;
+    // The target unit has its own done pulse, so its busy flag is not needed.
+    // verilator lint_off UNUSEDSIGNAL
+    wire              target_busy;
+    // verilator lint_on UNUSEDSIGNAL
+
+    hld_eng_corr_target u_target (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .clear      (clear),
+        .start      (job_start && (num_basis != 6'd0)),
+        .abort      (abort),
+        .phase      (phase_reg),
+        .busy       (target_busy),
+        .done       (target_done),
+        .num_basis  (num_basis),
+        .basis      (basis),
+        .term_cfg   (term_cfg),
+        .mu         (mu),
+        .applied_vec(applied_vec),
+        .applied_bin(applied_bin),
+        .tx_rd      (target_tx_rd),
+        .obs_rd     (target_obs_rd),
+        .obs_wr     (target_obs_wr),
+        .lane       (target_lane),
+        .addr       (target_addr),
+        .wdata      (target_wdata),
+        .buf_rdata  (buf_rdata)
+    );
+
+    // ------------------------------------------------------------------------
+    // Normal equation store
+    // ------------------------------------------------------------------------
+    hld_eng_corr_ne u_ne (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .clear       (clear),
+        .store_cancel(stop || job_start),
+        .store_start (store_start),
+        .store_count (cfg_count_reg),
+        .store_pass  (pass_reg),
+        .acc_bus     (acc_bus),
+        .store_busy  (store_busy),
+        .ne_a_req    (ne_a_req),
+        .ne_a_addr   (ne_a_addr),
+        .ne_a_ack    (ne_a_ack),
+        .ne_a_data   (ne_a_data),
+        .ne_b_req    (ne_b_req),
+        .ne_b_addr   (ne_b_addr),
+        .ne_b_ack    (ne_b_ack),
+        .ne_b_data   (ne_b_data)
+    );
+
+    // ------------------------------------------------------------------------
+    // Buffer port registers
+    // ------------------------------------------------------------------------
+    wire [3:0] en_next = {
+        pass_obs || ((target_obs_rd || target_obs_wr) && target_lane),
+        pass_obs || ((target_obs_rd || target_obs_wr) && !target_lane),
+        pass_rd || (target_tx_rd && target_lane),
+        pass_rd || (target_tx_rd && !target_lane)
+    };
+    wire [3:0] wr_next = {target_obs_wr && target_lane, target_obs_wr && !target_lane, 2'b00};
+    wire [ADDR_W-1:0] tx_addr_next = pass_rd ? word_reg : target_addr;
+    wire [ADDR_W-1:0] obs_addr_next = pass_obs ? word_reg : target_addr;
+
+    reg [3:0] buf_en_reg;
+    reg [3:0] buf_wr_reg;
+    reg [ADDR_W-1:0] tx_addr_reg;
+    reg [ADDR_W-1:0] obs_addr_reg;
+    reg [DATA_W-1:0] buf_wdata_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n || stop || job_end) begin
+            buf_en_reg <= 4'd0;
+            buf_wr_reg <= 4'd0;
+        end else begin
+            buf_en_reg <= busy_reg ? en_next : 4'd0;
+            buf_wr_reg <= busy_reg ? wr_next : 4'd0;
+        end
+    end
+
+    always @(posedge clk) begin
+        tx_addr_reg   <= tx_addr_next;
+        obs_addr_reg  <= obs_addr_next;
+        buf_wdata_reg <= target_wdata;
+    end
+
+    assign buf_en      = buf_en_reg;
+    assign buf_wr      = buf_wr_reg;
+    assign buf_addr    = {obs_addr_reg, obs_addr_reg, tx_addr_reg, tx_addr_reg};
+    assign buf_wdata   = {buf_wdata_reg, buf_wdata_reg, {2 * DATA_W{1'b0}}};
+    assign busy        = busy_reg;
+    assign done        = done_reg;
+    assign highest_bin = hr_reg;
 
 endmodule

@@ -74,4 +74,656 @@ module hld_eng_regs (
     input  wire [`HLD_NE_DATA_W-1:0] ne_data
 );
 
+
+    // ------------------------------------------------------------------------
+    // Sizes and register kinds
+    // ------------------------------------------------------------------------
+    localparam NUM_PATHS = `HLD_NUM_PATHS;
+    localparam ADDR_W = `HLD_AXIL_ADDR_W;
+    localparam DATA_W = `HLD_AXIL_DATA_W;
+    localparam NUM_BASIS = `HLD_MAX_BASIS;
+    localparam BASIS_W = `HLD_BASIS_CFG_W;
+    localparam NUM_TERMS = `HLD_DPD_NUM_TERMS;
+    localparam TERM_W = `HLD_ENG_TERM_CFG_W;
+    localparam NMSE_W = `HLD_NMSE_W;
+    localparam NE_ADDR_W = `HLD_NE_ADDR_W;
+    localparam NE_DATA_W = `HLD_NE_DATA_W;
+    localparam STORE_W = 11;
+    localparam NUM_COUNT = 3 * NUM_PATHS;
+
+    localparam KIND_W = 5;
+    localparam [KIND_W-1:0] KIND_NONE = 5'd0;
+    localparam [KIND_W-1:0] KIND_CONFIG = 5'd1;
+    localparam [KIND_W-1:0] KIND_STATUS = 5'd2;
+    localparam [KIND_W-1:0] KIND_SLOT_INDEX = 5'd3;
+    localparam [KIND_W-1:0] KIND_BASIS = 5'd4;
+    localparam [KIND_W-1:0] KIND_TERM = 5'd5;
+    localparam [KIND_W-1:0] KIND_MODE = 5'd6;
+    localparam [KIND_W-1:0] KIND_PERIOD = 5'd7;
+    localparam [KIND_W-1:0] KIND_DEADLINE = 5'd8;
+    localparam [KIND_W-1:0] KIND_PHASE = 5'd9;
+    localparam [KIND_W-1:0] KIND_JOB_STATUS = 5'd10;
+    localparam [KIND_W-1:0] KIND_COUNT = 5'd11;
+    localparam [KIND_W-1:0] KIND_MIN_SLACK = 5'd12;
+    localparam [KIND_W-1:0] KIND_LAST_NMSE = 5'd13;
+    localparam [KIND_W-1:0] KIND_CAPTURE_INDEX = 5'd14;
+    localparam [KIND_W-1:0] KIND_QUARANTINE_CLEAR = 5'd15;
+    localparam [KIND_W-1:0] KIND_GAIN_REF = 5'd16;
+    localparam [KIND_W-1:0] KIND_START = 5'd17;
+    localparam [KIND_W-1:0] KIND_NE = 5'd18;
+    localparam [KIND_W-1:0] KIND_SOLVE = 5'd19;
+    localparam [KIND_W-1:0] KIND_GOOD = 5'd20;
+
+    // Global words from 0x0100
+    localparam [3:0] WORD_SLOT_LEN = 4'd0;
+    localparam [3:0] WORD_SETTLE = 4'd1;
+    localparam [3:0] WORD_OBS_OFFSET = 4'd2;
+    localparam [3:0] WORD_NUM_BASIS = 4'd3;
+    localparam [3:0] WORD_MU = 4'd4;
+    localparam [3:0] WORD_LAMBDA = 4'd5;
+    localparam [3:0] WORD_FAULT_LIMIT = 4'd6;
+    localparam [3:0] WORD_NMSE_MARGIN = 4'd7;
+    localparam [3:0] WORD_NMSE_CEILING = 4'd8;
+    localparam [3:0] WORD_OBS_POWER_MIN = 4'd9;
+    localparam [3:0] WORD_SAT_LIMIT = 4'd10;
+    localparam [3:0] WORD_CORR_MIN = 4'd11;
+    localparam [3:0] WORD_TX_POWER_MIN = 4'd12;
+    localparam [3:0] WORD_STATUS = 4'd13;
+    localparam [3:0] WORD_SLOT_INDEX = 4'd14;
+
+    // Path words from 0x0200 + 0x40 * p
+    localparam [3:0] WORD_MODE = 4'd0;
+    localparam [3:0] WORD_PERIOD = 4'd1;
+    localparam [3:0] WORD_DEADLINE = 4'd2;
+    localparam [3:0] WORD_PHASE = 4'd3;
+    localparam [3:0] WORD_JOB_STATUS = 4'd4;
+    localparam [3:0] WORD_FAULT_COUNT = 4'd5;
+    localparam [3:0] WORD_MISS_COUNT = 4'd6;
+    localparam [3:0] WORD_MIN_SLACK = 4'd7;
+    localparam [3:0] WORD_LAST_NMSE = 4'd8;
+    localparam [3:0] WORD_CAPTURE_INDEX = 4'd9;
+    localparam [3:0] WORD_QUARANTINE_CLEAR = 4'd10;
+    localparam [3:0] WORD_GAIN_REF = 4'd11;
+    localparam [3:0] WORD_COMPLETE_COUNT = 4'd12;
+
+    // Counter select, event kind times paths plus path
+    localparam [1:0] COUNT_FAULT = 2'd0;
+    localparam [1:0] COUNT_MISS = 2'd1;
+    localparam [1:0] COUNT_COMPLETE = 2'd2;
+
+    localparam [2:0] BLOCK_TERM = 3'b010;
+    localparam [9:0] NE_LIMIT = `HLD_NE_ENTRIES;
+    localparam [7:0] PAGE_SOLVE = 8'hA4;
+    localparam [5:0] PAGE_GOOD = 6'b101010;
+
+    localparam [2:0] REGION_START = 3'd0;
+    localparam [2:0] REGION_SOLVE = 3'd3;
+    localparam [2:0] REGION_GOOD = 3'd4;
+
+    localparam [1:0] MODE_ADAPT = 2'd2;
+    localparam [1:0] PART_EXP = 2'd2;
+
+    // Window reads answer within 64 clocks of the request
+    localparam WAIT_W = 6;
+    localparam [WAIT_W-1:0] WAIT_LAST = 6'd58;
+
+    // ------------------------------------------------------------------------
+    // Address decode
+    // ------------------------------------------------------------------------
+    function [KIND_W-1:0] decode_kind;
+        input [ADDR_W-1:2] addr;
+        begin
+            decode_kind = KIND_NONE;
+            if (addr[15:12] == 4'h0) begin
+                if (addr[11:8] == 4'h1) begin
+                    if (addr[7:6] == 2'b00) begin
+                        case (addr[5:2])
+                            WORD_STATUS:     decode_kind = KIND_STATUS;
+                            WORD_SLOT_INDEX: decode_kind = KIND_SLOT_INDEX;
+                            4'd15:           decode_kind = KIND_NONE;
+                            default:         decode_kind = KIND_CONFIG;
+                        endcase
+                    end else if (addr[7:5] == BLOCK_TERM) begin
+                        decode_kind = KIND_TERM;
+                    end else if (addr[7]) begin
+                        decode_kind = KIND_BASIS;
+                    end
+                end else if (addr[11:8] == 4'h2) begin
+                    case (addr[5:2])
+                        WORD_MODE:             decode_kind = KIND_MODE;
+                        WORD_PERIOD:           decode_kind = KIND_PERIOD;
+                        WORD_DEADLINE:         decode_kind = KIND_DEADLINE;
+                        WORD_PHASE:            decode_kind = KIND_PHASE;
+                        WORD_JOB_STATUS:       decode_kind = KIND_JOB_STATUS;
+                        WORD_FAULT_COUNT:      decode_kind = KIND_COUNT;
+                        WORD_MISS_COUNT:       decode_kind = KIND_COUNT;
+                        WORD_MIN_SLACK:        decode_kind = KIND_MIN_SLACK;
+                        WORD_LAST_NMSE:        decode_kind = KIND_LAST_NMSE;
+                        WORD_CAPTURE_INDEX:    decode_kind = KIND_CAPTURE_INDEX;
+                        WORD_QUARANTINE_CLEAR: decode_kind = KIND_QUARANTINE_CLEAR;
+                        WORD_GAIN_REF:         decode_kind = KIND_GAIN_REF;
+                        WORD_COMPLETE_COUNT:   decode_kind = KIND_COUNT;
+                        default:               decode_kind = KIND_NONE;
+                    endcase
+                end else if (addr[11:10] == 2'b01) begin
+                    decode_kind = KIND_START;
+                end
+            end else if (addr[15:14] == 2'b10) begin
+                if ((addr[13:4] < NE_LIMIT) && (addr[3:2] <= PART_EXP)) begin
+                    decode_kind = KIND_NE;
+                end else if (addr[15:8] == PAGE_SOLVE) begin
+                    decode_kind = KIND_SOLVE;
+                end else if (addr[15:10] == PAGE_GOOD) begin
+                    decode_kind = KIND_GOOD;
+                end
+            end
+        end
+    endfunction
+
+    // Store word {region, path, basis, part}
+    function [STORE_W-1:0] store_word;
+        input [KIND_W-1:0] kind;
+        input [9:2] addr;
+        begin
+            case (kind)
+                KIND_SOLVE: store_word = {REGION_SOLVE, 2'b00, addr[7:2]};
+                KIND_GOOD:  store_word = {REGION_GOOD, addr[9:8], addr[7:2]};
+                default:    store_word = {REGION_START, addr[9:8], addr[7:2]};
+            endcase
+        end
+    endfunction
+
+    function [1:0] count_kind;
+        input [3:0] word;
+        begin
+            case (word)
+                WORD_FAULT_COUNT: count_kind = COUNT_FAULT;
+                WORD_MISS_COUNT:  count_kind = COUNT_MISS;
+                default:          count_kind = COUNT_COMPLETE;
+            endcase
+        end
+    endfunction
+
+    wire [KIND_W-1:0] wr_kind;
+    wire [KIND_W-1:0] rd_kind;
+    wire [       1:0] wr_path;
+    wire [       1:0] rd_path;
+    wire [       3:0] wr_word;
+    wire [       3:0] rd_word;
+
+    assign wr_kind = decode_kind(reg_wr_addr[ADDR_W-1:2]);
+    assign rd_kind = decode_kind(reg_rd_addr[ADDR_W-1:2]);
+    assign wr_path = (wr_kind == KIND_START) ? reg_wr_addr[9:8] : reg_wr_addr[7:6];
+    assign rd_path = reg_rd_addr[7:6];
+    assign wr_word = reg_wr_addr[5:2];
+    assign rd_word = reg_rd_addr[5:2];
+
+    // Only word addresses are decoded
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire unused_addr;
+    assign unused_addr = ^{reg_wr_addr[1:0], reg_rd_addr[1:0]};
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // ------------------------------------------------------------------------
+    // Write acceptance
+    // ------------------------------------------------------------------------
+    reg  write_pending_reg;
+    reg  wr_refused;
+    wire wr_accept;
+
+    always @* begin
+        case (wr_kind)
+            KIND_CONFIG:           wr_refused = 1'b0;
+            KIND_BASIS:            wr_refused = 1'b0;
+            KIND_TERM:             wr_refused = 1'b0;
+            KIND_MODE:             wr_refused = 1'b0;
+            KIND_PERIOD:           wr_refused = 1'b0;
+            KIND_DEADLINE:         wr_refused = 1'b0;
+            KIND_PHASE:            wr_refused = 1'b0;
+            KIND_COUNT:            wr_refused = 1'b0;
+            KIND_QUARANTINE_CLEAR: wr_refused = 1'b0;
+            KIND_GAIN_REF:         wr_refused = 1'b0;
+            KIND_START: begin
+                wr_refused = (mode[2*wr_path+:2] == MODE_ADAPT) || write_pending_reg;
+            end
+            default:               wr_refused = 1'b1;
+        endcase
+    end
+
+    assign reg_wr_error = wr_refused;
+    assign wr_accept    = reg_wr && !wr_refused;
+
+    // ------------------------------------------------------------------------
+    // Engine configuration
+    // ------------------------------------------------------------------------
+    reg  [                 19:0] slot_len_reg;
+    reg  [                 11:0] settle_reg;
+    reg  [                 11:0] obs_offset_reg;
+    reg  [                  5:0] num_basis_reg;
+    reg  [                 15:0] mu_reg;
+    reg  [                 15:0] lambda_reg;
+    reg  [                  7:0] fault_limit_reg;
+    reg  [                 15:0] nmse_margin_reg;
+    reg  [                 15:0] nmse_ceiling_reg;
+    reg  [                 15:0] obs_power_min_reg;
+    reg  [                  9:0] sat_limit_reg;
+    reg  [                 15:0] corr_min_reg;
+    reg  [                 15:0] tx_power_min_reg;
+    reg  [NUM_BASIS*BASIS_W-1:0] basis_reg;
+    reg  [ NUM_TERMS*TERM_W-1:0] term_reg;
+
+    wire                         config_wr;
+
+    assign config_wr = wr_accept && (wr_kind == KIND_CONFIG);
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            slot_len_reg      <= `HLD_SLOT_LEN_DEFAULT;
+            settle_reg        <= 12'd256;
+            obs_offset_reg    <= 12'd64;
+            num_basis_reg     <= 6'd0;
+            mu_reg            <= 16'h8000;
+            lambda_reg        <= 16'h0000;
+            fault_limit_reg   <= 8'd4;
+            nmse_margin_reg   <= 16'h0300;
+            nmse_ceiling_reg  <= 16'hF600;
+            obs_power_min_reg <= 16'h0100;
+            sat_limit_reg     <= 10'd8;
+            corr_min_reg      <= 16'h4000;
+            tx_power_min_reg  <= 16'h0040;
+            basis_reg         <= {(NUM_BASIS * BASIS_W) {1'b0}};
+            term_reg          <= {(NUM_TERMS * TERM_W) {1'b0}};
+        end else begin
+            if (config_wr) begin
+                case (wr_word)
+                    WORD_SLOT_LEN:      slot_len_reg <= reg_wr_data[19:0];
+                    WORD_SETTLE:        settle_reg <= reg_wr_data[11:0];
+                    WORD_OBS_OFFSET:    obs_offset_reg <= reg_wr_data[11:0];
+                    WORD_NUM_BASIS:     num_basis_reg <= reg_wr_data[5:0];
+                    WORD_MU:            mu_reg <= reg_wr_data[15:0];
+                    WORD_LAMBDA:        lambda_reg <= reg_wr_data[15:0];
+                    WORD_FAULT_LIMIT:   fault_limit_reg <= reg_wr_data[7:0];
+                    WORD_NMSE_MARGIN:   nmse_margin_reg <= reg_wr_data[15:0];
+                    WORD_NMSE_CEILING:  nmse_ceiling_reg <= reg_wr_data[15:0];
+                    WORD_OBS_POWER_MIN: obs_power_min_reg <= reg_wr_data[15:0];
+                    WORD_SAT_LIMIT:     sat_limit_reg <= reg_wr_data[9:0];
+                    WORD_CORR_MIN:      corr_min_reg <= reg_wr_data[15:0];
+                    WORD_TX_POWER_MIN:  tx_power_min_reg <= reg_wr_data[15:0];
+                    default:            ;
+                endcase
+            end
+            if (wr_accept && (wr_kind == KIND_BASIS)) begin
+                basis_reg[reg_wr_addr[6:2]*BASIS_W+:BASIS_W] <= reg_wr_data[BASIS_W-1:0];
+            end
+            if (wr_accept && (wr_kind == KIND_TERM)) begin
+                term_reg[reg_wr_addr[4:2]*TERM_W+:TERM_W] <= reg_wr_data[TERM_W:1];
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Path registers
+    // ------------------------------------------------------------------------
+    reg     [ NUM_PATHS*2-1:0] mode_req_reg;
+    reg     [ NUM_PATHS*8-1:0] period_reg;
+    reg     [ NUM_PATHS*8-1:0] deadline_reg;
+    reg     [ NUM_PATHS*8-1:0] phase_reg;
+    reg     [NUM_PATHS*16-1:0] gain_ref_reg;
+    reg     [   NUM_PATHS-1:0] quarantine_clear_reg;
+
+    integer                    p;
+
+    // A software GAIN_REF write wins over the latch of the same clock
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            mode_req_reg         <= {(NUM_PATHS * 2) {1'b0}};
+            period_reg           <= {NUM_PATHS{8'd4}};
+            deadline_reg         <= {NUM_PATHS{8'd4}};
+            phase_reg            <= {8'd3, 8'd2, 8'd1, 8'd0};
+            gain_ref_reg         <= {NUM_PATHS{16'h8000}};
+            quarantine_clear_reg <= {NUM_PATHS{1'b0}};
+        end else begin
+            for (p = 0; p < NUM_PATHS; p = p + 1) begin
+                quarantine_clear_reg[p] <= wr_accept && (wr_path == p[1:0]) &&
+                    (wr_kind == KIND_QUARANTINE_CLEAR) && reg_wr_data[0];
+                if (gain_ref_wr[p]) begin
+                    gain_ref_reg[16*p+:16] <= gain_ref_wdata;
+                end
+                if (wr_accept && (wr_path == p[1:0])) begin
+                    case (wr_kind)
+                        KIND_MODE:     mode_req_reg[2*p+:2] <= reg_wr_data[1:0];
+                        KIND_PERIOD:   period_reg[8*p+:8] <= reg_wr_data[7:0];
+                        KIND_DEADLINE: deadline_reg[8*p+:8] <= reg_wr_data[7:0];
+                        KIND_PHASE:    phase_reg[8*p+:8] <= reg_wr_data[7:0];
+                        KIND_GAIN_REF: gain_ref_reg[16*p+:16] <= reg_wr_data[15:0];
+                        default:       ;
+                    endcase
+                end
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Counters
+    // ------------------------------------------------------------------------
+    wire [       NUM_COUNT-1:0] count_incr;
+    wire [NUM_COUNT*DATA_W-1:0] count_value;
+
+    assign count_incr = {ev_complete, ev_miss, ev_fault};
+
+    genvar count;
+    generate
+        for (count = 0; count < NUM_COUNT; count = count + 1) begin : g_count
+            localparam integer KIND = count / NUM_PATHS;
+            localparam integer PATH = count % NUM_PATHS;
+
+            wire clear_write;
+
+            assign clear_write = wr_accept && (wr_kind == KIND_COUNT) && (wr_path == PATH[1:0]) &&
+                (count_kind(
+                wr_word
+            ) == KIND[1:0]);
+
+            hld_event_counter #(
+                .COUNT_W(DATA_W)
+            ) u_counter (
+                .clk     (clk),
+                .rst_n   (rst_n),
+                .clear   (1'b0),
+                .wr_clear(clear_write),
+                .incr    (count_incr[count]),
+                .count   (count_value[count*DATA_W+:DATA_W])
+            );
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------------
+    // Register reads
+    // ------------------------------------------------------------------------
+    reg         [DATA_W-1:0] read_word;
+    reg                      read_error;
+    wire                     rd_window;
+    wire signed [       7:0] rd_slack;
+    wire signed [NMSE_W-1:0] rd_nmse;
+    wire        [       4:0] rd_count_sel;
+
+    assign rd_window    = (rd_kind == KIND_START) || (rd_kind == KIND_NE) ||
+        (rd_kind == KIND_SOLVE) || (rd_kind == KIND_GOOD);
+    assign rd_slack = min_slack[8*rd_path+:8];
+    assign rd_nmse = last_nmse[NMSE_W*rd_path+:NMSE_W];
+    assign rd_count_sel = {1'b0, count_kind(rd_word), rd_path};
+
+    always @* begin
+        read_word  = {DATA_W{1'b0}};
+        read_error = 1'b0;
+        case (rd_kind)
+            KIND_CONFIG: begin
+                case (rd_word)
+                    WORD_SLOT_LEN:      read_word[19:0] = slot_len_reg;
+                    WORD_SETTLE:        read_word[11:0] = settle_reg;
+                    WORD_OBS_OFFSET:    read_word[11:0] = obs_offset_reg;
+                    WORD_NUM_BASIS:     read_word[5:0] = num_basis_reg;
+                    WORD_MU:            read_word[15:0] = mu_reg;
+                    WORD_LAMBDA:        read_word[15:0] = lambda_reg;
+                    WORD_FAULT_LIMIT:   read_word[7:0] = fault_limit_reg;
+                    WORD_NMSE_MARGIN:   read_word[15:0] = nmse_margin_reg;
+                    WORD_NMSE_CEILING:  read_word[15:0] = nmse_ceiling_reg;
+                    WORD_OBS_POWER_MIN: read_word[15:0] = obs_power_min_reg;
+                    WORD_SAT_LIMIT:     read_word[9:0] = sat_limit_reg;
+                    WORD_CORR_MIN:      read_word[15:0] = corr_min_reg;
+                    WORD_TX_POWER_MIN:  read_word[15:0] = tx_power_min_reg;
+                    default:            read_word = {DATA_W{1'b0}};
+                endcase
+            end
+            KIND_STATUS: read_word[15:0] = eng_status;
+            KIND_SLOT_INDEX: read_word = slot_index;
+            KIND_BASIS: read_word[BASIS_W-1:0] = basis_reg[reg_rd_addr[6:2]*BASIS_W+:BASIS_W];
+            KIND_TERM: read_word[TERM_W:1] = term_reg[reg_rd_addr[4:2]*TERM_W+:TERM_W];
+            KIND_MODE: read_word[1:0] = mode_req_reg[2*rd_path+:2];
+            KIND_PERIOD: read_word[7:0] = period_reg[8*rd_path+:8];
+            KIND_DEADLINE: read_word[7:0] = deadline_reg[8*rd_path+:8];
+            KIND_PHASE: read_word[7:0] = phase_reg[8*rd_path+:8];
+            KIND_JOB_STATUS: read_word[15:0] = job_status[16*rd_path+:16];
+            KIND_COUNT: read_word = count_value[rd_count_sel*DATA_W+:DATA_W];
+            KIND_MIN_SLACK: read_word = {{24{rd_slack[7]}}, rd_slack};
+            KIND_LAST_NMSE: read_word = {{(DATA_W - NMSE_W) {rd_nmse[NMSE_W-1]}}, rd_nmse};
+            KIND_CAPTURE_INDEX: read_word = capture_index[`HLD_INDEX_W*rd_path+:`HLD_INDEX_W];
+            KIND_GAIN_REF: read_word[15:0] = gain_ref_reg[16*rd_path+:16];
+            KIND_QUARANTINE_CLEAR: read_word = {DATA_W{1'b0}};
+            KIND_NONE: read_error = 1'b1;
+            default: read_word = {DATA_W{1'b0}};
+        endcase
+    end
+
+    // ------------------------------------------------------------------------
+    // Window reads and store writes
+    // ------------------------------------------------------------------------
+    localparam [1:0] PORT_IDLE = 2'd0;
+    localparam [1:0] PORT_WRITE = 2'd1;
+    localparam [1:0] PORT_READ = 2'd2;
+
+    reg                  write_pending_next;
+    reg  [  STORE_W-1:0] write_addr_reg;
+    reg  [  STORE_W-1:0] write_addr_next;
+    reg  [   DATA_W-1:0] write_data_reg;
+    reg  [   DATA_W-1:0] write_data_next;
+    reg  [          1:0] port_reg;
+    reg  [          1:0] port_next;
+
+    // a read waits here until it is issued and then until its answer
+    reg                  read_wait_reg;
+    reg                  read_wait_next;
+    reg                  read_store_reg;
+    reg                  read_store_next;
+    reg                  read_issued_reg;
+    reg                  read_issued_next;
+    reg  [  STORE_W-1:0] read_addr_reg;
+    reg  [  STORE_W-1:0] read_addr_next;
+    reg  [NE_ADDR_W-1:0] ne_addr_reg;
+    reg  [NE_ADDR_W-1:0] ne_addr_next;
+    reg  [          1:0] ne_part_reg;
+    reg  [          1:0] ne_part_next;
+    reg  [   WAIT_W-1:0] wait_reg;
+    reg  [   WAIT_W-1:0] wait_next;
+    reg                  ne_busy_reg;
+    reg                  ne_busy_next;
+    reg                  store_stale_reg;
+    reg                  store_stale_next;
+    reg                  ne_stale_reg;
+    reg                  ne_stale_next;
+    reg                  answer_reg;
+    reg                  answer_next;
+    reg                  answer_error_reg;
+    reg                  answer_error_next;
+    reg  [   DATA_W-1:0] answer_data_reg;
+    reg  [   DATA_W-1:0] answer_data_next;
+
+    wire                 window_start;
+    wire                 ne_go;
+    reg  [   DATA_W-1:0] ne_word;
+    wire [  STORE_W-1:0] wr_store_word;
+    wire [  STORE_W-1:0] rd_store_word;
+
+    assign window_start  = reg_rd && rd_window;
+    assign wr_store_word = store_word(KIND_START, reg_wr_addr[9:2]);
+    assign rd_store_word = store_word(rd_kind, reg_rd_addr[9:2]);
+    assign ne_go         = read_wait_reg && !read_store_reg && !read_issued_reg && !ne_busy_reg;
+
+    always @* begin
+        case (ne_part_reg)
+            2'd0:    ne_word = ne_data[31:0];
+            2'd1:    ne_word = ne_data[63:32];
+            default: ne_word = {{(DATA_W - (NE_DATA_W - 64)) {1'b0}}, ne_data[NE_DATA_W-1:64]};
+        endcase
+    end
+
+    always @* begin
+        write_pending_next = write_pending_reg;
+        write_addr_next    = write_addr_reg;
+        write_data_next    = write_data_reg;
+        port_next          = port_reg;
+        read_wait_next     = read_wait_reg;
+        read_store_next    = read_store_reg;
+        read_issued_next   = read_issued_reg;
+        read_addr_next     = read_addr_reg;
+        ne_addr_next       = ne_addr_reg;
+        ne_part_next       = ne_part_reg;
+        wait_next          = wait_reg + 1'b1;
+        ne_busy_next       = ne_busy_reg;
+        store_stale_next   = store_stale_reg;
+        ne_stale_next      = ne_stale_reg;
+        answer_next        = 1'b0;
+        answer_error_next  = 1'b0;
+        answer_data_next   = answer_data_reg;
+
+        if (wr_accept && (wr_kind == KIND_START)) begin
+            write_pending_next = 1'b1;
+            write_addr_next    = wr_store_word;
+            write_data_next    = reg_wr_data;
+        end
+
+        // store port, a write goes ahead of a waiting read
+        case (port_reg)
+            PORT_IDLE: begin
+                if (write_pending_reg) begin
+                    port_next = PORT_WRITE;
+                end else if (read_wait_reg && read_store_reg && !read_issued_reg) begin
+                    port_next        = PORT_READ;
+                    read_issued_next = 1'b1;
+                end
+            end
+            PORT_WRITE: begin
+                if (store_ack) begin
+                    port_next          = PORT_IDLE;
+                    write_pending_next = 1'b0;
+                end
+            end
+            PORT_READ: begin
+                if (store_ack) begin
+                    port_next        = PORT_IDLE;
+                    store_stale_next = 1'b0;
+                    if (read_wait_reg && !store_stale_reg) begin
+                        read_wait_next   = 1'b0;
+                        answer_next      = 1'b1;
+                        answer_data_next = store_rdata;
+                    end
+                end
+            end
+            default: port_next = PORT_IDLE;
+        endcase
+
+        // normal equation port
+        if (ne_go) begin
+            ne_busy_next     = 1'b1;
+            read_issued_next = 1'b1;
+        end
+        if (ne_busy_reg && ne_ack) begin
+            ne_busy_next  = 1'b0;
+            ne_stale_next = 1'b0;
+            if (read_wait_reg && !read_store_reg && !ne_stale_reg) begin
+                read_wait_next   = 1'b0;
+                answer_next      = 1'b1;
+                answer_data_next = ne_word;
+            end
+        end
+
+        // A late read is answered with an error and its request runs out
+        if (read_wait_reg && (wait_reg == WAIT_LAST) && !answer_next) begin
+            read_wait_next    = 1'b0;
+            answer_next       = 1'b1;
+            answer_error_next = 1'b1;
+            answer_data_next  = {DATA_W{1'b0}};
+        end
+
+        // An answer still owed to a timed-out read is dropped on arrival
+        if (window_start) begin
+            store_stale_next = (port_reg == PORT_READ) && !store_ack;
+            ne_stale_next    = ne_busy_reg && !ne_ack;
+            read_wait_next   = 1'b1;
+            read_store_next  = (rd_kind != KIND_NE);
+            read_issued_next = 1'b0;
+            read_addr_next   = rd_store_word;
+            ne_addr_next     = reg_rd_addr[13:4];
+            ne_part_next     = reg_rd_addr[3:2];
+            wait_next        = {WAIT_W{1'b0}};
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            write_pending_reg <= 1'b0;
+            write_addr_reg    <= {STORE_W{1'b0}};
+            write_data_reg    <= {DATA_W{1'b0}};
+            port_reg          <= PORT_IDLE;
+            read_wait_reg     <= 1'b0;
+            read_store_reg    <= 1'b0;
+            read_issued_reg   <= 1'b0;
+            read_addr_reg     <= {STORE_W{1'b0}};
+            ne_addr_reg       <= {NE_ADDR_W{1'b0}};
+            ne_part_reg       <= 2'd0;
+            wait_reg          <= {WAIT_W{1'b0}};
+            ne_busy_reg       <= 1'b0;
+            store_stale_reg   <= 1'b0;
+            ne_stale_reg      <= 1'b0;
+            answer_reg        <= 1'b0;
+            answer_error_reg  <= 1'b0;
+            answer_data_reg   <= {DATA_W{1'b0}};
+        end else begin
+            write_pending_reg <= write_pending_next;
+            write_addr_reg    <= write_addr_next;
+            write_data_reg    <= write_data_next;
+            port_reg          <= port_next;
+            read_wait_reg     <= read_wait_next;
+            read_store_reg    <= read_store_next;
+            read_issued_reg   <= read_issued_next;
+            read_addr_reg     <= read_addr_next;
+            ne_addr_reg       <= ne_addr_next;
+            ne_part_reg       <= ne_part_next;
+            wait_reg          <= wait_next;
+            ne_busy_reg       <= ne_busy_next;
+            store_stale_reg   <= store_stale_next;
+            ne_stale_reg      <= ne_stale_next;
+            answer_reg        <= answer_next;
+            answer_error_reg  <= answer_error_next;
+            answer_data_reg   <= answer_data_next;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Outputs
+    // ------------------------------------------------------------------------
+    assign reg_rd_valid     = (reg_rd && !rd_window) || answer_reg;
+    assign reg_rd_data      = answer_reg ? answer_data_reg : read_word;
+    assign reg_rd_error     = answer_reg ? answer_error_reg : read_error;
+
+    assign store_req        = (port_reg != PORT_IDLE);
+    assign store_wr         = (port_reg == PORT_WRITE);
+    assign store_addr       = (port_reg == PORT_WRITE) ? write_addr_reg : read_addr_reg;
+    assign store_wdata      = write_data_reg;
+
+    assign ne_req           = ne_busy_reg;
+    assign ne_addr          = ne_addr_reg;
+
+    assign slot_len         = slot_len_reg;
+    assign settle           = settle_reg;
+    assign obs_offset       = obs_offset_reg;
+    assign num_basis        = num_basis_reg;
+    assign mu               = mu_reg;
+    assign lambda           = lambda_reg;
+    assign fault_limit      = fault_limit_reg;
+    assign nmse_margin      = nmse_margin_reg;
+    assign nmse_ceiling     = nmse_ceiling_reg;
+    assign obs_power_min    = obs_power_min_reg;
+    assign sat_limit        = sat_limit_reg;
+    assign corr_min         = corr_min_reg;
+    assign tx_power_min     = tx_power_min_reg;
+    assign basis            = basis_reg;
+    assign term_cfg         = term_reg;
+    assign mode_req         = mode_req_reg;
+    assign period           = period_reg;
+    assign deadline         = deadline_reg;
+    assign phase            = phase_reg;
+    assign gain_ref         = gain_ref_reg;
+    assign quarantine_clear = quarantine_clear_reg;
+
 endmodule

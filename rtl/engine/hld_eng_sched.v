@@ -99,4 +99,508 @@ module hld_eng_sched (
     output wire [`HLD_NUM_PATHS-1:0] ev_quarantine
 );
 
+
+    // ------------------------------------------------------------------------
+    // Sizes, states and codes
+    // ------------------------------------------------------------------------
+    localparam NUM_PATHS = `HLD_NUM_PATHS;
+    localparam PATH_W = `HLD_PATH_SEL_W;
+    localparam OUT_W = `HLD_OUTCOME_W;
+    localparam BIN_W = `HLD_LUT_ADDR_W;
+    localparam NMSE_W = `HLD_NMSE_W;
+    localparam INDEX_W = `HLD_INDEX_W;
+    localparam COUNT_W = 20;
+    localparam LEFT_W = 10;
+
+    localparam [1:0] KIND_MONITOR = 2'd0;
+    localparam [1:0] KIND_ADAPT = 2'd1;
+    localparam [1:0] KIND_CONVERT = 2'd2;
+
+    localparam FRONT_W = 4;
+    localparam [FRONT_W-1:0] FRONT_IDLE = 4'd0;
+    localparam [FRONT_W-1:0] FRONT_DISPATCHED = 4'd1;
+    localparam [FRONT_W-1:0] FRONT_CAP = 4'd2;
+    localparam [FRONT_W-1:0] FRONT_ALIGN_GO = 4'd3;
+    localparam [FRONT_W-1:0] FRONT_ALIGN = 4'd4;
+    localparam [FRONT_W-1:0] FRONT_ACC_WAIT = 4'd5;
+    localparam [FRONT_W-1:0] FRONT_ACC_GO = 4'd6;
+    localparam [FRONT_W-1:0] FRONT_ACC = 4'd7;
+    localparam [FRONT_W-1:0] FRONT_READY = 4'd8;
+    localparam [FRONT_W-1:0] FRONT_END = 4'd9;
+
+    localparam BACK_W = 3;
+    localparam [BACK_W-1:0] BACK_IDLE = 3'd0;
+    localparam [BACK_W-1:0] BACK_WAIT = 3'd1;
+    localparam [BACK_W-1:0] BACK_GO = 3'd2;
+    localparam [BACK_W-1:0] BACK_SOLVE = 3'd3;
+    localparam [BACK_W-1:0] BACK_DONE = 3'd4;
+
+    localparam [OUT_W-1:0] OUT_NONE = `HLD_OUT_NONE;
+    localparam [OUT_W-1:0] OUT_COMMITTED = `HLD_OUT_COMMITTED;
+    localparam [BIN_W-1:0] BIN_TOP = {BIN_W{1'b1}};
+
+    // Units report success as none or committed, anything else ends the job
+    function result_ok;
+        input [OUT_W-1:0] code;
+        begin
+            result_ok = (code == OUT_NONE) || (code == OUT_COMMITTED);
+        end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Slot counter
+    // ------------------------------------------------------------------------
+    reg  [COUNT_W-1:0] count_reg;
+    reg  [COUNT_W-1:0] slot_last_reg;
+    reg  [       31:0] slot_index_reg;
+    wire               slot_wrap;
+    wire               stage_end;
+    wire               stage_mode;
+    wire               stage_release;
+    wire               stage_slack;
+    wire               stage_dispatch;
+
+    assign slot_wrap = (count_reg == slot_last_reg);
+
+    // A new slot length is taken at the boundary
+    always @(posedge clk) begin
+        if (!rst_n || clear) begin
+            count_reg      <= {COUNT_W{1'b0}};
+            slot_last_reg  <= (slot_len == {COUNT_W{1'b0}}) ? {COUNT_W{1'b0}} : slot_len - 1'b1;
+            slot_index_reg <= 32'd0;
+        end else if (slot_wrap) begin
+            count_reg      <= {COUNT_W{1'b0}};
+            slot_last_reg  <= (slot_len == {COUNT_W{1'b0}}) ? {COUNT_W{1'b0}} : slot_len - 1'b1;
+            slot_index_reg <= slot_index_reg + 1'b1;
+        end else begin
+            count_reg <= count_reg + 1'b1;
+        end
+    end
+
+    // Boundary steps run on the first five clocks of a slot
+    assign stage_end      = !clear && (count_reg == 20'd0);
+    assign stage_mode     = !clear && (count_reg == 20'd1);
+    assign stage_release  = !clear && (count_reg == 20'd2);
+    assign stage_slack    = !clear && (count_reg == 20'd3);
+    assign stage_dispatch = !clear && (count_reg == 20'd4);
+
+    // ------------------------------------------------------------------------
+    // Job registers
+    // ------------------------------------------------------------------------
+    reg  [         FRONT_W-1:0] front_reg;
+    reg  [         FRONT_W-1:0] front_next;
+    reg  [          PATH_W-1:0] front_path_reg;
+    reg  [          PATH_W-1:0] front_path_next;
+    reg                         gain_latch_reg;
+    reg                         gain_latch_next;
+    reg  [           BIN_W-1:0] acc_bin_reg;
+    reg  [           BIN_W-1:0] acc_bin_next;
+    reg  [           BIN_W-1:0] capture_bin_reg;
+    reg  [           BIN_W-1:0] capture_bin_next;
+    reg  [          BACK_W-1:0] back_reg;
+    reg  [          BACK_W-1:0] back_next;
+    reg  [          PATH_W-1:0] back_path_reg;
+    reg  [          PATH_W-1:0] back_path_next;
+    reg                         back_convert_reg;
+    reg                         back_convert_next;
+    reg  [           BIN_W-1:0] back_bin_reg;
+    reg  [           BIN_W-1:0] back_bin_next;
+    reg  [          PATH_W-1:0] last_solve_reg;
+    reg  [          PATH_W-1:0] last_solve_next;
+    reg                         cap_abort_reg;
+    reg                         cap_abort_next;
+    reg                         align_abort_reg;
+    reg                         align_abort_next;
+    reg                         acc_abort_reg;
+    reg                         acc_abort_next;
+    reg                         sol_abort_reg;
+    reg                         sol_abort_next;
+    reg  [       NUM_PATHS-1:0] gain_wr_reg;
+    reg  [       NUM_PATHS-1:0] gain_wr_next;
+    reg  [                15:0] gain_data_reg;
+    reg  [                15:0] gain_data_next;
+
+    // ------------------------------------------------------------------------
+    // Per-path state
+    // ------------------------------------------------------------------------
+    wire [       NUM_PATHS-1:0] eligible;
+    wire [NUM_PATHS*LEFT_W-1:0] time_left;
+    wire [     NUM_PATHS*2-1:0] job_kind;
+    wire [       NUM_PATHS-1:0] solve_decision;
+    wire [       NUM_PATHS-1:0] in_front;
+    wire [       NUM_PATHS-1:0] in_back;
+    wire [       NUM_PATHS-1:0] good_slot;
+    wire [       NUM_PATHS-1:0] good_valid;
+    wire [       NUM_PATHS-1:0] applied_slot;
+    wire [ NUM_PATHS*BIN_W-1:0] applied_bin;
+    wire [       NUM_PATHS-1:0] quarantined;
+    wire [       NUM_PATHS-1:0] dispatch;
+    wire [       NUM_PATHS-1:0] front_sel;
+    wire [       NUM_PATHS-1:0] back_sel;
+
+    wire                        cap_ok;
+    wire                        align_ok;
+    wire                        cap_event;
+    wire                        front_end_event;
+    wire [           OUT_W-1:0] front_code;
+    wire                        nmse_event;
+    wire                        acc_event;
+    wire                        sol_event;
+    wire [                31:0] next_slot;
+
+    assign cap_ok = result_ok(cap_result);
+    assign align_ok = result_ok(align_result);
+    assign cap_event = (front_reg == FRONT_CAP) && cap_done && !stage_end;
+    assign nmse_event = (front_reg == FRONT_ALIGN) && align_done && !stage_end && align_ok;
+    assign front_end_event = !stage_end && (((front_reg == FRONT_CAP) && cap_done && !cap_ok) ||
+        ((front_reg == FRONT_ALIGN) && align_done && !align_ok));
+    assign front_code = (front_reg == FRONT_CAP) ? cap_result : align_result;
+    assign acc_event = (front_reg == FRONT_ACC) && acc_done && !stage_end;
+    assign sol_event = (back_reg == BACK_SOLVE) && sol_done && !stage_end;
+    assign next_slot = slot_index_reg + 1'b1;
+
+    genvar path;
+    generate
+        for (path = 0; path < NUM_PATHS; path = path + 1) begin : g_path
+            assign front_sel[path] = (front_path_reg == path);
+            assign back_sel[path]  = (back_path_reg == path);
+
+            hld_eng_sched_path u_path (
+                .clk             (clk),
+                .rst_n           (rst_n),
+                .clear           (clear),
+                .stage_end       (stage_end),
+                .stage_mode      (stage_mode),
+                .stage_release   (stage_release),
+                .stage_slack     (stage_slack),
+                .next_slot       (next_slot),
+                .mode_req        (mode_req[2*path+:2]),
+                .period          (period[8*path+:8]),
+                .deadline        (deadline[8*path+:8]),
+                .phase           (phase[8*path+:8]),
+                .fault_limit     (fault_limit),
+                .nmse_margin     (nmse_margin),
+                .nmse_ceiling    (nmse_ceiling),
+                .quarantine_clear(quarantine_clear[path]),
+                .dpd_bank        (dpd_bank[path]),
+                .ev_swap_done    (ev_swap_done[path]),
+                .dispatch        (dispatch[path]),
+                .cap_end         (cap_event && front_sel[path]),
+                .cap_index       (cap_index),
+                .front_end       (front_end_event && front_sel[path]),
+                .front_code      (front_code),
+                .front_nmse_valid(nmse_event && front_sel[path]),
+                .front_nmse      (align_nmse),
+                .front_acc_done  (acc_event && front_sel[path]),
+                .back_done       (sol_event && back_sel[path]),
+                .back_code       (sol_result),
+                .back_bin        (sol_result_bin),
+                .eligible        (eligible[path]),
+                .time_left       (time_left[LEFT_W*path+:LEFT_W]),
+                .job_kind        (job_kind[2*path+:2]),
+                .solve_decision  (solve_decision[path]),
+                .in_front        (in_front[path]),
+                .in_back         (in_back[path]),
+                .good_slot       (good_slot[path]),
+                .good_valid      (good_valid[path]),
+                .applied_slot    (applied_slot[path]),
+                .applied_bin     (applied_bin[BIN_W*path+:BIN_W]),
+                .arm_req         (arm_req[path]),
+                .mode            (mode[2*path+:2]),
+                .engine_owns     (engine_owns[path]),
+                .quarantined     (quarantined[path]),
+                .job_status      (job_status[16*path+:16]),
+                .min_slack       (min_slack[8*path+:8]),
+                .last_nmse       (last_nmse[NMSE_W*path+:NMSE_W]),
+                .capture_index   (capture_index[INDEX_W*path+:INDEX_W]),
+                .ev_fault        (ev_fault[path]),
+                .ev_miss         (ev_miss[path]),
+                .ev_complete     (ev_complete[path]),
+                .ev_quarantine   (ev_quarantine[path])
+            );
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------------
+    // Earliest deadline first
+    // ------------------------------------------------------------------------
+    // Pairs (0, 1) and (2, 3) first, the lower path wins a tie
+    wire signed [LEFT_W-1:0] left0 = time_left[0+:LEFT_W];
+    wire signed [LEFT_W-1:0] left1 = time_left[LEFT_W+:LEFT_W];
+    wire signed [LEFT_W-1:0] left2 = time_left[2*LEFT_W+:LEFT_W];
+    wire signed [LEFT_W-1:0] left3 = time_left[3*LEFT_W+:LEFT_W];
+
+    wire                     pick_low_a = eligible[0] && (!eligible[1] || (left0 <= left1));
+    wire                     pick_low_b = eligible[2] && (!eligible[3] || (left2 <= left3));
+    wire                     have_a = eligible[0] || eligible[1];
+    wire                     have_b = eligible[2] || eligible[3];
+    wire signed [LEFT_W-1:0] left_a = pick_low_a ? left0 : left1;
+    wire signed [LEFT_W-1:0] left_b = pick_low_b ? left2 : left3;
+    wire                     pick_a = have_a && (!have_b || (left_a <= left_b));
+    wire        [PATH_W-1:0] chosen = pick_a ? {1'b0, !pick_low_a} : {1'b1, !pick_low_b};
+    wire                     dispatch_valid;
+
+    // The front unit is free by now, a late job was aborted at the boundary
+    assign dispatch_valid = stage_dispatch && (have_a || have_b) && (front_reg == FRONT_IDLE);
+
+    generate
+        for (path = 0; path < NUM_PATHS; path = path + 1) begin : g_dispatch
+            assign dispatch[path] = dispatch_valid && (chosen == path);
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------------
+    // Coefficient store
+    // ------------------------------------------------------------------------
+    wire [1:0] front_kind;
+    wire       acc_ready;
+    wire       sol_ready;
+    wire       load_start;
+    wire       save_start;
+
+    assign front_kind = job_kind[2*front_path_reg+:2];
+    assign load_start = (front_reg == FRONT_DISPATCHED) && (front_kind != KIND_MONITOR);
+    assign save_start = sol_event && !back_convert_reg;
+
+    hld_eng_sched_store u_store (
+        .clk(clk),
+        .rst_n(rst_n),
+        .clear(clear),
+        .store_req(store_req),
+        .store_wr(store_wr),
+        .store_addr(store_addr),
+        .store_wdata(store_wdata),
+        .store_ack(store_ack),
+        .store_rdata(store_rdata),
+        .good_slot(good_slot),
+        .good_valid(good_valid),
+        .load_start(load_start),
+        .load_start_vec(front_kind == KIND_CONVERT),
+        .load_path(front_path_reg),
+        .load_slot     ((front_kind == KIND_CONVERT) ?
+                        !good_slot[front_path_reg] : applied_slot[front_path_reg]),
+        .acc_ready(acc_ready),
+        .sol_ready(sol_ready),
+        .acc_vec(acc_vec),
+        .sol_vec(sol_vec),
+        .capture_clear(sol_start && !back_convert_reg),
+        .vector_valid(sol_vector_valid && (back_reg == BACK_SOLVE)),
+        .vector_index(sol_vector_index),
+        .vector_data(sol_vector_data),
+        .save_start(save_start),
+        .save_path(back_path_reg),
+        .save_slot(!good_slot[back_path_reg])
+    );
+
+    // ------------------------------------------------------------------------
+    // Capture, alignment and accumulation of the dispatched job
+    // ------------------------------------------------------------------------
+    wire front_active;
+    wire front_abort;
+
+    assign front_abort = cap_abort_reg || align_abort_reg || acc_abort_reg;
+
+    assign front_active = (front_reg != FRONT_IDLE) && (front_reg != FRONT_READY) &&
+        (front_reg != FRONT_END);
+
+    always @* begin
+        front_next       = front_reg;
+        front_path_next  = front_path_reg;
+        gain_latch_next  = gain_latch_reg;
+        acc_bin_next     = acc_bin_reg;
+        capture_bin_next = capture_bin_reg;
+        cap_abort_next   = 1'b0;
+        align_abort_next = 1'b0;
+        acc_abort_next   = 1'b0;
+        gain_wr_next     = {NUM_PATHS{1'b0}};
+        gain_data_next   = gain_data_reg;
+
+        if (stage_end) begin
+            // work left over from the dispatch slot is an overrun
+            cap_abort_next   = (front_reg == FRONT_CAP);
+            align_abort_next = (front_reg == FRONT_ALIGN_GO) || (front_reg == FRONT_ALIGN);
+            acc_abort_next   = (front_reg == FRONT_ACC_GO) || (front_reg == FRONT_ACC);
+            front_next       = FRONT_IDLE;
+        end else begin
+            case (front_reg)
+                FRONT_IDLE: begin
+                    if (dispatch_valid) begin
+                        front_next      = FRONT_DISPATCHED;
+                        front_path_next = chosen;
+                    end
+                end
+                FRONT_DISPATCHED: begin
+                    if ((front_kind == KIND_CONVERT) || cap_start) begin
+                        front_next = (front_kind == KIND_CONVERT) ? FRONT_READY : FRONT_CAP;
+                    end
+                    acc_bin_next    = (front_kind == KIND_CONVERT) ? BIN_TOP :
+                        applied_bin[BIN_W*front_path_reg+:BIN_W];
+                    gain_latch_next = (front_kind == KIND_ADAPT) &&
+                        (gain_ref[16*front_path_reg+:16] == 16'd0);
+                end
+                FRONT_CAP: begin
+                    if (cap_done) begin
+                        front_next = cap_ok ? FRONT_ALIGN_GO : FRONT_END;
+                    end
+                end
+                FRONT_ALIGN_GO: front_next = FRONT_ALIGN;
+                FRONT_ALIGN: begin
+                    if (align_done) begin
+                        if (nmse_event && gain_latch_reg) begin
+                            gain_wr_next[front_path_reg] = 1'b1;
+                            gain_data_next               = align_gain_out;
+                        end
+                        front_next = solve_decision[front_path_reg] ? FRONT_ACC_WAIT : FRONT_END;
+                    end
+                end
+                FRONT_ACC_WAIT: begin
+                    if (acc_ready) begin
+                        front_next = FRONT_ACC_GO;
+                    end
+                end
+                FRONT_ACC_GO:   front_next = FRONT_ACC;
+                FRONT_ACC: begin
+                    if (acc_done) begin
+                        front_next       = FRONT_READY;
+                        capture_bin_next = acc_highest_bin;
+                    end
+                end
+                default:        ;
+            endcase
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Solve of the previous job
+    // ------------------------------------------------------------------------
+    always @* begin
+        back_next         = back_reg;
+        back_path_next    = back_path_reg;
+        back_convert_next = back_convert_reg;
+        back_bin_next     = back_bin_reg;
+        last_solve_next   = last_solve_reg;
+        sol_abort_next    = 1'b0;
+
+        if (stage_end) begin
+            sol_abort_next = (back_reg == BACK_SOLVE);
+            back_next      = BACK_IDLE;
+            if (front_reg == FRONT_READY) begin
+                back_path_next    = front_path_reg;
+                back_convert_next = (front_kind == KIND_CONVERT);
+                back_bin_next     = (front_kind == KIND_CONVERT) ? BIN_TOP : capture_bin_reg;
+                back_next         = (front_kind == KIND_CONVERT) ? BACK_WAIT : BACK_GO;
+            end
+        end else begin
+            case (back_reg)
+                BACK_WAIT: begin
+                    if (sol_ready) begin
+                        back_next = BACK_GO;
+                    end
+                end
+                BACK_GO: begin
+                    if (sol_start) begin
+                        back_next = BACK_SOLVE;
+                    end
+                end
+                BACK_SOLVE: begin
+                    if (sol_done) begin
+                        back_next       = BACK_DONE;
+                        last_solve_next = back_path_reg;
+                    end
+                end
+                default: ;
+            endcase
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n || clear) begin
+            front_reg        <= FRONT_IDLE;
+            front_path_reg   <= {PATH_W{1'b0}};
+            gain_latch_reg   <= 1'b0;
+            acc_bin_reg      <= BIN_TOP;
+            capture_bin_reg  <= {BIN_W{1'b0}};
+            back_reg         <= BACK_IDLE;
+            back_path_reg    <= {PATH_W{1'b0}};
+            back_convert_reg <= 1'b0;
+            back_bin_reg     <= BIN_TOP;
+            last_solve_reg   <= {PATH_W{1'b0}};
+            cap_abort_reg    <= 1'b0;
+            align_abort_reg  <= 1'b0;
+            acc_abort_reg    <= 1'b0;
+            sol_abort_reg    <= 1'b0;
+            gain_wr_reg      <= {NUM_PATHS{1'b0}};
+            gain_data_reg    <= 16'd0;
+        end else begin
+            front_reg        <= front_next;
+            front_path_reg   <= front_path_next;
+            gain_latch_reg   <= gain_latch_next;
+            acc_bin_reg      <= acc_bin_next;
+            capture_bin_reg  <= capture_bin_next;
+            back_reg         <= back_next;
+            back_path_reg    <= back_path_next;
+            back_convert_reg <= back_convert_next;
+            back_bin_reg     <= back_bin_next;
+            last_solve_reg   <= last_solve_next;
+            cap_abort_reg    <= cap_abort_next;
+            align_abort_reg  <= align_abort_next;
+            acc_abort_reg    <= acc_abort_next;
+            sol_abort_reg    <= sol_abort_next;
+            gain_wr_reg      <= gain_wr_next;
+            gain_data_reg    <= gain_data_next;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Unit controls
+    // ------------------------------------------------------------------------
+    // A start waits until an aborted unit has gone idle
+    assign cap_start        = (front_reg == FRONT_DISPATCHED) && (front_kind != KIND_CONVERT) &&
+        !stage_end && !cap_busy && !align_busy && !acc_busy && !front_abort;
+    assign cap_path = front_path_reg;
+    assign cap_abort = cap_abort_reg;
+
+    assign align_start = (front_reg == FRONT_ALIGN_GO) && !stage_end;
+    assign align_abort = align_abort_reg;
+    assign align_gain_ref = gain_ref[16*front_path_reg+:16];
+    assign align_gain_latch = gain_latch_reg;
+
+    assign acc_start = (front_reg == FRONT_ACC_GO) && !stage_end;
+    assign acc_abort = acc_abort_reg;
+    assign acc_bin = acc_bin_reg;
+
+    assign sol_start = (back_reg == BACK_GO) && !stage_end && !sol_busy && !sol_abort_reg;
+    assign sol_mode = back_convert_reg;
+    assign sol_path = back_path_reg;
+    assign sol_bin = back_bin_reg;
+    assign sol_abort = sol_abort_reg;
+
+    assign gain_ref_wr = gain_wr_reg;
+    assign gain_ref_wdata = gain_data_reg;
+
+    // ------------------------------------------------------------------------
+    // Status
+    // ------------------------------------------------------------------------
+    wire back_active;
+
+    assign back_active = (back_reg == BACK_WAIT) || (back_reg == BACK_GO) ||
+        (back_reg == BACK_SOLVE);
+
+    assign eng_status = {
+        2'b00,
+        capture_bin_reg,
+        last_solve_reg,
+        back_active,
+        back_path_reg,
+        front_active,
+        front_path_reg
+    };
+    assign slot_index = slot_index_reg;
+
+    // The basis count and the job phases are for the bound checker and status
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire unused_inputs;
+    assign unused_inputs = ^{num_basis, in_front, in_back, quarantined};
+    /* verilator lint_on UNUSEDSIGNAL */
+
 endmodule

@@ -58,4 +58,532 @@ module hld_engine (
     output wire [  `HLD_NUM_PATHS-1:0] ev_deadline_miss
 );
 
+
+    // ------------------------------------------------------------------------
+    // Sizes
+    // ------------------------------------------------------------------------
+    localparam NUM_PATHS = `HLD_NUM_PATHS;
+    localparam PATH_SEL_W = `HLD_PATH_SEL_W;
+    localparam OUTCOME_W = `HLD_OUTCOME_W;
+    localparam INDEX_W = `HLD_INDEX_W;
+    localparam NMSE_W = `HLD_NMSE_W;
+    localparam BIN_W = `HLD_LUT_ADDR_W;
+    localparam VEC_W = `HLD_VEC_W;
+    localparam COEF_W = `HLD_COEF_W;
+    localparam NE_ADDR_W = `HLD_NE_ADDR_W;
+    localparam NE_DATA_W = `HLD_NE_DATA_W;
+    localparam BASIS_BUS_W = `HLD_MAX_BASIS * `HLD_BASIS_CFG_W;
+    localparam TERM_BUS_W = `HLD_DPD_NUM_TERMS * `HLD_ENG_TERM_CFG_W;
+    localparam TERM_W = `HLD_DPD_TERM_W;
+    localparam TERM_CFG_W = `HLD_TERM_CFG_W;
+    localparam LUT_ENTRY_W = `HLD_LUT_ENTRY_W;
+    localparam BUF_ADDR_W = `HLD_BUF_ADDR_W;
+    localparam BUF_DATA_W = `HLD_BUF_DATA_W;
+    localparam NUM_SLOTS = 4;
+
+    // ------------------------------------------------------------------------
+    // Observation ready
+    // ------------------------------------------------------------------------
+    // engine_reset is a register of the register file, so the ready stays one
+    // gate after registers.
+    reg obs_run_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            obs_run_reg <= 1'b0;
+        end else begin
+            obs_run_reg <= 1'b1;
+        end
+    end
+
+    assign s_axis_obs_tready = obs_run_reg & ~engine_reset;
+
+    // ------------------------------------------------------------------------
+    // Configuration and status
+    // ------------------------------------------------------------------------
+    wire [                    19:0] slot_len;
+    wire [                    11:0] settle;
+    wire [                    11:0] obs_offset;
+    wire [                     5:0] num_basis;
+    wire [                    15:0] mu;
+    wire [                    15:0] lambda;
+    wire [                     7:0] fault_limit;
+    wire [                    15:0] nmse_margin;
+    wire [                    15:0] nmse_ceiling;
+    wire [                    15:0] obs_power_min;
+    wire [                     9:0] sat_limit;
+    wire [                    15:0] corr_min;
+    wire [                    15:0] tx_power_min;
+    wire [         BASIS_BUS_W-1:0] basis;
+    wire [          TERM_BUS_W-1:0] term_cfg;
+    wire [         NUM_PATHS*8-1:0] period;
+    wire [         NUM_PATHS*8-1:0] deadline;
+    wire [         NUM_PATHS*8-1:0] phase;
+    wire [        NUM_PATHS*16-1:0] gain_ref;
+    wire [           NUM_PATHS-1:0] quarantine_clear;
+    wire [           NUM_PATHS-1:0] gain_ref_wr;
+    wire [                    15:0] gain_ref_wdata;
+
+    wire [        NUM_PATHS*16-1:0] job_status;
+    wire [         NUM_PATHS*8-1:0] min_slack;
+    wire [    NUM_PATHS*NMSE_W-1:0] last_nmse;
+    wire [   NUM_PATHS*INDEX_W-1:0] capture_index;
+    wire [                    15:0] eng_status;
+    wire [                    31:0] slot_index;
+    wire [           NUM_PATHS-1:0] ev_fault;
+    wire [           NUM_PATHS-1:0] ev_miss;
+    wire [           NUM_PATHS-1:0] ev_complete;
+
+    wire                            store_req;
+    wire                            store_wr;
+    wire [                    10:0] store_addr;
+    wire [                    31:0] store_wdata;
+    wire                            store_ack;
+    wire [                    31:0] store_rdata;
+
+    wire                            ne_a_req;
+    wire [           NE_ADDR_W-1:0] ne_a_addr;
+    wire                            ne_a_ack;
+    wire [           NE_DATA_W-1:0] ne_a_data;
+    wire                            ne_b_req;
+    wire [           NE_ADDR_W-1:0] ne_b_addr;
+    wire                            ne_b_ack;
+    wire [           NE_DATA_W-1:0] ne_b_data;
+
+    // ------------------------------------------------------------------------
+    // Job handshakes
+    // ------------------------------------------------------------------------
+    wire                            cap_start;
+    wire [          PATH_SEL_W-1:0] cap_path;
+    wire                            cap_abort;
+    wire                            cap_busy;
+    wire                            cap_done;
+    wire [           OUTCOME_W-1:0] cap_result;
+    wire [             INDEX_W-1:0] cap_index;
+    wire [           NUM_PATHS-1:0] holding;
+
+    wire                            align_start;
+    wire                            align_abort;
+    wire [                    15:0] align_gain_ref;
+    wire                            align_gain_latch;
+    wire                            align_busy;
+    wire                            align_done;
+    wire [           OUTCOME_W-1:0] align_result;
+    wire [                    15:0] align_gain_out;
+    wire [              NMSE_W-1:0] align_nmse;
+
+    wire                            acc_start;
+    wire                            acc_abort;
+    wire [               VEC_W-1:0] acc_vec;
+    wire [               BIN_W-1:0] acc_bin;
+    wire                            acc_busy;
+    wire                            acc_done;
+    wire [               BIN_W-1:0] acc_highest_bin;
+
+    wire                            sol_start;
+    wire                            sol_mode;
+    wire [          PATH_SEL_W-1:0] sol_path;
+    wire [               BIN_W-1:0] sol_bin;
+    wire                            sol_abort;
+    wire [               VEC_W-1:0] sol_vec;
+    wire                            sol_busy;
+    wire                            sol_done;
+    wire [           OUTCOME_W-1:0] sol_result;
+    wire [               BIN_W-1:0] sol_result_bin;
+    wire                            sol_vector_valid;
+    wire [                     4:0] sol_vector_index;
+    wire [            2*COEF_W-1:0] sol_vector_data;
+
+    wire                            sol_write_blocked;
+    wire                            sol_term_wr;
+    wire [              TERM_W-1:0] sol_term_sel;
+    wire [          TERM_CFG_W-1:0] sol_term_wdata;
+    wire                            sol_lut_wr;
+    wire [              TERM_W-1:0] sol_lut_term;
+    wire [               BIN_W-1:0] sol_lut_idx;
+    wire [         LUT_ENTRY_W-1:0] sol_lut_wdata;
+
+    wire [           NUM_PATHS-1:0] arm_req;
+
+    // ------------------------------------------------------------------------
+    // Capture buffer ports
+    // ------------------------------------------------------------------------
+    wire [           NUM_SLOTS-1:0] cap_buf_en;
+    wire [           NUM_SLOTS-1:0] cap_buf_wr;
+    wire [NUM_SLOTS*BUF_ADDR_W-1:0] cap_buf_addr;
+    wire [NUM_SLOTS*BUF_DATA_W-1:0] cap_buf_wdata;
+    wire [           NUM_SLOTS-1:0] align_buf_en;
+    wire [           NUM_SLOTS-1:0] align_buf_wr;
+    wire [NUM_SLOTS*BUF_ADDR_W-1:0] align_buf_addr;
+    wire [NUM_SLOTS*BUF_DATA_W-1:0] align_buf_wdata;
+    wire [           NUM_SLOTS-1:0] acc_buf_en;
+    wire [           NUM_SLOTS-1:0] acc_buf_wr;
+    wire [NUM_SLOTS*BUF_ADDR_W-1:0] acc_buf_addr;
+    wire [NUM_SLOTS*BUF_DATA_W-1:0] acc_buf_wdata;
+    wire [NUM_SLOTS*BUF_DATA_W-1:0] buf_rdata;
+
+    reg  [           NUM_SLOTS-1:0] ram_en;
+    reg  [           NUM_SLOTS-1:0] ram_wr;
+    reg  [NUM_SLOTS*BUF_ADDR_W-1:0] ram_addr;
+    reg  [NUM_SLOTS*BUF_DATA_W-1:0] ram_wdata;
+
+    // Only the busy unit reaches the buffers
+    always @* begin
+        ram_en    = {NUM_SLOTS{1'b0}};
+        ram_wr    = {NUM_SLOTS{1'b0}};
+        ram_addr  = cap_buf_addr;
+        ram_wdata = cap_buf_wdata;
+        if (cap_busy) begin
+            ram_en = cap_buf_en;
+            ram_wr = cap_buf_wr;
+        end else if (align_busy) begin
+            ram_en    = align_buf_en;
+            ram_wr    = align_buf_wr;
+            ram_addr  = align_buf_addr;
+            ram_wdata = align_buf_wdata;
+        end else if (acc_busy) begin
+            ram_en    = acc_buf_en;
+            ram_wr    = acc_buf_wr;
+            ram_addr  = acc_buf_addr;
+            ram_wdata = acc_buf_wdata;
+        end
+    end
+
+    genvar slot;
+    generate
+        for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin : g_buf
+            hld_ram_sp #(
+                .ADDR_W(BUF_ADDR_W),
+                .DATA_W(BUF_DATA_W)
+            ) u_ram (
+                .clk    (clk),
+                .en     (ram_en[slot]),
+                .wr_en  (ram_wr[slot]),
+                .addr   (ram_addr[slot*BUF_ADDR_W+:BUF_ADDR_W]),
+                .wr_data(ram_wdata[slot*BUF_DATA_W+:BUF_DATA_W]),
+                .rd_data(buf_rdata[slot*BUF_DATA_W+:BUF_DATA_W])
+            );
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------------
+    // Engine load ports
+    // ------------------------------------------------------------------------
+    // Data goes to every path, the strobes only to the path being served
+    assign sol_write_blocked = dpd_write_blocked[sol_path];
+
+    genvar path;
+    generate
+        for (path = 0; path < NUM_PATHS; path = path + 1) begin : g_load
+            wire served;
+
+            assign served                                       = (sol_path == path);
+            assign eng_term_wr[path]                            = sol_term_wr & served;
+            assign eng_term_sel[path*TERM_W+:TERM_W]            = sol_term_sel;
+            assign eng_term_wdata[path*TERM_CFG_W+:TERM_CFG_W]  = sol_term_wdata;
+            assign eng_lut_wr[path]                             = sol_lut_wr & served;
+            assign eng_lut_term[path*TERM_W+:TERM_W]            = sol_lut_term;
+            assign eng_lut_idx[path*BIN_W+:BIN_W]               = sol_lut_idx;
+            assign eng_lut_wdata[path*LUT_ENTRY_W+:LUT_ENTRY_W] = sol_lut_wdata;
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------------
+    // Swap requests
+    // ------------------------------------------------------------------------
+    // A software request meeting a capture of its path waits for the capture
+    // to end. The held requests are not cleared by the engine reset, which
+    // ends the capture and so releases them.
+    reg  [NUM_PATHS-1:0] swap_held_reg;
+    wire [NUM_PATHS-1:0] swap_held_next;
+    wire [NUM_PATHS-1:0] swap_release;
+
+    assign swap_held_next = (swap_held_reg | sw_swap_req) & holding;
+    assign swap_release   = swap_held_reg & ~holding;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            swap_held_reg <= {NUM_PATHS{1'b0}};
+        end else begin
+            swap_held_reg <= swap_held_next;
+        end
+    end
+
+    assign path_swap_req    = arm_req | (sw_swap_req & ~holding) | swap_release;
+
+    // ------------------------------------------------------------------------
+    // Events
+    // ------------------------------------------------------------------------
+    assign ev_job_fault     = ev_fault;
+    assign ev_deadline_miss = ev_miss;
+
+    // ------------------------------------------------------------------------
+    // Registers
+    // ------------------------------------------------------------------------
+    hld_eng_regs u_regs (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .reg_wr          (reg_wr),
+        .reg_wr_addr     (reg_wr_addr),
+        .reg_wr_data     (reg_wr_data),
+        .reg_wr_error    (reg_wr_error),
+        .reg_rd          (reg_rd),
+        .reg_rd_addr     (reg_rd_addr),
+        .reg_rd_valid    (reg_rd_valid),
+        .reg_rd_data     (reg_rd_data),
+        .reg_rd_error    (reg_rd_error),
+        .slot_len        (slot_len),
+        .settle          (settle),
+        .obs_offset      (obs_offset),
+        .num_basis       (num_basis),
+        .mu              (mu),
+        .lambda          (lambda),
+        .fault_limit     (fault_limit),
+        .nmse_margin     (nmse_margin),
+        .nmse_ceiling    (nmse_ceiling),
+        .obs_power_min   (obs_power_min),
+        .sat_limit       (sat_limit),
+        .corr_min        (corr_min),
+        .tx_power_min    (tx_power_min),
+        .basis           (basis),
+        .term_cfg        (term_cfg),
+        .mode_req        (mode_req),
+        .period          (period),
+        .deadline        (deadline),
+        .phase           (phase),
+        .gain_ref        (gain_ref),
+        .quarantine_clear(quarantine_clear),
+        .gain_ref_wr     (gain_ref_wr),
+        .gain_ref_wdata  (gain_ref_wdata),
+        .mode            (mode),
+        .job_status      (job_status),
+        .min_slack       (min_slack),
+        .last_nmse       (last_nmse),
+        .capture_index   (capture_index),
+        .eng_status      (eng_status),
+        .slot_index      (slot_index),
+        .ev_fault        (ev_fault),
+        .ev_miss         (ev_miss),
+        .ev_complete     (ev_complete),
+        .store_req       (store_req),
+        .store_wr        (store_wr),
+        .store_addr      (store_addr),
+        .store_wdata     (store_wdata),
+        .store_ack       (store_ack),
+        .store_rdata     (store_rdata),
+        .ne_req          (ne_b_req),
+        .ne_addr         (ne_b_addr),
+        .ne_ack          (ne_b_ack),
+        .ne_data         (ne_b_data)
+    );
+
+    // ------------------------------------------------------------------------
+    // Scheduler
+    // ------------------------------------------------------------------------
+    hld_eng_sched u_sched (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .clear           (engine_reset),
+        .slot_len        (slot_len),
+        .num_basis       (num_basis),
+        .fault_limit     (fault_limit),
+        .nmse_margin     (nmse_margin),
+        .nmse_ceiling    (nmse_ceiling),
+        .mode_req        (mode_req),
+        .period          (period),
+        .deadline        (deadline),
+        .phase           (phase),
+        .gain_ref        (gain_ref),
+        .quarantine_clear(quarantine_clear),
+        .store_req       (store_req),
+        .store_wr        (store_wr),
+        .store_addr      (store_addr),
+        .store_wdata     (store_wdata),
+        .store_ack       (store_ack),
+        .store_rdata     (store_rdata),
+        .cap_start       (cap_start),
+        .cap_path        (cap_path),
+        .cap_abort       (cap_abort),
+        .cap_busy        (cap_busy),
+        .cap_done        (cap_done),
+        .cap_result      (cap_result),
+        .cap_index       (cap_index),
+        .align_start     (align_start),
+        .align_abort     (align_abort),
+        .align_gain_ref  (align_gain_ref),
+        .align_gain_latch(align_gain_latch),
+        .align_busy      (align_busy),
+        .align_done      (align_done),
+        .align_result    (align_result),
+        .align_gain_out  (align_gain_out),
+        .align_nmse      (align_nmse),
+        .acc_start       (acc_start),
+        .acc_abort       (acc_abort),
+        .acc_vec         (acc_vec),
+        .acc_bin         (acc_bin),
+        .acc_busy        (acc_busy),
+        .acc_done        (acc_done),
+        .acc_highest_bin (acc_highest_bin),
+        .sol_start       (sol_start),
+        .sol_mode        (sol_mode),
+        .sol_path        (sol_path),
+        .sol_bin         (sol_bin),
+        .sol_abort       (sol_abort),
+        .sol_vec         (sol_vec),
+        .sol_busy        (sol_busy),
+        .sol_done        (sol_done),
+        .sol_result      (sol_result),
+        .sol_result_bin  (sol_result_bin),
+        .sol_vector_valid(sol_vector_valid),
+        .sol_vector_index(sol_vector_index),
+        .sol_vector_data (sol_vector_data),
+        .ev_swap_done    (ev_swap_done),
+        .dpd_bank        (dpd_bank),
+        .arm_req         (arm_req),
+        .engine_owns     (engine_owns),
+        .mode            (mode),
+        .job_status      (job_status),
+        .min_slack       (min_slack),
+        .last_nmse       (last_nmse),
+        .capture_index   (capture_index),
+        .gain_ref_wr     (gain_ref_wr),
+        .gain_ref_wdata  (gain_ref_wdata),
+        .eng_status      (eng_status),
+        .slot_index      (slot_index),
+        .ev_fault        (ev_fault),
+        .ev_miss         (ev_miss),
+        .ev_complete     (ev_complete),
+        .ev_quarantine   (ev_quarantine)
+    );
+
+    // ------------------------------------------------------------------------
+    // Capture
+    // ------------------------------------------------------------------------
+    hld_eng_capture u_capture (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .clear            (engine_reset),
+        .start            (cap_start),
+        .path             (cap_path),
+        .abort            (cap_abort),
+        .busy             (cap_busy),
+        .done             (cap_done),
+        .result           (cap_result),
+        .capture_index    (cap_index),
+        .holding          (holding),
+        .settle           (settle),
+        .obs_offset       (obs_offset),
+        .tx_power_min     (tx_power_min),
+        .obs_power_min    (obs_power_min),
+        .sat_limit        (sat_limit),
+        .tap_adv          (tap_adv),
+        .tap_real         (tap_real),
+        .tap_data         (tap_data),
+        .tap_index        (tap_index),
+        .swap_armed       (swap_armed),
+        .s_axis_obs_tvalid(s_axis_obs_tvalid),
+        .s_axis_obs_tdata (s_axis_obs_tdata),
+        .obs_path_sel     (obs_path_sel),
+        .buf_en           (cap_buf_en),
+        .buf_wr           (cap_buf_wr),
+        .buf_addr         (cap_buf_addr),
+        .buf_wdata        (cap_buf_wdata),
+        .buf_rdata        (buf_rdata)
+    );
+
+    // ------------------------------------------------------------------------
+    // Alignment
+    // ------------------------------------------------------------------------
+    hld_eng_align u_align (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .clear     (engine_reset),
+        .start     (align_start),
+        .abort     (align_abort),
+        .busy      (align_busy),
+        .done      (align_done),
+        .result    (align_result),
+        .corr_min  (corr_min),
+        .gain_ref  (align_gain_ref),
+        .gain_latch(align_gain_latch),
+        .gain_out  (align_gain_out),
+        .nmse      (align_nmse),
+        .buf_en    (align_buf_en),
+        .buf_wr    (align_buf_wr),
+        .buf_addr  (align_buf_addr),
+        .buf_wdata (align_buf_wdata),
+        .buf_rdata (buf_rdata)
+    );
+
+    // ------------------------------------------------------------------------
+    // Correlation accumulator
+    // ------------------------------------------------------------------------
+    hld_eng_corr u_corr (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .clear      (engine_reset),
+        .start      (acc_start),
+        .abort      (acc_abort),
+        .busy       (acc_busy),
+        .done       (acc_done),
+        .highest_bin(acc_highest_bin),
+        .num_basis  (num_basis),
+        .basis      (basis),
+        .term_cfg   (term_cfg),
+        .mu         (mu),
+        .applied_vec(acc_vec),
+        .applied_bin(acc_bin),
+        .ne_a_req   (ne_a_req),
+        .ne_a_addr  (ne_a_addr),
+        .ne_a_ack   (ne_a_ack),
+        .ne_a_data  (ne_a_data),
+        .ne_b_req   (ne_b_req),
+        .ne_b_addr  (ne_b_addr),
+        .ne_b_ack   (ne_b_ack),
+        .ne_b_data  (ne_b_data),
+        .buf_en     (acc_buf_en),
+        .buf_wr     (acc_buf_wr),
+        .buf_addr   (acc_buf_addr),
+        .buf_wdata  (acc_buf_wdata),
+        .buf_rdata  (buf_rdata)
+    );
+
+    // ------------------------------------------------------------------------
+    // Solver
+    // ------------------------------------------------------------------------
+    hld_eng_solver u_solver (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .clear        (engine_reset),
+        .start        (sol_start),
+        .mode         (sol_mode),
+        .path         (sol_path),
+        .highest_bin  (sol_bin),
+        .abort        (sol_abort),
+        .busy         (sol_busy),
+        .done         (sol_done),
+        .result       (sol_result),
+        .result_bin   (sol_result_bin),
+        .num_basis    (num_basis),
+        .basis        (basis),
+        .term_cfg     (term_cfg),
+        .lambda       (lambda),
+        .vector_in    (sol_vec),
+        .vector_valid (sol_vector_valid),
+        .vector_index (sol_vector_index),
+        .vector_data  (sol_vector_data),
+        .ne_req       (ne_a_req),
+        .ne_addr      (ne_a_addr),
+        .ne_ack       (ne_a_ack),
+        .ne_data      (ne_a_data),
+        .write_blocked(sol_write_blocked),
+        .term_wr      (sol_term_wr),
+        .term_sel     (sol_term_sel),
+        .term_wdata   (sol_term_wdata),
+        .lut_wr       (sol_lut_wr),
+        .lut_term     (sol_lut_term),
+        .lut_idx      (sol_lut_idx),
+        .lut_wdata    (sol_lut_wdata)
+    );
+
 endmodule

@@ -32,8 +32,11 @@ module hld_axil_slave (
     output wire [`HLD_AXIL_DATA_W-1:0] wr_data,
     input  wire                        wr_error,
 
-    // register read, sampled one clock after the AR handshake
+    // register read, sampled one clock after the AR handshake or later
+    // while rd_ready is low
     output wire [`HLD_AXIL_ADDR_W-1:0] rd_addr,
+    output wire                        rd_start,
+    input  wire                        rd_ready,
     input  wire [`HLD_AXIL_DATA_W-1:0] rd_data,
     input  wire                        rd_error
 );
@@ -142,6 +145,8 @@ module hld_axil_slave (
     reg  [ADDR_W-1:0] ar_addr_next;
     reg               sample_reg;
     reg               sample_next;
+    reg               wait_reg;
+    reg               wait_next;
     reg               rvalid_reg;
     reg               rvalid_next;
     reg  [DATA_W-1:0] rdata_reg;
@@ -159,6 +164,7 @@ module hld_axil_slave (
         arready_next = arready_reg;
         ar_addr_next = ar_addr_reg;
         sample_next  = 1'b0;
+        wait_next    = wait_reg;
         rvalid_next  = rvalid_reg;
         rdata_next   = rdata_reg;
         rresp_next   = rresp_reg;
@@ -169,7 +175,12 @@ module hld_axil_slave (
             sample_next  = 1'b1;
         end
 
-        if (sample_reg) begin
+        if ((sample_reg || wait_reg) && !rd_ready) begin
+            wait_next = 1'b1;
+        end
+
+        if ((sample_reg || wait_reg) && rd_ready) begin
+            wait_next   = 1'b0;
             rvalid_next = 1'b1;
             rdata_next  = rd_error ? {DATA_W{1'b0}} : rd_data;
             rresp_next  = rd_error ? `HLD_RESP_SLVERR : `HLD_RESP_OKAY;
@@ -186,6 +197,7 @@ module hld_axil_slave (
             arready_reg <= 1'b1;
             ar_addr_reg <= {ADDR_W{1'b0}};
             sample_reg  <= 1'b0;
+            wait_reg    <= 1'b0;
             rvalid_reg  <= 1'b0;
             rdata_reg   <= {DATA_W{1'b0}};
             rresp_reg   <= `HLD_RESP_OKAY;
@@ -193,6 +205,7 @@ module hld_axil_slave (
             arready_reg <= arready_next;
             ar_addr_reg <= ar_addr_next;
             sample_reg  <= sample_next;
+            wait_reg    <= wait_next;
             rvalid_reg  <= rvalid_next;
             rdata_reg   <= rdata_next;
             rresp_reg   <= rresp_next;
@@ -200,6 +213,7 @@ module hld_axil_slave (
     end
 
     assign rd_addr        = ar_addr_reg;
+    assign rd_start       = sample_reg;
 
     // ------------------------------------------------------------------------
     // Port outputs

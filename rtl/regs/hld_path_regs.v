@@ -47,6 +47,9 @@ module hld_path_regs (
     input wire                    dpd_valid,
     input wire                    swap_armed,
     input wire                    dpd_write_blocked,
+    input wire                    engine_owns,
+    input wire [             1:0] mode_req,
+    input wire [             1:0] mode,
     input wire [`HLD_INDEX_W-1:0] sample_index,
     input wire [`HLD_INDEX_W-1:0] swap_index,
     input wire [`HLD_INDEX_W-1:0] switch_index,
@@ -250,7 +253,7 @@ module hld_path_regs (
             KIND_SAMPLE_INDEX: read_only = 1'b1;
             KIND_SWAP_INDEX:   read_only = 1'b1;
             KIND_SWITCH_INDEX: read_only = 1'b1;
-            KIND_SWAP_REQ:     refused = command && swap_busy;
+            KIND_SWAP_REQ:     refused = command && (swap_busy || engine_owns);
             KIND_COMMIT:       refused = command && commit_busy;
             KIND_THRESH1:      refused = commit_busy;
             KIND_THRESH2:      refused = commit_busy;
@@ -258,8 +261,8 @@ module hld_path_regs (
             KIND_CAR_FREQ:     refused = commit_busy;
             KIND_CAR_WEIGHT:   refused = commit_busy;
             KIND_CAR_PROTO:    refused = commit_busy;
-            KIND_TERM_CFG:     refused = write_blocked;
-            KIND_LUT:          refused = write_blocked;
+            KIND_TERM_CFG:     refused = write_blocked || engine_owns;
+            KIND_LUT:          refused = write_blocked || engine_owns;
             default:           refused = 1'b0;
         endcase
     end
@@ -443,19 +446,16 @@ module hld_path_regs (
     // ------------------------------------------------------------------------
     // Read data
     // ------------------------------------------------------------------------
-    localparam [1:0] MODE_OFF = 2'd0;
-
     wire        [ DATA_W-1:0] status_word;
     wire signed [ FREQ_W-1:0] rd_freq;
     wire signed [PROTO_W-1:0] rd_proto;
     reg         [ DATA_W-1:0] read_word;
     reg                       read_error;
 
-    // MODE_REQ and MODE stay OFF until the adaptation engine is built
     assign status_word = {
         20'd0,
-        MODE_OFF,
-        MODE_OFF,
+        mode,
+        mode_req,
         commit_busy,
         cfr_active,
         cfr_bank,

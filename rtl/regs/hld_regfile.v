@@ -75,7 +75,26 @@ module hld_regfile (
     input wire [`HLD_NUM_PATHS-1:0] ev_pulse2,
     input wire [`HLD_NUM_PATHS-1:0] ev_clip2,
     input wire [`HLD_NUM_PATHS-1:0] ev_swap_done,
-    input wire [`HLD_NUM_PATHS-1:0] ev_cfr_switch
+    input wire [`HLD_NUM_PATHS-1:0] ev_cfr_switch,
+
+    // adaptation engine register bus
+    output wire                        eng_reg_wr,
+    output wire [`HLD_AXIL_ADDR_W-1:0] eng_reg_wr_addr,
+    output wire [`HLD_AXIL_DATA_W-1:0] eng_reg_wr_data,
+    input  wire                        eng_reg_wr_error,
+    output wire                        eng_reg_rd,
+    output wire [`HLD_AXIL_ADDR_W-1:0] eng_reg_rd_addr,
+    input  wire                        eng_reg_rd_valid,
+    input  wire [`HLD_AXIL_DATA_W-1:0] eng_reg_rd_data,
+    input  wire                        eng_reg_rd_error,
+
+    // adaptation engine state and events
+    input wire [  `HLD_NUM_PATHS-1:0] engine_owns,
+    input wire [`HLD_NUM_PATHS*2-1:0] mode_req,
+    input wire [`HLD_NUM_PATHS*2-1:0] mode,
+    input wire [  `HLD_NUM_PATHS-1:0] ev_job_fault,
+    input wire [  `HLD_NUM_PATHS-1:0] ev_quarantine,
+    input wire [  `HLD_NUM_PATHS-1:0] ev_deadline_miss
 );
 
     // ------------------------------------------------------------------------
@@ -84,8 +103,7 @@ module hld_regfile (
     localparam NUM_PATHS = `HLD_NUM_PATHS;
     localparam ADDR_W = `HLD_AXIL_ADDR_W;
     localparam DATA_W = `HLD_AXIL_DATA_W;
-    localparam NUM_PATH_EVENTS = 4 * NUM_PATHS;
-    localparam NUM_IRQ_BITS = 28;
+    localparam NUM_IRQ_BITS = 7 * NUM_PATHS;
 
     localparam CAR_FREQ_BUS_W = `HLD_NUM_CARRIERS * `HLD_CAR_FREQ_W;
     localparam CAR_WEIGHT_BUS_W = `HLD_NUM_CARRIERS * `HLD_CAR_WEIGHT_W;
@@ -108,6 +126,8 @@ module hld_regfile (
     wire [DATA_W-1:0] wr_data;
     wire              wr_error;
     wire [ADDR_W-1:0] rd_addr;
+    wire              rd_start;
+    wire              rd_ready;
     wire [DATA_W-1:0] rd_data;
     wire              rd_error;
 
@@ -135,6 +155,8 @@ module hld_regfile (
         .wr_data       (wr_data),
         .wr_error      (wr_error),
         .rd_addr       (rd_addr),
+        .rd_start      (rd_start),
+        .rd_ready      (rd_ready),
         .rd_data       (rd_data),
         .rd_error      (rd_error)
     );
@@ -152,36 +174,61 @@ module hld_regfile (
     // ------------------------------------------------------------------------
     wire                 wr_global;
     wire                 rd_global;
+    wire                 wr_engine;
+    wire                 rd_engine;
     wire [NUM_PATHS-1:0] wr_path_hit;
     wire [NUM_PATHS-1:0] rd_path_hit;
 
-    // 0x0100-0x0FFF belongs to the adaptation engine and stays unmapped
     assign wr_global = (wr_addr[15:12] == PAGE_GLOBAL) && (wr_addr[11:8] == 4'h0);
     assign rd_global = (rd_addr[15:12] == PAGE_GLOBAL) && (rd_addr[11:8] == 4'h0);
+
+    // Engine registers 0x0100-0x0FFF and read windows 0x8000-0xBFFF
+    assign wr_engine = ((wr_addr[15:12] == PAGE_GLOBAL) && (wr_addr[11:8] != 4'h0)) ||
+        (wr_addr[15:14] == 2'b10);
+    assign rd_engine = ((rd_addr[15:12] == PAGE_GLOBAL) && (rd_addr[11:8] != 4'h0)) ||
+        (rd_addr[15:14] == 2'b10);
+
+    // ------------------------------------------------------------------------
+    // Engine register bus
+    // ------------------------------------------------------------------------
+    // A window read holds the read channel until the engine answers
+    assign eng_reg_wr = wr_en && wr_engine;
+    assign eng_reg_wr_addr = wr_addr;
+    assign eng_reg_wr_data = wr_data;
+    assign eng_reg_rd = rd_start && rd_engine;
+    assign eng_reg_rd_addr = rd_addr;
+    assign rd_ready = !rd_engine || eng_reg_rd_valid;
 
     // ------------------------------------------------------------------------
     // Global registers and interrupt
     // ------------------------------------------------------------------------
-    reg                        engine_reset_reg;
-    reg                        engine_reset_next;
-    reg  [   NUM_IRQ_BITS-1:0] irq_enable_reg;
-    reg  [   NUM_IRQ_BITS-1:0] irq_enable_next;
-    reg  [NUM_PATH_EVENTS-1:0] irq_raw_reg;
-    reg  [NUM_PATH_EVENTS-1:0] irq_raw_next;
-    reg                        irq_reg;
-    reg                        irq_next;
+    reg                     engine_reset_reg;
+    reg                     engine_reset_next;
+    reg  [NUM_IRQ_BITS-1:0] irq_enable_reg;
+    reg  [NUM_IRQ_BITS-1:0] irq_enable_next;
+    reg  [NUM_IRQ_BITS-1:0] irq_raw_reg;
+    reg  [NUM_IRQ_BITS-1:0] irq_raw_next;
+    reg                     irq_reg;
+    reg                     irq_next;
 
-    wire [NUM_PATH_EVENTS-1:0] irq_events;
-    wire [   NUM_IRQ_BITS-1:0] irq_raw_word;
-    wire [   NUM_IRQ_BITS-1:0] irq_status_word;
-    wire                       global_wr;
-    reg                        global_wr_error;
+    wire [NUM_IRQ_BITS-1:0] irq_events;
+    wire [NUM_IRQ_BITS-1:0] irq_raw_word;
+    wire [NUM_IRQ_BITS-1:0] irq_status_word;
+    wire                    global_wr;
+    reg                     global_wr_error;
 
-    assign irq_events      = {ev_underflow, ev_clip1 | ev_clip2, ev_cfr_switch, ev_swap_done};
-    // Engine event bits 16 to 27 have no source in this release
-    assign irq_raw_word    = {{(NUM_IRQ_BITS - NUM_PATH_EVENTS) {1'b0}}, irq_raw_reg};
+    assign irq_events = {
+        ev_deadline_miss,
+        ev_quarantine,
+        ev_job_fault,
+        ev_underflow,
+        ev_clip1 | ev_clip2,
+        ev_cfr_switch,
+        ev_swap_done
+    };
+    assign irq_raw_word = irq_raw_reg;
     assign irq_status_word = irq_raw_word & irq_enable_reg;
-    assign global_wr       = wr_en && wr_global && !wr_error;
+    assign global_wr = wr_en && wr_global && !wr_error;
 
     always @* begin
         case (wr_addr[7:2])
@@ -204,17 +251,17 @@ module hld_regfile (
             irq_enable_next = wr_data[NUM_IRQ_BITS-1:0];
         end
         if (global_wr && (wr_addr[7:2] == WORD_IRQ_STATUS)) begin
-            irq_raw_next = irq_raw_reg & ~wr_data[NUM_PATH_EVENTS-1:0];
+            irq_raw_next = irq_raw_reg & ~wr_data[NUM_IRQ_BITS-1:0];
         end
         irq_raw_next = irq_raw_next | irq_events;
-        irq_next     = |(irq_raw_next & irq_enable_next[NUM_PATH_EVENTS-1:0]);
+        irq_next     = |(irq_raw_next & irq_enable_next);
     end
 
     always @(posedge clk) begin
         if (!rst_n) begin
             engine_reset_reg <= 1'b0;
             irq_enable_reg   <= {NUM_IRQ_BITS{1'b0}};
-            irq_raw_reg      <= {NUM_PATH_EVENTS{1'b0}};
+            irq_raw_reg      <= {NUM_IRQ_BITS{1'b0}};
             irq_reg          <= 1'b0;
         end else begin
             engine_reset_reg <= engine_reset_next;
@@ -297,6 +344,9 @@ module hld_regfile (
                 .dpd_valid        (dpd_valid[path]),
                 .swap_armed       (swap_armed[path]),
                 .dpd_write_blocked(dpd_write_blocked[path]),
+                .engine_owns      (engine_owns[path]),
+                .mode_req         (mode_req[2*path+:2]),
+                .mode             (mode[2*path+:2]),
                 .sample_index     (sample_index[path*`HLD_INDEX_W+:`HLD_INDEX_W]),
                 .swap_index       (swap_index[path*`HLD_INDEX_W+:`HLD_INDEX_W]),
                 .switch_index     (switch_index[path*`HLD_INDEX_W+:`HLD_INDEX_W]),
@@ -317,9 +367,12 @@ module hld_regfile (
     wire [             NUM_PATHS:0] rd_error_chain;
     wire [(NUM_PATHS+1)*DATA_W-1:0] rd_data_chain;
 
-    assign wr_error_chain[0]        = wr_global ? global_wr_error : !(|wr_path_hit);
-    assign rd_error_chain[0]        = rd_global ? global_rd_error : !(|rd_path_hit);
-    assign rd_data_chain[0+:DATA_W] = rd_global ? global_rd_data : {DATA_W{1'b0}};
+    assign wr_error_chain[0] = wr_global ? global_wr_error :
+        wr_engine ? eng_reg_wr_error : !(|wr_path_hit);
+    assign rd_error_chain[0] = rd_global ? global_rd_error :
+        rd_engine ? eng_reg_rd_error : !(|rd_path_hit);
+    assign rd_data_chain[0+:DATA_W] = rd_global ? global_rd_data :
+        rd_engine ? eng_reg_rd_data : {DATA_W{1'b0}};
 
     generate
         for (path = 0; path < NUM_PATHS; path = path + 1) begin : g_select

@@ -66,7 +66,8 @@ module hld_dfe_top (
     localparam INDEX_W = `HLD_INDEX_W;
     localparam IQ_W = `HLD_IQ_W;
     localparam BEAT_W = `HLD_BEAT_W;
-    localparam PATH_SEL_W = `HLD_PATH_SEL_W;
+    localparam ADDR_W = `HLD_AXIL_ADDR_W;
+    localparam DATA_W = `HLD_AXIL_DATA_W;
 
     // ------------------------------------------------------------------------
     // Register file to path buses
@@ -111,6 +112,39 @@ module hld_dfe_top (
     wire [                 NUM_PATHS-1:0] ev_clip2;
     wire [                 NUM_PATHS-1:0] ev_swap_done;
     wire [                 NUM_PATHS-1:0] ev_cfr_switch;
+
+    // ------------------------------------------------------------------------
+    // Engine buses
+    // ------------------------------------------------------------------------
+    wire                                  eng_reg_wr;
+    wire [                    ADDR_W-1:0] eng_reg_wr_addr;
+    wire [                    DATA_W-1:0] eng_reg_wr_data;
+    wire                                  eng_reg_wr_error;
+    wire                                  eng_reg_rd;
+    wire [                    ADDR_W-1:0] eng_reg_rd_addr;
+    wire                                  eng_reg_rd_valid;
+    wire [                    DATA_W-1:0] eng_reg_rd_data;
+    wire                                  eng_reg_rd_error;
+    wire [                 NUM_PATHS-1:0] engine_owns;
+    wire [               NUM_PATHS*2-1:0] mode_req;
+    wire [               NUM_PATHS*2-1:0] mode;
+    wire [                 NUM_PATHS-1:0] ev_job_fault;
+    wire [                 NUM_PATHS-1:0] ev_quarantine;
+    wire [                 NUM_PATHS-1:0] ev_deadline_miss;
+
+    wire [                 NUM_PATHS-1:0] tap_adv;
+    wire [                 NUM_PATHS-1:0] tap_real;
+    wire [          NUM_PATHS*BEAT_W-1:0] tap_data;
+    wire [         NUM_PATHS*INDEX_W-1:0] tap_index;
+    wire [                 NUM_PATHS-1:0] path_swap_req;
+
+    wire [                 NUM_PATHS-1:0] eng_term_wr;
+    wire [          NUM_PATHS*TERM_W-1:0] eng_term_sel;
+    wire [      NUM_PATHS*TERM_CFG_W-1:0] eng_term_wdata;
+    wire [                 NUM_PATHS-1:0] eng_lut_wr;
+    wire [          NUM_PATHS*TERM_W-1:0] eng_lut_term;
+    wire [      NUM_PATHS*LUT_ADDR_W-1:0] eng_lut_idx;
+    wire [     NUM_PATHS*LUT_ENTRY_W-1:0] eng_lut_wdata;
 
     // ------------------------------------------------------------------------
     // Register file
@@ -175,7 +209,22 @@ module hld_dfe_top (
         .ev_pulse2        (ev_pulse2),
         .ev_clip2         (ev_clip2),
         .ev_swap_done     (ev_swap_done),
-        .ev_cfr_switch    (ev_cfr_switch)
+        .ev_cfr_switch    (ev_cfr_switch),
+        .eng_reg_wr       (eng_reg_wr),
+        .eng_reg_wr_addr  (eng_reg_wr_addr),
+        .eng_reg_wr_data  (eng_reg_wr_data),
+        .eng_reg_wr_error (eng_reg_wr_error),
+        .eng_reg_rd       (eng_reg_rd),
+        .eng_reg_rd_addr  (eng_reg_rd_addr),
+        .eng_reg_rd_valid (eng_reg_rd_valid),
+        .eng_reg_rd_data  (eng_reg_rd_data),
+        .eng_reg_rd_error (eng_reg_rd_error),
+        .engine_owns      (engine_owns),
+        .mode_req         (mode_req),
+        .mode             (mode),
+        .ev_job_fault     (ev_job_fault),
+        .ev_quarantine    (ev_quarantine),
+        .ev_deadline_miss (ev_deadline_miss)
     );
 
     // ------------------------------------------------------------------------
@@ -184,9 +233,29 @@ module hld_dfe_top (
     genvar path;
     generate
         for (path = 0; path < NUM_PATHS; path = path + 1) begin : g_path
-            // The capture tap feeds the adaptation engine, which is not built
-            // in this release, so it is left open
-            /* verilator lint_off PINCONNECTEMPTY */
+            wire                   term_wr;
+            wire [     TERM_W-1:0] term_sel;
+            wire [ TERM_CFG_W-1:0] term_wdata;
+            wire                   lut_wr;
+            wire [     TERM_W-1:0] lut_term;
+            wire [ LUT_ADDR_W-1:0] lut_idx;
+            wire [LUT_ENTRY_W-1:0] lut_wdata;
+
+            // Inactive bank writes from the owner of the bank
+            assign term_wr = engine_owns[path] ? eng_term_wr[path] : dpd_term_wr[path];
+            assign term_sel = engine_owns[path] ? eng_term_sel[path*TERM_W+:TERM_W] :
+                dpd_term_sel[path*TERM_W+:TERM_W];
+            assign term_wdata = engine_owns[path] ? eng_term_wdata[path*TERM_CFG_W+:TERM_CFG_W] :
+                dpd_term_wdata[path*TERM_CFG_W+:TERM_CFG_W];
+            assign lut_wr = engine_owns[path] ? eng_lut_wr[path] : dpd_lut_wr[path];
+            assign lut_term = engine_owns[path] ? eng_lut_term[path*TERM_W+:TERM_W] :
+                dpd_lut_term[path*TERM_W+:TERM_W];
+            assign lut_idx = engine_owns[path] ? eng_lut_idx[path*LUT_ADDR_W+:LUT_ADDR_W] :
+                dpd_lut_idx[path*LUT_ADDR_W+:LUT_ADDR_W];
+            assign lut_wdata = engine_owns[path] ?
+                eng_lut_wdata[path*LUT_ENTRY_W+:LUT_ENTRY_W] :
+                dpd_lut_wdata[path*LUT_ENTRY_W+:LUT_ENTRY_W];
+
             hld_tx_path u_tx_path (
                 .clk              (clk),
                 .rst_n            (rst_n),
@@ -204,18 +273,18 @@ module hld_dfe_top (
                 .car_weight       (car_weight[path*CAR_WEIGHT_BUS_W+:CAR_WEIGHT_BUS_W]),
                 .car_proto        (car_proto[path*CAR_PROTO_BUS_W+:CAR_PROTO_BUS_W]),
                 .cfr_commit       (cfr_commit[path]),
-                .swap_req         (swap_req[path]),
+                .swap_req         (path_swap_req[path]),
                 .boundary_period  (boundary_period[path*BOUNDARY_W+:BOUNDARY_W]),
                 .boundary_offset  (boundary_offset[path*BOUNDARY_W+:BOUNDARY_W]),
                 .boundary_restart (boundary_restart[path]),
-                .dpd_term_wr      (dpd_term_wr[path]),
-                .dpd_term_sel     (dpd_term_sel[path*TERM_W+:TERM_W]),
-                .dpd_term_wdata   (dpd_term_wdata[path*TERM_CFG_W+:TERM_CFG_W]),
+                .dpd_term_wr      (term_wr),
+                .dpd_term_sel     (term_sel),
+                .dpd_term_wdata   (term_wdata),
                 .dpd_term_rdata   (dpd_term_rdata[path*TERM_RDATA_W+:TERM_RDATA_W]),
-                .dpd_lut_wr       (dpd_lut_wr[path]),
-                .dpd_lut_term     (dpd_lut_term[path*TERM_W+:TERM_W]),
-                .dpd_lut_idx      (dpd_lut_idx[path*LUT_ADDR_W+:LUT_ADDR_W]),
-                .dpd_lut_wdata    (dpd_lut_wdata[path*LUT_ENTRY_W+:LUT_ENTRY_W]),
+                .dpd_lut_wr       (lut_wr),
+                .dpd_lut_term     (lut_term),
+                .dpd_lut_idx      (lut_idx),
+                .dpd_lut_wdata    (lut_wdata),
                 .commit_pending   (commit_pending[path]),
                 .cfr_bank         (cfr_bank[path]),
                 .cfr_active       (cfr_active[path]),
@@ -233,44 +302,57 @@ module hld_dfe_top (
                 .ev_clip2         (ev_clip2[path]),
                 .ev_swap_done     (ev_swap_done[path]),
                 .ev_cfr_switch    (ev_cfr_switch[path]),
-                .tap_adv          (),
-                .tap_real         (),
-                .tap_data         (),
-                .tap_index        ()
+                .tap_adv          (tap_adv[path]),
+                .tap_real         (tap_real[path]),
+                .tap_data         (tap_data[path*BEAT_W+:BEAT_W]),
+                .tap_index        (tap_index[path*INDEX_W+:INDEX_W])
             );
-            /* verilator lint_on PINCONNECTEMPTY */
         end
     endgenerate
 
     // ------------------------------------------------------------------------
-    // Observation port
+    // Adaptation engine
     // ------------------------------------------------------------------------
-    // Without the adaptation engine every observed beat is accepted and
-    // dropped. engine_reset is a register, so the ready stays one gate after
-    // registers.
-    reg  [PATH_SEL_W-1:0] obs_path_sel_reg;
-    wire [PATH_SEL_W-1:0] obs_path_sel_next;
-    reg                   obs_run_reg;
-
-    assign obs_path_sel_next = {PATH_SEL_W{1'b0}};
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            obs_path_sel_reg <= {PATH_SEL_W{1'b0}};
-            obs_run_reg      <= 1'b0;
-        end else begin
-            obs_path_sel_reg <= obs_path_sel_next;
-            obs_run_reg      <= 1'b1;
-        end
-    end
-
-    assign obs_path_sel      = obs_path_sel_reg;
-    assign s_axis_obs_tready = obs_run_reg && !engine_reset;
-
-    // Observed beats have no consumer in this release
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire unused_obs;
-    assign unused_obs = ^{s_axis_obs_tvalid, s_axis_obs_tdata};
-    /* verilator lint_on UNUSEDSIGNAL */
+    hld_engine u_engine (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .engine_reset     (engine_reset),
+        .tap_adv          (tap_adv),
+        .tap_real         (tap_real),
+        .tap_data         (tap_data),
+        .tap_index        (tap_index),
+        .swap_armed       (swap_armed),
+        .dpd_write_blocked(dpd_write_blocked),
+        .dpd_bank         (dpd_bank),
+        .ev_swap_done     (ev_swap_done),
+        .sw_swap_req      (swap_req),
+        .path_swap_req    (path_swap_req),
+        .engine_owns      (engine_owns),
+        .eng_term_wr      (eng_term_wr),
+        .eng_term_sel     (eng_term_sel),
+        .eng_term_wdata   (eng_term_wdata),
+        .eng_lut_wr       (eng_lut_wr),
+        .eng_lut_term     (eng_lut_term),
+        .eng_lut_idx      (eng_lut_idx),
+        .eng_lut_wdata    (eng_lut_wdata),
+        .s_axis_obs_tvalid(s_axis_obs_tvalid),
+        .s_axis_obs_tready(s_axis_obs_tready),
+        .s_axis_obs_tdata (s_axis_obs_tdata),
+        .obs_path_sel     (obs_path_sel),
+        .reg_wr           (eng_reg_wr),
+        .reg_wr_addr      (eng_reg_wr_addr),
+        .reg_wr_data      (eng_reg_wr_data),
+        .reg_wr_error     (eng_reg_wr_error),
+        .reg_rd           (eng_reg_rd),
+        .reg_rd_addr      (eng_reg_rd_addr),
+        .reg_rd_valid     (eng_reg_rd_valid),
+        .reg_rd_data      (eng_reg_rd_data),
+        .reg_rd_error     (eng_reg_rd_error),
+        .mode_req         (mode_req),
+        .mode             (mode),
+        .ev_job_fault     (ev_job_fault),
+        .ev_quarantine    (ev_quarantine),
+        .ev_deadline_miss (ev_deadline_miss)
+    );
 
 endmodule

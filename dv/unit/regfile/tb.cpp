@@ -509,6 +509,24 @@ class Bench {
 
     uint32_t events_this_cycle[kPaths] = {};
 
+    // Engine stand-in: by default it maps nothing, so the engine ranges
+    // answer SLVERR at once as before the engine existed
+    std::function<void()> engine_hook;
+
+    void drive_engine() {
+        dut->eng_reg_wr_error = 1;
+        dut->eng_reg_rd_valid = 1;
+        dut->eng_reg_rd_error = 1;
+        dut->eng_reg_rd_data = 0;
+        dut->engine_owns = 0;
+        dut->mode_req = 0;
+        dut->mode = 0;
+        dut->ev_job_fault = 0;
+        dut->ev_quarantine = 0;
+        dut->ev_deadline_miss = 0;
+        if (engine_hook) engine_hook();
+    }
+
     void drive_paths() {
         uint32_t ev[7] = {};
         for (int p = 0; p < kPaths; ++p) {
@@ -548,6 +566,8 @@ class Bench {
             dut->swap_index[p] = s.swap_index;
             dut->switch_index[p] = s.switch_index;
         }
+        drive_engine();
+
         dut->commit_pending = commit;
         dut->cfr_bank = cfr_bank;
         dut->cfr_active = cfr_active;

@@ -1,0 +1,213 @@
+// ============================================================================
+// hld_engine_chk.sv : adaptation engine and capture checkers
+// ============================================================================
+
+`include "hld_defs.vh"
+
+// ----------------------------------------------------------------------------
+// Engine
+// ----------------------------------------------------------------------------
+module hld_engine_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic engine_reset,
+
+    // buffer users
+    input logic       cap_busy,
+    input logic [3:0] cap_buf_en,
+    input logic       align_busy,
+    input logic [3:0] align_buf_en,
+    input logic       acc_busy,
+    input logic [3:0] acc_buf_en,
+
+    // capture
+    input logic                       cap_start,
+    input logic                       cap_abort,
+    input logic [`HLD_PATH_SEL_W-1:0] cap_path,
+    input logic [ `HLD_NUM_PATHS-1:0] holding,
+    input logic                       cap_window,
+    input logic                       cap_window_armed,
+    input logic [`HLD_PATH_SEL_W-1:0] obs_path_sel,
+
+    // load ports
+    input logic [`HLD_NUM_PATHS-1:0] engine_owns,
+    input logic [`HLD_NUM_PATHS-1:0] dpd_write_blocked,
+    input logic [`HLD_NUM_PATHS-1:0] eng_term_wr,
+    input logic [`HLD_NUM_PATHS-1:0] eng_lut_wr
+);
+
+    // ------------------------------------------------------------------------
+    // Capture buffers
+    // ------------------------------------------------------------------------
+    a_one_buffer_user :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0({cap_busy, align_busy, acc_busy}))
+    else $error("hld_engine_chk: more than one unit busy on the capture buffers");
+
+    a_cap_buffer_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) |cap_buf_en |-> cap_busy)
+    else $error("hld_engine_chk: capture drives the buffers while not busy");
+
+    a_align_buffer_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) |align_buf_en |-> align_busy)
+    else $error("hld_engine_chk: alignment drives the buffers while not busy");
+
+    a_acc_buffer_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) |acc_buf_en |-> acc_busy)
+    else $error("hld_engine_chk: accumulator drives the buffers while not busy");
+
+    // ------------------------------------------------------------------------
+    // Load strobes
+    // ------------------------------------------------------------------------
+    a_load_one_path :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(eng_term_wr | eng_lut_wr))
+    else $error("hld_engine_chk: load strobes on more than one path");
+
+    a_load_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        |(eng_term_wr | eng_lut_wr) |-> ((eng_term_wr | eng_lut_wr) & ~engine_owns) == '0)
+    else $error("hld_engine_chk: load strobe to a path the engine does not own");
+
+    a_load_unblocked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        |(eng_term_wr | eng_lut_wr) |-> ((eng_term_wr | eng_lut_wr) & dpd_write_blocked) == '0)
+    else $error("hld_engine_chk: load strobe while the inactive bank is blocked");
+
+    // ------------------------------------------------------------------------
+    // Observation select and capture
+    // ------------------------------------------------------------------------
+    logic run_reg;
+
+    always_ff @(posedge clk) run_reg <= rst_n;
+
+    a_select_at_start :
+    assert property (@(posedge clk) disable iff (!rst_n) run_reg && $changed(
+        obs_path_sel
+    ) |-> $past(
+        cap_start || engine_reset
+    ))
+    else $error("hld_engine_chk: obs_path_sel changed outside a capture start");
+
+    a_start_idle :
+    assert property (@(posedge clk) disable iff (!rst_n || engine_reset)
+        cap_start |-> !cap_busy || cap_abort)
+    else $error("hld_engine_chk: capture started while busy");
+
+    a_holding_path :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        holding == (cap_busy ? (`HLD_NUM_PATHS'(1) << obs_path_sel) : '0))
+    else $error("hld_engine_chk: holding is not the capture path while busy");
+
+    a_no_swap_in_window :
+    assert property (@(posedge clk) disable iff (!rst_n) cap_window |-> !cap_window_armed)
+    else $error("hld_engine_chk: swap armed on path %0d inside its capture window", cap_path);
+
+endmodule
+
+// The capture checker shares the file of the engine checker
+/* verilator lint_off DECLFILENAME */
+
+// ----------------------------------------------------------------------------
+// Capture
+// ----------------------------------------------------------------------------
+module hld_eng_capture_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    input logic                      start,
+    input logic                      abort,
+    input logic                      busy,
+    input logic                      done,
+    input logic [`HLD_OUTCOME_W-1:0] result,
+    input logic [               3:0] buf_en,
+    input logic [               3:0] buf_wr,
+    input logic                      window,
+    input logic                      tx_open,
+    input logic [              10:0] tx_addr,
+    input logic [              10:0] obs_addr
+);
+
+    a_write_only :
+    assert property (@(posedge clk) disable iff (!rst_n) buf_wr == buf_en)
+    else $error("hld_eng_capture_chk: capture issued a buffer read");
+
+    a_write_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) |buf_en |-> busy)
+    else $error("hld_eng_capture_chk: buffer write while not busy");
+
+    a_done_ends :
+    assert property (@(posedge clk) disable iff (!rst_n) done |-> !busy)
+    else $error("hld_eng_capture_chk: done while still busy");
+
+    a_done_result :
+    assert property (@(posedge clk) disable iff (!rst_n) done |-> result inside {
+        `HLD_OUT_NONE,
+        `HLD_OUT_CAPTURE_GAP,
+        `HLD_OUT_FEEDBACK,
+        `HLD_OUT_SATURATION,
+    `HLD_OUT_NO_SIGNAL
+    })
+    else $error("hld_eng_capture_chk: result %0d is not a capture outcome", result);
+
+    a_abort :
+    assert property (@(posedge clk) disable iff (!rst_n || clear) abort && !start |=> !busy && !done)
+    else $error("hld_eng_capture_chk: abort did not end the capture at once");
+
+    a_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) clear |=> !busy && !done && !window)
+    else $error("hld_eng_capture_chk: engine reset left the capture running");
+
+    a_window_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) window |-> busy)
+    else $error("hld_eng_capture_chk: capture window open while idle");
+
+    a_tx_before_obs :
+    assert property (@(posedge clk) disable iff (!rst_n) tx_open |-> tx_addr >= obs_addr)
+    else $error("hld_eng_capture_chk: observed window ahead of the transmit window");
+
+endmodule
+
+/* verilator lint_on DECLFILENAME */
+
+// ----------------------------------------------------------------------------
+// Binds
+// ----------------------------------------------------------------------------
+bind hld_engine hld_engine_chk u_hld_engine_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .engine_reset     (engine_reset),
+    .cap_busy         (cap_busy),
+    .cap_buf_en       (cap_buf_en),
+    .align_busy       (align_busy),
+    .align_buf_en     (align_buf_en),
+    .acc_busy         (acc_busy),
+    .acc_buf_en       (acc_buf_en),
+    .cap_start        (cap_start),
+    .cap_abort        (cap_abort),
+    .cap_path         (obs_path_sel),
+    .holding          (holding),
+    .cap_window       (u_capture.tx_open_reg | u_capture.obs_open_reg),
+    .cap_window_armed (u_capture.tap_armed_reg),
+    .obs_path_sel     (obs_path_sel),
+    .engine_owns      (engine_owns),
+    .dpd_write_blocked(dpd_write_blocked),
+    .eng_term_wr      (eng_term_wr),
+    .eng_lut_wr       (eng_lut_wr)
+);
+
+bind hld_eng_capture hld_eng_capture_chk u_hld_eng_capture_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .clear   (clear),
+    .start   (start),
+    .abort   (abort),
+    .busy    (busy),
+    .done    (done),
+    .result  (result),
+    .buf_en  (buf_en),
+    .buf_wr  (buf_wr),
+    .window  (tx_open_reg | obs_open_reg),
+    .tx_open (tx_open_reg),
+    .tx_addr (tx_addr_reg),
+    .obs_addr(obs_addr_reg)
+);

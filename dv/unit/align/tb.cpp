@@ -1,0 +1,645 @@
+// ============================================================================
+// tb.cpp : alignment unit testbench
+// ============================================================================
+
+#include <algorithm>
+#include <cmath>
+#include <complex>
+#include <cstdint>
+#include <cstdio>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vhld_align_tb_top.h"
+#include "verilated.h"
+
+// ----------------------------------------------------------------------------
+// Constants
+// ----------------------------------------------------------------------------
+namespace {
+
+constexpr int kWords = 2048;
+constexpr int kSamples = 4096;
+constexpr int kLags = 65;
+constexpr int kCorrLen = 1024;
+constexpr int kAlignLen = 3968;
+constexpr int kDataWidth = 39;
+constexpr uint64_t kDataMask = (uint64_t{1} << kDataWidth) - 1;
+constexpr int kOutNone = 0;
+constexpr int kOutAlignment = 6;
+constexpr long kWatchdog = 40000;
+
+using i128 = __int128;
+
+struct Iq {
+    int64_t re;
+    int64_t im;
+};
+
+int64_t floor_shift(int64_t value, int shift) { return value >> shift; }
+
+int64_t sat(int64_t value, int64_t low, int64_t high) {
+    return std::min(high, std::max(low, value));
+}
+
+int bitlen(uint64_t value) {
+    int length = 0;
+    while (value != 0) {
+        ++length;
+        value >>= 1;
+    }
+    return length;
+}
+
+// ----------------------------------------------------------------------------
+// Reference model of the alignment
+// ----------------------------------------------------------------------------
+struct Reference {
+    int outcome = kOutNone;
+    int peak = 0;
+    int corr_limit = 0;
+    int f32 = 0;
+    int whole = 0;
+    int frac = 0;
+    int shift = 0;
+    int64_t gain_re = 0;
+    int64_t gain_im = 0;
+    int gain = 0;
+    int nmse = 0;
+    std::vector<Iq> error;
+};
+
+int fd_tap(int frac, int k) {
+    double taps[8];
+    double total = 0.0;
+    for (int j = 0; j < 8; ++j) {
+        const double x = j - 3 - frac / 32.0;
+        const double sinc = (x == 0.0) ? 1.0 : std::sin(M_PI * x) / (M_PI * x);
+        taps[j] = sinc * (0.54 + 0.46 * std::cos(M_PI * x / 4.0));
+        total += taps[j];
+    }
+    return static_cast<int>(std::lround(32768.0 * taps[k] / total));
+}
+
+int log_value(uint64_t x) {
+    if (x == 0) return 0;
+    const int k = bitlen(x) - 1;
+    const int j = (k >= 6) ? static_cast<int>((x >> (k - 6)) & 63) : static_cast<int>((x << (6 - k)) & 63);
+    const int table = static_cast<int>(std::lround(256.0 * std::log2(1.0 + j / 64.0)));
+    return 256 * k + table;
+}
+
+// CORDIC of the crest stage with the start vector (I, Q) and no factor 4
+void cordic(int64_t in_i, int64_t in_q, int64_t gain, int64_t *u_out, int64_t *v_out,
+            int64_t *x_out) {
+    int64_t x = in_i;
+    int64_t y = in_q;
+    int64_t u = (gain * 39797 + (1 << 15)) >> 16;
+    int64_t v = 0;
+    bool neg = false;
+    if (x < 0) {
+        x = -x;
+        y = -y;
+        neg = true;
+    }
+    for (int i = 0; i < 16; ++i) {
+        const int64_t xs = x >> i, ys = y >> i, us = u >> i, vs = v >> i;
+        if (y >= 0) {
+            x += ys;
+            y -= xs;
+            u -= vs;
+            v += us;
+        } else {
+            x -= ys;
+            y += xs;
+            u += vs;
+            v -= us;
+        }
+    }
+    if (neg) {
+        u = -u;
+        v = -v;
+    }
+    *u_out = u;
+    *v_out = v;
+    *x_out = x;
+}
+
+Reference reference(const std::vector<Iq> &u, const std::vector<Iq> &y, int corr_min, int gain_ref,
+                    bool gain_latch) {
+    Reference ref;
+
+    // lag search
+    std::vector<uint64_t> cm(kLags);
+    for (int lag = 0; lag < kLags; ++lag) {
+        int64_t re = 0, im = 0;
+        for (int n = 0; n < kCorrLen; ++n) {
+            re += u[n].re * y[n + lag].re + u[n].im * y[n + lag].im;
+            im += u[n].im * y[n + lag].re - u[n].re * y[n + lag].im;
+        }
+        const int64_t a = floor_shift(re, 16), b = floor_shift(im, 16);
+        cm[lag] = static_cast<uint64_t>(a * a + b * b);
+    }
+    int peak = 0;
+    for (int lag = 1; lag < kLags; ++lag) {
+        if (cm[lag] > cm[peak]) peak = lag;
+    }
+    ref.peak = peak;
+    uint64_t eu = 0, ey = 0;
+    for (int n = 0; n < kCorrLen; ++n) {
+        eu += u[n].re * u[n].re + u[n].im * u[n].im;
+        ey += y[n + 32].re * y[n + 32].re + y[n + 32].im * y[n + 32].im;
+    }
+    eu >>= 16;
+    ey >>= 16;
+    // largest ENG_CORR_MIN that passes the weak-peak check
+    for (int bit = 15; bit >= 0; --bit) {
+        const i128 trial = ref.corr_limit | (1 << bit);
+        if ((static_cast<i128>(cm[peak]) << 32) >= trial * trial * static_cast<i128>(eu) * ey) {
+            ref.corr_limit = static_cast<int>(trial);
+        }
+    }
+    const i128 lhs = static_cast<i128>(cm[peak]) << 32;
+    const i128 rhs = static_cast<i128>(corr_min) * corr_min * static_cast<i128>(eu) * ey;
+    if (peak < 4 || peak > 60 || lhs < rhs) {
+        ref.outcome = kOutAlignment;
+        return ref;
+    }
+
+    // fractional delay
+    const int64_t a = static_cast<int64_t>(cm[peak - 1]);
+    const int64_t m = static_cast<int64_t>(cm[peak]);
+    const int64_t b = static_cast<int64_t>(cm[peak + 1]);
+    const int64_t den = 2 * (2 * m - a - b);
+    int f32 = 0;
+    if (den != 0) {
+        const i128 q = (static_cast<i128>(64) * std::llabs(b - a) + den) / (static_cast<i128>(2) * den);
+        const int64_t mag = std::min<int64_t>(static_cast<int64_t>(q), 16);
+        f32 = static_cast<int>((b > a) ? mag : (b < a) ? -mag : 0);
+    }
+    const int dl = 32 * peak + f32;
+    ref.f32 = f32;
+    ref.whole = dl >> 5;
+    ref.frac = dl & 31;
+
+    // filter
+    std::vector<Iq> ya(kAlignLen);
+    for (int n = 0; n < kAlignLen; ++n) {
+        int64_t re = 0, im = 0;
+        for (int k = 0; k < 8; ++k) {
+            const Iq &s = y[n + ref.whole - 3 + k];
+            re += fd_tap(ref.frac, k) * s.re;
+            im += fd_tap(ref.frac, k) * s.im;
+        }
+        ya[n].re = sat(floor_shift(re + (1 << 14), 15), -32768, 32767);
+        ya[n].im = sat(floor_shift(im + (1 << 14), 15), -32768, 32767);
+    }
+
+    // gain
+    int64_t cg_re = 0, cg_im = 0;
+    uint64_t eya = 0, eu2 = 0;
+    for (int n = 0; n < kAlignLen; ++n) {
+        cg_re += u[n].re * ya[n].re + u[n].im * ya[n].im;
+        cg_im += u[n].im * ya[n].re - u[n].re * ya[n].im;
+        eya += ya[n].re * ya[n].re + ya[n].im * ya[n].im;
+        eu2 += u[n].re * u[n].re + u[n].im * u[n].im;
+    }
+    int s = 0;
+    auto fits = [](int64_t v) { return v >= -(int64_t{1} << 17) && v < (int64_t{1} << 17); };
+    while (!(fits(floor_shift(cg_re, s)) && fits(floor_shift(cg_im, s)))) ++s;
+    ref.shift = s;
+    const int64_t x_in = floor_shift(cg_re, s), y_in = floor_shift(cg_im, s);
+    int64_t gr, gi, xm;
+    int64_t gain = gain_ref;
+    if (gain_latch) {
+        cordic(x_in, y_in, gain_ref, &gr, &gi, &xm);
+        const i128 numerator = (static_cast<i128>(1) << 15) * xm * 39797 * (static_cast<i128>(1) << s);
+        const i128 denominator = (static_cast<i128>(1) << 16) * static_cast<i128>(eya);
+        // an empty aligned window gives the largest gain
+        gain = (denominator == 0) ? 65535 : static_cast<int64_t>(std::min<i128>(65535, numerator / denominator));
+    }
+    cordic(x_in, y_in, gain, &gr, &gi, &xm);
+    ref.gain = static_cast<int>(gain);
+    ref.gain_re = gr;
+    ref.gain_im = gi;
+
+    // error and NMSE
+    ref.error.resize(kAlignLen);
+    uint64_t ee = 0;
+    for (int n = 0; n < kAlignLen; ++n) {
+        const int64_t pre = gr * ya[n].re - gi * ya[n].im;
+        const int64_t pim = gr * ya[n].im + gi * ya[n].re;
+        ref.error[n].re = floor_shift(pre + (1 << 14), 15) - u[n].re;
+        ref.error[n].im = floor_shift(pim + (1 << 14), 15) - u[n].im;
+        ee += ref.error[n].re * ref.error[n].re + ref.error[n].im * ref.error[n].im;
+    }
+    const int64_t difference = log_value(ee) - log_value(eu2);
+    ref.nmse = static_cast<int>(sat(floor_shift(difference * 771, 8), -32768, 32767));
+    return ref;
+}
+
+// ----------------------------------------------------------------------------
+// Stimulus
+// ----------------------------------------------------------------------------
+struct Case {
+    std::string name;
+    double delay;
+    double gain;
+    double phase;
+    double distortion;
+    double noise;
+    bool independent;
+    int corr_min;
+    int gain_ref;
+    bool gain_latch;
+    int tones;
+    bool junk;
+    bool periodic;
+};
+
+struct Tone {
+    double freq;
+    double amp;
+    double phase;
+};
+
+std::complex<double> multitone(const std::vector<Tone> &tones, double t) {
+    std::complex<double> sum = 0.0;
+    for (const Tone &tone : tones) {
+        sum += tone.amp * std::polar(1.0, 2.0 * M_PI * tone.freq * t + tone.phase);
+    }
+    return sum;
+}
+
+int64_t quantize(double v) { return sat(static_cast<int64_t>(std::lround(v)), -32768, 32767); }
+
+void make_signals(const Case &c, std::mt19937_64 &rng, std::vector<Iq> *u, std::vector<Iq> *y) {
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    std::normal_distribution<double> normal(0.0, 1.0);
+    std::vector<Tone> tones(c.tones), other(c.tones);
+    for (int i = 0; i < c.tones; ++i) {
+        tones[i] = {unit(rng) * 0.4 - 0.2, 0.5 + unit(rng), unit(rng) * 2.0 * M_PI};
+        // tones on a 1/16 grid repeat every 16 samples, so cm ties every 16 lags
+        if (c.periodic) tones[i].freq = static_cast<int>(rng() % 7) / 16.0 - 3.0 / 16.0;
+        other[i] = {unit(rng) * 0.4 - 0.2, 0.5 + unit(rng), unit(rng) * 2.0 * M_PI};
+    }
+    double power = 0.0;
+    for (const Tone &tone : tones) power += tone.amp * tone.amp;
+    const double scale = 7000.0 / std::sqrt(power);
+    for (Tone &tone : tones) tone.amp *= scale;
+    for (Tone &tone : other) tone.amp *= scale;
+
+    const std::complex<double> rot = std::polar(c.gain, c.phase);
+    u->resize(kSamples);
+    y->resize(kSamples);
+    for (int n = 0; n < kSamples; ++n) {
+        const std::complex<double> x = multitone(tones, n);
+        (*u)[n] = {quantize(x.real()), quantize(x.imag())};
+        std::complex<double> d =
+            c.independent ? multitone(other, n) : multitone(tones, n - c.delay);
+        const double mag2 = std::norm(d) / (7000.0 * 7000.0);
+        d = rot * d * (1.0 - c.distortion * mag2);
+        d += std::complex<double>(normal(rng), normal(rng)) * c.noise;
+        // beyond the lag search the ties must not repeat, so a tied lag shows
+        if (c.periodic && n >= 1200) d += std::polar(2000.0, 0.77 * n);
+        (*y)[n] = {quantize(d.real()), quantize(d.imag())};
+    }
+}
+
+uint64_t pack(const Iq &s) {
+    return (static_cast<uint64_t>(s.re) & 0xFFFF) | ((static_cast<uint64_t>(s.im) & 0xFFFF) << 16);
+}
+
+// ----------------------------------------------------------------------------
+// Bench
+// ----------------------------------------------------------------------------
+class Bench {
+  public:
+    Bench(VerilatedContext *context) : dut_(new Vhld_align_tb_top(context)) {}
+    ~Bench() { dut_->final(); }
+
+    Vhld_align_tb_top *dut() { return dut_.get(); }
+
+    void tick() {
+        dut_->clk = 1;
+        dut_->eval();
+        dut_->clk = 0;
+        dut_->eval();
+        ++clock_;
+    }
+
+    // words[slot][k]
+    void load(const std::vector<std::vector<uint64_t>> &words) {
+        dut_->load_mode = 1;
+        dut_->load_wr = 1;
+        dut_->load_en = 0xF;
+        for (int k = 0; k < kWords; ++k) {
+            dut_->load_addr = k;
+            for (int slot = 0; slot < 4; ++slot) set_wdata(slot, words[slot][k]);
+            tick();
+        }
+        dut_->load_en = 0;
+        dut_->load_wr = 0;
+        dut_->load_mode = 0;
+    }
+
+    std::vector<std::vector<uint64_t>> read_back() {
+        std::vector<std::vector<uint64_t>> words(4, std::vector<uint64_t>(kWords));
+        dut_->load_mode = 1;
+        dut_->load_wr = 0;
+        // read data follows its address by two clocks
+        for (int k = 0; k <= kWords; ++k) {
+            dut_->load_en = (k < kWords) ? 0xF : 0;
+            dut_->load_addr = (k < kWords) ? k : 0;
+            tick();
+            if (k >= 1) {
+                for (int slot = 0; slot < 4; ++slot) words[slot][k - 1] = rdata(slot);
+            }
+        }
+        dut_->load_en = 0;
+        dut_->load_mode = 0;
+        return words;
+    }
+
+    uint64_t clock() const { return clock_; }
+
+  private:
+    void set_wdata(int slot, uint64_t value) {
+        for (int bit = 0; bit < kDataWidth; ++bit) {
+            const int pos = slot * kDataWidth + bit;
+            const uint32_t mask = 1u << (pos % 32);
+            if ((value >> bit) & 1) {
+                dut_->load_wdata[pos / 32] |= mask;
+            } else {
+                dut_->load_wdata[pos / 32] &= ~mask;
+            }
+        }
+    }
+
+    uint64_t rdata(int slot) const {
+        uint64_t value = 0;
+        for (int bit = 0; bit < kDataWidth; ++bit) {
+            const int pos = slot * kDataWidth + bit;
+            value |= static_cast<uint64_t>((dut_->load_rdata[pos / 32] >> (pos % 32)) & 1) << bit;
+        }
+        return value;
+    }
+
+    std::unique_ptr<Vhld_align_tb_top> dut_;
+    uint64_t clock_ = 0;
+};
+
+struct Tally {
+    long passed = 0;
+    long failed = 0;
+    void check(bool ok, const std::string &name, const std::string &detail) {
+        if (ok) {
+            ++passed;
+        } else {
+            ++failed;
+            std::printf("FAIL %s %s\n", name.c_str(), detail.c_str());
+        }
+    }
+};
+
+const Case kCases[] = {
+    // name, delay, gain, phase, distortion, noise, independent, corr_min, gain_ref, latch, tones,
+    // junk, periodic
+    {"mid_lag", 20.3, 0.8, 0.7, 0.02, 20.0, false, 0x4000, 0x8000, false, 24, false, false},
+    {"short_lag_latch", 5.7, 1.1, -2.1, 0.05, 40.0, false, 0x4000, 0, true, 16, true, false},
+    {"long_lag", 58.6, 0.6, 2.9, 0.01, 10.0, false, 0x4000, 0x7123, false, 32, false, false},
+    {"integer_lag_latch", 33.0, 0.9, 1.2, 0.03, 30.0, false, 0x4000, 0x9000, true, 12, true, false},
+    {"lowest_whole", 3.55, 0.7, -0.4, 0.02, 15.0, false, 0x4000, 0x8000, true, 20, false, false},
+    {"highest_whole", 60.45, 1.2, 0.1, 0.02, 15.0, false, 0x4000, 0x8000, false, 20, true, false},
+    {"half_sample", 41.5, 0.75, -1.3, 0.04, 25.0, false, 0x4000, 0xFFFF, true, 28, false, false},
+    {"negative_real", 12.2, 0.9, 3.1, 0.02, 20.0, false, 0x4000, 0x8000, false, 20, false, false},
+    {"edge_low", 1.6, 0.8, 0.3, 0.02, 20.0, false, 0x4000, 0x8000, false, 24, false, false},
+    {"edge_high", 63.2, 0.8, 0.3, 0.02, 20.0, false, 0x4000, 0x8000, true, 24, true, false},
+    {"weak_noise", 20.0, 0.8, 0.3, 0.0, 20.0, true, 0x4000, 0x8000, false, 24, false, false},
+    {"weak_threshold", 25.2, 0.8, 0.3, 0.02, 6000.0, false, 0xF000, 0x8000, false, 24, false, false},
+    {"zero_gain_ref", 30.1, 0.8, 0.3, 0.02, 20.0, false, 0x4000, 0, false, 24, false, false},
+    {"heavy_distortion", 47.8, 1.0, -2.5, 0.3, 300.0, false, 0x1000, 0x8000, true, 40, true, false},
+    {"tie_lowest", 21.0, 0.8, 0.9, 0.02, 0.0, false, 0x4000, 0x8000, false, 5, false, true},
+};
+
+}  // namespace
+
+// ----------------------------------------------------------------------------
+// Main
+// ----------------------------------------------------------------------------
+int main(int argc, char **argv) {
+    auto context = std::make_unique<VerilatedContext>();
+    context->commandArgs(argc, argv);
+    context->fatalOnError(false);
+    Bench bench(context.get());
+    Vhld_align_tb_top *dut = bench.dut();
+    std::mt19937_64 rng(0x414C4931u);
+    Tally tally;
+
+    // reset from random state
+    dut->clk = 0;
+    dut->rst_n = 0;
+    dut->clear = 0;
+    dut->start = 0;
+    dut->job_abort = 0;
+    dut->load_mode = 0;
+    dut->load_en = 0;
+    dut->load_wr = 0;
+    dut->eval();
+    for (int i = 0; i < 4; ++i) bench.tick();
+    dut->rst_n = 1;
+    bench.tick();
+    tally.check(!dut->busy && !dut->done, "align.reset", "busy or done after reset");
+
+    // runs one job, returns false on a time-out
+    auto run_job = [&](const Case &c, long *clocks, int abort_at) {
+        dut->corr_min = c.corr_min;
+        dut->gain_ref = c.gain_ref;
+        dut->gain_latch = c.gain_latch;
+        dut->start = 1;
+        bench.tick();
+        dut->start = 0;
+        long count = 1;
+        long accesses_idle = 0;
+        while (!dut->done) {
+            if (abort_at >= 0 && count == abort_at) {
+                dut->job_abort = 1;
+                bench.tick();
+                dut->job_abort = 0;
+                // no access and no done may follow an abort
+                for (int i = 0; i < 50; ++i) {
+                    bench.tick();
+                    if (dut->busy || dut->done || dut->access_en) ++accesses_idle;
+                }
+                *clocks = count;
+                return accesses_idle == 0;
+            }
+            if (!dut->busy) ++accesses_idle;
+            bench.tick();
+            ++count;
+            if (count > kWatchdog) return false;
+        }
+        *clocks = count;
+        return accesses_idle == 0;
+    };
+
+    long longest = 0;
+    int index = 0;
+    bool stop = false;
+    auto run_case = [&](const Case &c, const std::vector<Iq> &u, const std::vector<Iq> &y) {
+        const Reference ref = reference(u, y, c.corr_min, c.gain_ref, c.gain_latch);
+
+        std::vector<std::vector<uint64_t>> words(4, std::vector<uint64_t>(kWords));
+        for (int k = 0; k < kWords; ++k) {
+            for (int lane = 0; lane < 2; ++lane) {
+                const uint64_t junk_tx = c.junk ? (rng() & 0x7F) << 32 : 0;
+                const uint64_t junk_obs = c.junk ? (rng() & 0x7F) << 32 : 0;
+                words[lane][k] = pack(u[2 * k + lane]) | junk_tx;
+                words[2 + lane][k] = pack(y[2 * k + lane]) | junk_obs;
+            }
+        }
+        bench.load(words);
+
+        // one aborted run ahead of every third case
+        if (index % 3 == 1) {
+            long clocks = 0;
+            const int abort_at = 500 + static_cast<int>(rng() % 12000);
+            const bool clean = run_job(c, &clocks, abort_at);
+            tally.check(clean, std::string("align.") + c.name + ".abort",
+                        "busy, done or access after abort at " + std::to_string(abort_at));
+            // an abort in the error pass leaves part of the window overwritten
+            bench.load(words);
+        }
+
+        long clocks = 0;
+        const bool finished = run_job(c, &clocks, -1);
+        tally.check(finished, std::string("align.") + c.name + ".finish",
+                    "time-out or access while idle");
+        if (!finished) {
+            stop = true;
+            return;
+        }
+        longest = std::max(longest, clocks);
+
+        const std::string name = std::string("align.") + c.name;
+        char detail[200];
+        std::snprintf(detail, sizeof detail, "result %d expected %d (peak %d)", dut->result,
+                      ref.outcome, ref.peak);
+        tally.check(dut->result == ref.outcome, name + ".result", detail);
+
+        const auto after = bench.read_back();
+        long bad_tx = 0, bad_error = 0, bad_obs = 0;
+        int first_bad = -1;
+        for (int k = 0; k < kWords; ++k) {
+            for (int lane = 0; lane < 2; ++lane) {
+                const int n = 2 * k + lane;
+                if (after[lane][k] != words[lane][k]) ++bad_tx;
+                uint64_t expect = words[2 + lane][k];
+                if (ref.outcome == kOutNone && n < kAlignLen) {
+                    expect = (static_cast<uint64_t>(ref.error[n].re) & 0x3FFFF) |
+                             ((static_cast<uint64_t>(ref.error[n].im) & 0x3FFFF) << 18);
+                    if (after[2 + lane][k] != expect) {
+                        ++bad_error;
+                        if (first_bad < 0) first_bad = n;
+                    }
+                } else if (after[2 + lane][k] != (expect & kDataMask)) {
+                    ++bad_obs;
+                }
+            }
+        }
+        tally.check(bad_tx == 0, name + ".tx_kept", std::to_string(bad_tx) + " words changed");
+        tally.check(bad_obs == 0, name + ".obs_kept", std::to_string(bad_obs) + " words changed");
+        if (ref.outcome == kOutNone) {
+            std::snprintf(detail, sizeof detail, "%ld of %d errors differ, first n = %d",
+                          bad_error, kAlignLen, first_bad);
+            tally.check(bad_error == 0, name + ".error", detail);
+            std::snprintf(detail, sizeof detail, "gain_out %d expected %d", dut->gain_out,
+                          ref.gain);
+            tally.check(dut->gain_out == ref.gain, name + ".gain_out", detail);
+            const int nmse = static_cast<int16_t>(dut->nmse);
+            std::snprintf(detail, sizeof detail, "nmse %d expected %d", nmse, ref.nmse);
+            tally.check(nmse == ref.nmse, name + ".nmse", detail);
+        }
+        std::printf(
+            "align: %-18s peak %2d f32 %3d delay %2d+%2d/32 s %2d g (%6ld, %6ld) G %5d "
+            "nmse %6.2f dB result %d, %ld clocks\n",
+            c.name.c_str(), ref.peak, ref.f32, ref.whole, ref.frac, ref.shift, static_cast<long>(ref.gain_re),
+            static_cast<long>(ref.gain_im), ref.gain, ref.nmse / 256.0, ref.outcome, clocks);
+
+        tally.check(!context->gotError(), name + ".assertions", "a bound assertion fired");
+        if (context->gotError()) stop = true;
+        ++index;
+    };
+
+    // fixed cases
+    for (const Case &c : kCases) {
+        std::vector<Iq> u, y;
+        make_signals(c, rng, &u, &y);
+        run_case(c, u, y);
+        if (stop) break;
+    }
+
+    // weak-peak limit met exactly and missed by one
+    for (int trial = 0; trial < 3 && !stop; ++trial) {
+        Case c = kCases[0];
+        c.delay = 10.0 + 17.3 * trial;
+        c.noise = 2000.0 + 3000.0 * trial;
+        std::vector<Iq> u, y;
+        make_signals(c, rng, &u, &y);
+        const int limit = reference(u, y, 0, c.gain_ref, c.gain_latch).corr_limit;
+        c.corr_min = limit;
+        c.name = "limit_pass_" + std::to_string(trial);
+        run_case(c, u, y);
+        c.corr_min = limit + 1;
+        c.name = "limit_fail_" + std::to_string(trial);
+        if (!stop) run_case(c, u, y);
+    }
+
+    // random cases across the lag window
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    for (int trial = 0; trial < 16 && !stop; ++trial) {
+        Case c = kCases[0];
+        c.name = "random_" + std::to_string(trial);
+        c.delay = 3.55 + unit(rng) * 56.9;
+        c.gain = 0.3 + unit(rng);
+        c.phase = (unit(rng) - 0.5) * 2.0 * M_PI;
+        c.distortion = unit(rng) * 0.1;
+        c.noise = unit(rng) * 200.0;
+        c.corr_min = static_cast<int>(rng() % 0x6000);
+        c.gain_ref = static_cast<int>(rng() % 0x10000);
+        c.gain_latch = (rng() & 1) != 0;
+        c.tones = 4 + static_cast<int>(rng() % 40);
+        c.junk = (rng() & 1) != 0;
+        std::vector<Iq> u, y;
+        make_signals(c, rng, &u, &y);
+        run_case(c, u, y);
+    }
+
+
+    // clear in the middle of a job
+    {
+        const Case &c = kCases[0];
+        long clocks = 0;
+        dut->corr_min = c.corr_min;
+        dut->start = 1;
+        bench.tick();
+        dut->start = 0;
+        for (int i = 0; i < 3000; ++i) bench.tick();
+        dut->clear = 1;
+        bench.tick();
+        dut->clear = 0;
+        long stray = 0;
+        for (int i = 0; i < 50; ++i) {
+            bench.tick();
+            if (dut->busy || dut->done || dut->access_en) ++stray;
+        }
+        tally.check(stray == 0, "align.clear", "activity after clear");
+        (void)clocks;
+    }
+
+    std::printf("align: longest alignment %ld clocks\n", longest);
+    std::printf("align: %ld passed, %ld failed\n", tally.passed, tally.failed);
+    return tally.failed == 0 ? 0 : 1;
+}

@@ -1,0 +1,792 @@
+// ============================================================================
+// tb.cpp : engine scheduler and engine register unit testbench
+// ============================================================================
+
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vhld_sched_tb_top.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kPaths = 4;
+constexpr int kBasis = 32;
+constexpr int kSlotLen = 1500;
+constexpr int kSlots = 420;
+
+enum Outcome {
+    O_NONE = 0, O_COMMITTED = 1, O_ROLLED = 2, O_GAP = 3, O_FEEDBACK = 4, O_SAT = 5,
+    O_ALIGN = 6, O_SOLVER = 7, O_CONVERSION = 8, O_OVERRUN = 9, O_NOSIG = 10, O_DROPPED = 11
+};
+enum Mode { M_OFF = 0, M_MONITOR = 1, M_ADAPT = 2 };
+enum Kind { J_MONITOR, J_ADAPT, J_CONVERT };
+enum State { S_IDLE, S_PENDING, S_FRONT, S_READY, S_SOLVE, S_SOLVED, S_ENDED, S_SWAP };
+enum ArmKind { A_SET, A_START, A_BACK };
+
+using Vec = std::array<uint32_t, 2 * kBasis>;  // 24-bit words, re then im per basis
+
+// ----------------------------------------------------------------------------
+// Stub behaviour of one job, chosen when the job is dispatched
+// ----------------------------------------------------------------------------
+struct Script {
+    int path = 0;
+    Kind kind = J_MONITOR;
+    int cap_delay = 0, align_delay = 0, acc_delay = 0, sol_delay = 0;
+    int cap_result = 0, align_result = 0, sol_result = 0;
+    int16_t nmse = 0;
+    int acc_bin = 0, sol_bin = 0, acc_bin_expect = 63;
+    uint16_t gain = 0;
+    Vec solved{};
+    Vec expect_acc{};
+    bool expect_latch = false;
+    uint16_t expect_gain_ref = 0;
+    int swap_delay = 0;
+};
+
+// ----------------------------------------------------------------------------
+// Reference model of sections 6.1 and 6.6 to 6.8 at slot resolution
+// ----------------------------------------------------------------------------
+struct PathModel {
+    int mode = M_OFF, mode_req = M_OFF;
+    int period = 4, deadline = 4, phase = 0;
+    State state = S_IDLE;
+    Kind kind = J_MONITOR;
+    int left = 0;
+    bool idle_slot = false;
+    bool armed = false, arm_pending = false;
+    ArmKind arm_kind = A_SET;
+    long swap_clock = -1;
+    bool has_good = false, good_bank = false, good_slot = false, good_valid = false;
+    int good_bin = 63, cand_bin = 63;
+    int16_t ref = 0;
+    int outcome = O_NONE, consec = 0;
+    bool quar = false;
+    int min_slack = 127;
+    uint32_t faults = 0, misses = 0, completes = 0;
+    bool bank = false;
+    uint16_t gain_ref = 0x8000;
+    Vec start{}, slot[2]{};
+    Script script;
+};
+
+struct Model {
+    PathModel p[kPaths];
+    int fault_limit = 3;
+    int margin = 0x300;
+    int16_t ceiling = static_cast<int16_t>(0xF600);
+    int front = -1;  // path of the job in its dispatch slot
+    int back = -1;   // path of the job in its solve slot
+    std::vector<int> arms;
+    int dispatched = -1;
+
+    bool cand_applied(const PathModel& m) const { return m.has_good && m.bank != m.good_bank; }
+
+    void fault(PathModel& m, int code, bool rollback) {
+        m.outcome = code;
+        ++m.faults;
+        m.consec = std::min(255, m.consec + 1);
+        if (rollback && cand_applied(m)) { m.arm_pending = true; m.arm_kind = A_BACK; }
+        if (fault_limit != 0 && m.consec >= fault_limit && !m.quar) {
+            m.quar = true;
+            if (cand_applied(m)) { m.arm_pending = true; m.arm_kind = A_BACK; }
+        }
+    }
+    void clean(PathModel& m, int code) { m.outcome = code; m.consec = 0; }
+    void complete(PathModel& m) { ++m.completes; if (m.left < 0) ++m.misses; }
+
+    static bool due(const PathModel& m, long t) {
+        if (t < m.phase) return false;
+        long d = t - m.phase;
+        return m.period == 0 ? d == 0 : d % m.period == 0;
+    }
+
+    // Boundary of slot t, steps 1 to 4
+    void boundary(long t) {
+        arms.clear();
+        dispatched = -1;
+        for (int i = 0; i < kPaths; ++i) {
+            PathModel& m = p[i];
+            m.idle_slot = false;
+            State before = m.state;
+            switch (m.state) {
+                case S_FRONT:
+                case S_SOLVE:
+                    fault(m, O_OVERRUN, false);
+                    if (m.arm_pending) m.state = S_ENDED;
+                    else { m.state = S_IDLE; complete(m); }
+                    break;
+                case S_READY: m.state = S_SOLVE; break;
+                case S_SOLVED:
+                    m.state = S_SWAP; m.armed = true;
+                    m.arm_kind = m.kind == J_CONVERT ? A_START : A_SET;
+                    arms.push_back(i);
+                    break;
+                case S_ENDED:
+                    if (m.arm_pending) {
+                        m.state = S_SWAP; m.armed = true; m.arm_pending = false;
+                        arms.push_back(i);
+                    } else { m.state = S_IDLE; complete(m); }
+                    break;
+                default: break;
+            }
+            if (before != S_IDLE) m.left = std::max(-256, m.left - 1);
+        }
+        back = -1;
+        if (front >= 0 && p[front].state == S_SOLVE) back = front;
+        front = -1;
+        // step 1 continued, modes
+        for (int i = 0; i < kPaths; ++i) {
+            PathModel& m = p[i];
+            int want = m.mode_req == 3 ? M_OFF : m.mode_req;
+            bool free = (m.state == S_IDLE || m.state == S_PENDING) && !m.armed && !m.arm_pending;
+            if (free && want != m.mode) {
+                m.mode = want;
+                if (want == M_ADAPT) m.has_good = false;
+                if (want == M_OFF) m.state = S_IDLE;
+            }
+        }
+        // step 2, releases
+        for (int i = 0; i < kPaths; ++i) {
+            PathModel& m = p[i];
+            if (!due(m, t) || m.mode == M_OFF || m.quar) continue;
+            if (m.state == S_IDLE) { m.state = S_PENDING; m.left = m.deadline; }
+            else { m.outcome = O_DROPPED; ++m.misses; m.idle_slot = true; }
+        }
+        // step 3, slack
+        for (int i = 0; i < kPaths; ++i) {
+            PathModel& m = p[i];
+            if (m.state != S_PENDING) continue;
+            int slack = m.left - 2;
+            m.min_slack = std::min(m.min_slack, std::max(-128, std::min(127, slack)));
+            if (slack < 0) { m.state = S_IDLE; m.outcome = O_DROPPED; ++m.misses; }
+        }
+        // step 4, earliest deadline first, lowest path on a tie
+        int best = -1;
+        for (int i = 0; i < kPaths; ++i) {
+            const PathModel& m = p[i];
+            if (m.state != S_PENDING || m.idle_slot) continue;
+            if (best < 0 || m.left < p[best].left) best = i;
+        }
+        if (best >= 0) {
+            PathModel& m = p[best];
+            m.kind = m.mode != M_ADAPT ? J_MONITOR : (m.has_good ? J_ADAPT : J_CONVERT);
+            m.state = m.kind == J_CONVERT ? S_READY : S_FRONT;
+            front = best;
+            dispatched = best;
+        }
+    }
+
+    // Swap of path i took effect
+    void swap_done(int i) {
+        PathModel& m = p[i];
+        m.bank = !m.bank;
+        if (!m.armed) return;
+        m.armed = false;
+        if (m.arm_kind == A_START) {
+            m.has_good = true; m.good_bank = m.bank; m.good_bin = m.cand_bin;
+            m.good_slot = !m.good_slot; m.good_valid = true;
+        }
+        if (m.state == S_SWAP) { m.state = S_IDLE; complete(m); }
+    }
+
+    // Work of the dispatch slot, overrun leaves the job in S_FRONT
+    void run_front(int budget) {
+        if (front < 0) return;
+        PathModel& m = p[front];
+        Script& s = m.script;
+        if (m.kind == J_CONVERT) {
+            m.slot[!m.good_slot] = m.start;
+            return;
+        }
+        int used = 5 + s.cap_delay;
+        if (used > budget) return;
+        if (s.cap_result != 0) {
+            m.state = S_ENDED;
+            if (s.cap_result == O_NOSIG) clean(m, O_NOSIG);
+            else fault(m, s.cap_result, true);
+            return;
+        }
+        used += 1 + s.align_delay;
+        if (used > budget) return;
+        if (s.align_result != 0) { m.state = S_ENDED; fault(m, s.align_result, true); return; }
+        if (s.expect_latch) m.gain_ref = s.gain;
+        if (m.kind == J_MONITOR) { m.state = S_ENDED; clean(m, O_COMMITTED); return; }
+        bool cand = cand_applied(m);
+        bool diverged = (s.nmse - m.ref > margin) || (s.nmse > ceiling);
+        if (cand && diverged) { m.state = S_ENDED; fault(m, O_ROLLED, true); return; }
+        m.ref = s.nmse;
+        if (cand) { m.good_slot = !m.good_slot; m.good_bank = m.bank; m.good_bin = m.cand_bin; }
+        used += 2 + s.acc_delay;
+        if (used > budget) return;
+        m.state = S_READY;
+    }
+
+    void run_back(int budget) {
+        if (back < 0) return;
+        PathModel& m = p[back];
+        Script& s = m.script;
+        int used = 1 + s.sol_delay + (m.kind == J_CONVERT ? 150 : 0);
+        if (used > budget) return;
+        m.cand_bin = s.sol_bin;
+        if (m.kind != J_CONVERT) m.slot[!m.good_slot] = s.solved;
+        if (s.sol_result == 0) { m.state = S_SOLVED; clean(m, O_COMMITTED); }
+        else { m.state = S_ENDED; fault(m, s.sol_result, false); }
+    }
+};
+
+// ----------------------------------------------------------------------------
+// Bench
+// ----------------------------------------------------------------------------
+struct Unit {
+    bool busy = false;
+    int left = 0;
+};
+
+class Bench {
+   public:
+    explicit Bench(VerilatedContext* context) : dut(new Vhld_sched_tb_top(context)), rng(7) {}
+
+    std::unique_ptr<Vhld_sched_tb_top> dut;
+    std::mt19937 rng;
+    long cycle = 0;
+    int passed = 0;
+    int failed = 0;
+    int printed = 0;
+    Model model;
+
+    Unit cap, align, acc, sol;
+    int sol_vector_next = 0;
+    Script* front_script = nullptr;
+    Script* back_script = nullptr;
+    long swap_at[kPaths] = {-1, -1, -1, -1};
+    bool bank[kPaths] = {};
+    std::vector<std::pair<int, int>> seen_arms;  // path, slot clock
+    int seen_cap_path = -1;
+    int seen_convert_path = -1;
+    long slot_start = 0;
+
+    // coverage
+    int cov_dispatch = 0, cov_overrun = 0, cov_rollback = 0, cov_quar = 0, cov_drop = 0;
+    int cov_convert = 0, cov_late = 0, cov_promote = 0;
+
+    void check(bool ok, const std::string& what) {
+        if (ok) { ++passed; return; }
+        ++failed;
+        if (printed++ < 40) std::printf("FAIL %s (cycle %ld)\n", what.c_str(), cycle);
+    }
+
+    static uint32_t vec_word(const VlWide<48>& v, int k) {
+        uint32_t out = 0;
+        for (int b = 0; b < 24; ++b) {
+            int bit = 24 * k + b;
+            if ((v[bit / 32] >> (bit % 32)) & 1u) out |= 1u << b;
+        }
+        return out;
+    }
+    static bool vec_equal(const VlWide<48>& v, const Vec& e) {
+        for (int k = 0; k < 2 * kBasis; ++k)
+            if (vec_word(v, k) != (e[k] & 0xFFFFFFu)) return false;
+        return true;
+    }
+
+    // --- one clock with the stub units ------------------------------------
+    void drive_units() {
+        dut->cap_done = 0; dut->align_done = 0; dut->acc_done = 0; dut->sol_done = 0;
+        dut->sol_vector_valid = 0;
+        dut->ev_swap_done = 0;
+        auto finish = [](Unit& u) {
+            if (!u.busy) return false;
+            if (--u.left > 0) return false;
+            u.busy = false;
+            return true;
+        };
+        dut->cap_busy = cap.busy; dut->align_busy = align.busy;
+        dut->acc_busy = acc.busy; dut->sol_busy = sol.busy;
+        if (finish(cap)) { dut->cap_done = 1; dut->cap_result = front_script->cap_result; }
+        if (finish(align)) {
+            dut->align_done = 1;
+            dut->align_result = front_script->align_result;
+            dut->align_nmse = static_cast<uint16_t>(front_script->nmse);
+            dut->align_gain_out = front_script->gain;
+        }
+        if (finish(acc)) { dut->acc_done = 1; dut->acc_highest_bin = front_script->acc_bin; }
+        if (sol.busy && sol.left <= kBasis + 1 && sol_vector_next < kBasis) {
+            int j = sol_vector_next++;
+            dut->sol_vector_valid = 1;
+            dut->sol_vector_index = j;
+            uint64_t d = (static_cast<uint64_t>(back_script->solved[2 * j + 1] & 0xFFFFFF) << 24) |
+                         (back_script->solved[2 * j] & 0xFFFFFF);
+            dut->sol_vector_data = d;
+        }
+        if (finish(sol)) {
+            dut->sol_done = 1;
+            dut->sol_result = back_script->sol_result;
+            dut->sol_result_bin = back_script->sol_bin;
+        }
+        for (int i = 0; i < kPaths; ++i) {
+            if (swap_at[i] == cycle) {
+                bank[i] = !bank[i];
+                dut->ev_swap_done |= 1u << i;
+                swap_at[i] = -1;
+            }
+        }
+        uint32_t b = 0;
+        for (int i = 0; i < kPaths; ++i) b |= (bank[i] ? 1u : 0u) << i;
+        dut->dpd_bank = b;
+    }
+
+    void observe() {
+        if (!dut->rst_n || dut->clear) return;
+        if (dut->cap_start) {
+            check(!cap.busy, "cap_start while busy");
+            seen_cap_path = dut->cap_path;
+            front_script = &model.p[dut->cap_path].script;
+            cap.busy = true; cap.left = front_script->cap_delay;
+        }
+        if (dut->cap_abort) cap.busy = false;
+        if (dut->align_start) {
+            align.busy = true; align.left = front_script->align_delay;
+            check(dut->align_gain_latch == front_script->expect_latch, "align_gain_latch");
+            check(dut->align_gain_ref == front_script->expect_gain_ref, "align_gain_ref");
+        }
+        if (dut->align_abort) align.busy = false;
+        if (dut->acc_start) {
+            acc.busy = true; acc.left = front_script->acc_delay;
+            check(vec_equal(dut->acc_vec, front_script->expect_acc), "acc_vec is the applied set");
+            check(dut->acc_bin == front_script->acc_bin_expect, "acc_bin");
+        }
+        if (dut->acc_abort) acc.busy = false;
+        if (dut->sol_start) {
+            back_script = &model.p[dut->sol_path].script;
+            sol.busy = true; sol.left = back_script->sol_delay; sol_vector_next = 0;
+            if (dut->sol_mode) {
+                seen_convert_path = dut->sol_path;
+                check(vec_equal(dut->sol_vec, model.p[dut->sol_path].start), "sol_vec is the start");
+                check(dut->sol_bin == 63, "sol_bin of a conversion");
+            } else {
+                check(dut->sol_bin == back_script->acc_bin, "sol_bin is the reached bin");
+            }
+        }
+        if (dut->sol_abort) sol.busy = false;
+        for (int i = 0; i < kPaths; ++i) {
+            if ((dut->arm_req >> i) & 1u) {
+                seen_arms.push_back({i, static_cast<int>(cycle - slot_start)});
+                Script& s = model.p[i].script;
+                swap_at[i] = cycle + s.swap_delay;
+            }
+        }
+    }
+
+    void tick() {
+        drive_units();
+        dut->clk = 0;
+        dut->eval();
+        observe();
+        dut->clk = 1;
+        dut->eval();
+        dut->reg_wr = 0;
+        dut->reg_rd = 0;
+        ++cycle;
+    }
+
+    // --- register bus -------------------------------------------------------
+    bool reg_write(uint32_t addr, uint32_t data) {
+        dut->reg_wr = 1; dut->reg_wr_addr = addr; dut->reg_wr_data = data;
+        dut->clk = 0;
+        dut->eval();
+        bool error = dut->reg_wr_error;
+        tick();
+        return !error;
+    }
+    // Register read in the current clock, no clock is spent
+    bool reg_peek(uint32_t addr, uint32_t& data) {
+        dut->reg_rd = 1; dut->reg_rd_addr = addr;
+        dut->clk = 0;
+        dut->eval();
+        bool ok = dut->reg_rd_valid && !dut->reg_rd_error;
+        data = dut->reg_rd_data;
+        check(dut->reg_rd_valid, "register answers in its clock");
+        dut->reg_rd = 0;
+        dut->eval();
+        return ok;
+    }
+    bool reg_read(uint32_t addr, uint32_t& data, int& clocks) {
+        dut->reg_rd = 1; dut->reg_rd_addr = addr;
+        for (clocks = 0; clocks < 70; ++clocks) {
+            dut->clk = 0;
+            dut->eval();
+            if (dut->reg_rd_valid) {
+                data = dut->reg_rd_data;
+                bool ok = !dut->reg_rd_error;
+                tick();
+                return ok;
+            }
+            tick();
+        }
+        check(false, "window read answered");
+        return false;
+    }
+
+    void reset() {
+        dut->rst_n = 0; dut->clear = 0;
+        for (int i = 0; i < 4; ++i) tick();
+        dut->rst_n = 1;
+    }
+
+    // ------------------------------------------------------------------------
+    // Engine registers, reset values and access types
+    // ------------------------------------------------------------------------
+    struct Reg { uint32_t addr; uint32_t reset; char type; uint32_t mask; bool sign; };
+
+    void test_registers() {
+        reset();
+        std::vector<Reg> regs = {
+            {0x100, 180000, 'W', 0xFFFFF, false}, {0x104, 256, 'W', 0xFFF, false},
+            {0x108, 64, 'W', 0xFFF, false},       {0x10C, 0, 'W', 0x3F, false},
+            {0x110, 0x8000, 'W', 0xFFFF, false},  {0x114, 0, 'W', 0xFFFF, false},
+            {0x118, 4, 'W', 0xFF, false},         {0x11C, 0x300, 'W', 0xFFFF, false},
+            {0x120, 0xF600, 'W', 0xFFFF, false},   {0x124, 0x100, 'W', 0xFFFF, false},
+            {0x128, 8, 'W', 0x3FF, false},        {0x12C, 0x4000, 'W', 0xFFFF, false},
+            {0x130, 0x40, 'W', 0xFFFF, false},    {0x134, 0, 'R', 0, false},
+        };
+        for (int j = 0; j < kBasis; ++j) regs.push_back({0x180u + 4u * j, 0, 'W', 0x3F, false});
+        for (int t = 0; t < 8; ++t) regs.push_back({0x140u + 4u * t, 0, 'W', 0x1E, false});
+        for (int i = 0; i < kPaths; ++i) {
+            uint32_t b = 0x200u + 0x40u * i;
+            regs.push_back({b + 0x00, 0, 'W', 0x3, false});
+            regs.push_back({b + 0x04, 4, 'W', 0xFF, false});
+            regs.push_back({b + 0x08, 4, 'W', 0xFF, false});
+            regs.push_back({b + 0x0C, static_cast<uint32_t>(i), 'W', 0xFF, false});
+            regs.push_back({b + 0x10, 0, 'R', 0, false});
+            regs.push_back({b + 0x14, 0, 'C', 0, false});
+            regs.push_back({b + 0x18, 0, 'C', 0, false});
+            regs.push_back({b + 0x1C, 0x7F, 'R', 0, false});
+            regs.push_back({b + 0x20, 0, 'R', 0, false});
+            regs.push_back({b + 0x24, 0, 'R', 0, false});
+            regs.push_back({b + 0x28, 0, 'O', 0, false});
+            regs.push_back({b + 0x2C, 0x8000, 'W', 0xFFFF, false});
+            regs.push_back({b + 0x30, 0, 'C', 0, false});
+        }
+        char name[64];
+        for (const Reg& r : regs) {
+            uint32_t v = 0;
+            std::snprintf(name, sizeof name, "reset value of 0x%04x", r.addr);
+            bool ok = reg_peek(r.addr, v);
+            uint32_t e = r.reset;
+            if (r.sign && (e & 0x8000u)) e |= 0xFFFF0000u;
+            check(ok && v == e, name);
+        }
+        // Slot index counts while the registers are checked, so it is read apart
+        for (const Reg& r : regs) {
+            uint32_t v = 0;
+            bool accepted = reg_write(r.addr, 0xFFFFFFFFu);
+            std::snprintf(name, sizeof name, "access type of 0x%04x", r.addr);
+            if (r.type == 'W') {
+                uint32_t e = r.mask;
+                if (r.sign && (e & 0x8000u)) e |= 0xFFFF0000u;
+                check(accepted && reg_peek(r.addr, v) && v == e, name);
+                reg_write(r.addr, r.reset);
+            } else if (r.type == 'R') {
+                check(!accepted, name);
+            } else if (r.type == 'C') {
+                check(accepted && reg_peek(r.addr, v) && v == 0, name);
+            } else {
+                check(accepted && reg_peek(r.addr, v) && v == 0, name);
+            }
+        }
+        uint32_t v = 0;
+        check(!reg_write(0x138, 1), "ENG_SLOT_INDEX is read only");
+        check(reg_peek(0x138, v) && v == 0, "slot index runs only after the slot length");
+        for (uint32_t a : {0x13Cu, 0x160u, 0x17Cu, 0x234u, 0x23Cu, 0x800u, 0xA300u, 0xA30Cu,
+                           0xA500u, 0xAC00u, 0xC000u, 0x800Cu}) {
+            std::snprintf(name, sizeof name, "unmapped 0x%04x", a);
+            int clocks = 0;
+            check(!reg_read(a, v, clocks), name);
+        }
+        // coefficient store window
+        int clocks = 0;
+        check(reg_read(0x0400, v, clocks) && v == 0, "unwritten start word reads 0");
+        check(reg_write(0x0404 + 0x100 * 2 + 8 * 5, 0x00FFF000u), "start vector write");
+        check(!reg_write(0x0400, 5), "store write while one is queued");
+        for (int c = 0; c < 3; ++c) tick();
+        check(reg_read(0x0404 + 0x100 * 2 + 8 * 5, v, clocks) && v == 0xFFFFF000u,
+              "start vector read back sign-extended");
+        check(clocks >= 1 && clocks <= 64, "window read latency");
+        check(!reg_write(0xA400, 1), "solve window is read only");
+        check(!reg_write(0xA800, 1), "good window is read only");
+        check(!reg_write(0x8000, 1), "normal equation window is read only");
+        check(reg_read(0xA800 + 0x100, v, clocks) && v == 0, "good window before any set");
+        // normal equation window through the ne port
+        dut->reg_rd = 1; dut->reg_rd_addr = 0x8000 + 16 * 559 + 8;
+        int wait = 0;
+        bool got = false;
+        dut->ne_ack = 0;
+        for (; wait < 70 && !got; ++wait) {
+            dut->clk = 0;
+            dut->eval();
+            if (dut->reg_rd_valid) {
+                got = true;
+                check(!dut->reg_rd_error && dut->reg_rd_data == 0xA5, "NE exponent word");
+            }
+            dut->ne_ack = dut->ne_req && wait == 9;
+            if (dut->ne_req) check(dut->ne_addr == 559, "NE entry address");
+            dut->ne_data[0] = 1; dut->ne_data[1] = 2; dut->ne_data[2] = 0xA5;
+            tick();
+        }
+        dut->ne_ack = 0;
+        check(got, "NE window read answered");
+        // an NE read that is never answered gets SLVERR within 64 clocks
+        dut->reg_rd = 1; dut->reg_rd_addr = 0x8010;
+        got = false;
+        for (wait = 0; wait < 70 && !got; ++wait) {
+            dut->clk = 0;
+            dut->eval();
+            if (dut->reg_rd_valid) { got = true; check(dut->reg_rd_error, "late NE read SLVERR"); }
+            tick();
+        }
+        check(got && wait <= 64, "late NE read answered within 64 clocks");
+        for (int k = 0; k < 3; ++k) {
+            dut->ne_ack = dut->ne_req;
+            tick();
+        }
+        dut->ne_ack = 0;
+    }
+
+    // ------------------------------------------------------------------------
+    // Random schedule against the model
+    // ------------------------------------------------------------------------
+    int pick(int lo, int hi) { return lo + static_cast<int>(rng() % (hi - lo + 1)); }
+
+    void make_script(int i) {
+        PathModel& m = model.p[i];
+        Script s;
+        s.path = i;
+        s.kind = m.kind;
+        bool over = pick(0, 99) < 4;
+        s.cap_delay = over && pick(0, 2) == 0 ? kSlotLen + 300 : pick(60, 300);
+        s.align_delay = over && pick(0, 1) == 0 ? kSlotLen + 300 : pick(40, 150);
+        s.acc_delay = over ? kSlotLen + 300 : pick(40, 150);
+        s.sol_delay = pick(0, 99) < 4 ? kSlotLen + 300 : pick(60, 400);
+        int r = pick(0, 99);
+        s.cap_result = r < 80 ? 0 : r < 85 ? O_GAP : r < 89 ? O_FEEDBACK : r < 92 ? O_SAT : O_NOSIG;
+        s.align_result = pick(0, 99) < 90 ? 0 : O_ALIGN;
+        r = pick(0, 99);
+        s.sol_result = r < 88 ? 0 : r < 94 ? O_SOLVER : O_CONVERSION;
+        s.nmse = static_cast<int16_t>(-0x2000 + pick(0, 0x1000));
+        if (pick(0, 99) < 10) s.nmse = static_cast<int16_t>(-0x0800);
+        s.acc_bin = pick(20, 63);
+        s.sol_bin = pick(20, 63);
+        s.gain = static_cast<uint16_t>(0x1000 + i);
+        for (auto& w : s.solved) w = rng() & 0xFFFFFFu;
+        // the applied set at dispatch stays applied through the capture
+        bool cand = model.cand_applied(m);
+        s.expect_acc = m.slot[cand ? !m.good_slot : m.good_slot];
+        s.acc_bin_expect = cand ? m.cand_bin : m.good_bin;
+        s.expect_latch = m.kind == J_ADAPT && m.gain_ref == 0;
+        s.expect_gain_ref = m.gain_ref;
+        int slots = pick(0, 99) < 12 ? pick(1, 3) : 0;
+        s.swap_delay = slots * kSlotLen + pick(20, kSlotLen - 40);
+        m.script = s;
+    }
+
+    void compare_slot(long t) {
+        char name[96];
+        for (int i = 0; i < kPaths; ++i) {
+            const PathModel& m = model.p[i];
+            uint32_t b = 0x200u + 0x40u * i, v = 0;
+            auto cmp = [&](const char* what, uint32_t got, uint32_t exp) {
+                std::snprintf(name, sizeof name, "slot %ld path %d %s got %u expected %u", t, i,
+                              what, got, exp);
+                check(got == exp, name);
+            };
+            reg_peek(b + 0x10, v);
+            cmp("JOB_STATUS", v, (m.consec << 8) | (m.quar ? 16u : 0u) | m.outcome);
+            reg_peek(b + 0x14, v);
+            cmp("FAULT_COUNT", v, m.faults);
+            reg_peek(b + 0x18, v);
+            cmp("MISS_COUNT", v, m.misses);
+            reg_peek(b + 0x30, v);
+            cmp("COMPLETE_COUNT", v, m.completes);
+            reg_peek(b + 0x1C, v);
+            cmp("MIN_SLACK", v, static_cast<uint32_t>(m.min_slack));
+            cmp("MODE", (dut->mode >> (2 * i)) & 3u, m.mode);
+            cmp("engine_owns", (dut->engine_owns >> i) & 1u, m.mode == M_ADAPT);
+            reg_peek(b + 0x2C, v);
+            cmp("GAIN_REF", v, m.gain_ref);
+        }
+        reg_peek(0x138, v_slot);
+        std::snprintf(name, sizeof name, "slot %ld ENG_SLOT_INDEX", t);
+        check(v_slot == static_cast<uint32_t>(t), name);
+    }
+    uint32_t v_slot = 0;
+
+    void test_schedule() {
+        reset();
+        model = Model();
+        // starting vectors in OFF, then modes and schedules
+        for (int i = 0; i < kPaths; ++i) {
+            for (int k = 0; k < 2 * kBasis; ++k) {
+                uint32_t w = rng() & 0xFFFFFFu;
+                model.p[i].start[k] = w;
+                check(reg_write(0x0400u + 0x100u * i + 4u * k, w | 0xAB000000u),
+                      "start vector write in OFF");
+                for (int c = 0; c < 3; ++c) tick();
+            }
+        }
+        const int period[kPaths] = {4, 4, 2, 4};
+        const int deadline[kPaths] = {4, 4, 3, 6};
+        const int phase[kPaths] = {0, 1, 0, 3};
+        const int mode[kPaths] = {M_ADAPT, M_MONITOR, M_ADAPT, M_ADAPT};
+        for (int i = 0; i < kPaths; ++i) {
+            uint32_t b = 0x200u + 0x40u * i;
+            PathModel& m = model.p[i];
+            m.period = period[i]; m.deadline = deadline[i]; m.phase = phase[i];
+            m.mode_req = mode[i];
+            m.gain_ref = i == 3 ? 0 : 0x8000;
+            reg_write(b + 0x04, period[i]);
+            reg_write(b + 0x08, deadline[i]);
+            reg_write(b + 0x0C, phase[i]);
+            reg_write(b + 0x2C, m.gain_ref);
+            reg_write(b + 0x00, mode[i]);
+        }
+        reg_write(0x118, model.fault_limit);
+        reg_write(0x100, kSlotLen);
+
+        // The engine reset starts slot 0 with the new slot length
+        dut->clear = 1;
+        tick();
+        dut->clear = 0;
+        for (long t = 0; t < kSlots; ++t) {
+            slot_start = cycle;
+            model.boundary(t);
+            if (model.dispatched >= 0) {
+                make_script(model.dispatched);
+                ++cov_dispatch;
+                if (model.p[model.dispatched].kind == J_CONVERT) ++cov_convert;
+            }
+            for (int i : model.arms) {
+                if (model.p[i].arm_kind == A_BACK) {
+                    model.p[i].script.swap_delay = pick(20, kSlotLen - 40);
+                }
+            }
+            seen_arms.clear();
+            seen_cap_path = -1;
+            seen_convert_path = -1;
+            // Software writes come after every job event of the slot, as the model
+            // applies them in that order
+            int write_at = pick(kSlotLen - 100, kSlotLen - 60);
+            for (int c = 0; c < kSlotLen - 1; ++c) {
+                if (c == write_at && pick(0, 99) < 12) {
+                    int i = pick(0, kPaths - 1);
+                    int r = pick(0, 99);
+                    uint32_t b = 0x200u + 0x40u * i;
+                    if (r < 70) {
+                        int want = pick(0, 99) < 70 ? M_ADAPT : pick(0, 3);
+                        model.p[i].mode_req = want;
+                        check(reg_write(b, want), "MODE write");
+                    } else {
+                        check(reg_write(b + 0x28, 1), "QUARANTINE_CLEAR write");
+                        if (model.p[i].quar) ++cov_quar;
+                        model.p[i].quar = false;
+                        model.p[i].consec = 0;
+                    }
+                    continue;
+                }
+                tick();
+            }
+            // in-slot results in time order: swaps, then the two jobs
+            for (int i = 0; i < kPaths; ++i) {
+                PathModel& m = model.p[i];
+                if (m.swap_clock >= 0 && m.swap_clock < cycle + 1) {
+                    m.swap_clock = -1;
+                    if (m.state == S_SWAP && m.left < 0) ++cov_late;
+                    model.swap_done(i);
+                }
+            }
+            for (int i : model.arms) {
+                model.p[i].swap_clock = slot_start + model.p[i].script.swap_delay;
+                if (model.p[i].script.swap_delay < kSlotLen - 1) {
+                    model.p[i].swap_clock = -1;
+                    model.swap_done(i);
+                }
+            }
+            int f = model.front;
+            bool cand_before = f >= 0 && model.cand_applied(model.p[f]);
+            model.run_front(kSlotLen - 20);
+            if (f >= 0 && model.p[f].outcome == O_ROLLED && model.p[f].state == S_ENDED) ++cov_rollback;
+            if (f >= 0 && cand_before && !model.cand_applied(model.p[f])) ++cov_promote;
+            model.run_back(kSlotLen - 20);
+
+            // observed schedule
+            char name[96];
+            std::vector<int> arms;
+            for (auto& a : seen_arms) {
+                check(a.second == 0, "arm_req in the first clock of the slot");
+                arms.push_back(a.first);
+            }
+            std::vector<int> want_arms = model.arms;
+            std::sort(arms.begin(), arms.end());
+            std::sort(want_arms.begin(), want_arms.end());
+            std::snprintf(name, sizeof name, "slot %ld arms", t);
+            check(arms == want_arms, name);
+            int want_cap = (model.dispatched >= 0 && model.p[model.dispatched].kind != J_CONVERT)
+                               ? model.dispatched : -1;
+            std::snprintf(name, sizeof name, "slot %ld capture path %d expected %d", t,
+                          seen_cap_path, want_cap);
+            check(seen_cap_path == want_cap, name);
+            compare_slot(t);
+            for (int i = 0; i < kPaths; ++i) {
+                if (model.p[i].outcome == O_OVERRUN) ++cov_overrun;
+                if (model.p[i].outcome == O_DROPPED) ++cov_drop;
+            }
+            tick();
+        }
+        // The engine reset stops the schedule and keeps the store
+        dut->clear = 1;
+        tick();
+        // last good vectors through the window
+        int clocks = 0;
+        for (int i = 0; i < kPaths; ++i) {
+            const PathModel& m = model.p[i];
+            bool same = true;
+            for (int k = 0; k < 2 * kBasis; ++k) {
+                uint32_t v = 0;
+                reg_read(0xA800u + 0x100u * i + 4u * k, v, clocks);
+                uint32_t w = m.good_valid ? m.slot[m.good_slot][k] : 0;
+                uint32_t e = (w & 0x800000u) ? (w | 0xFF000000u) : w;
+                same = same && v == e;
+            }
+            char name[64];
+            std::snprintf(name, sizeof name, "path %d last good vector window", i);
+            check(same, name);
+        }
+        dut->clear = 0;
+        std::printf("   coverage: %d dispatches, %d conversions, %d overruns, %d rollbacks, "
+                    "%d promotions, %d drops, %d late swaps, %d quarantine clears\n",
+                    cov_dispatch, cov_convert, cov_overrun, cov_rollback, cov_promote, cov_drop,
+                    cov_late, cov_quar);
+        check(cov_convert > 2 && cov_overrun > 0 && cov_rollback > 0 && cov_promote > 0 &&
+                  cov_drop > 0, "schedule reached the interesting cases");
+    }
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+    auto context = std::make_unique<VerilatedContext>();
+    context->commandArgs(argc, argv);
+    Bench bench(context.get());
+    std::printf("-- engine register reset values and access types\n");
+    bench.test_registers();
+    std::printf("-- schedule, %d slots of %d clocks against the model\n", kSlots, kSlotLen);
+    bench.test_schedule();
+    std::printf("sched: %d passed, %d failed\n", bench.passed, bench.failed);
+    return bench.failed == 0 ? 0 : 1;
+}

@@ -1,0 +1,166 @@
+// ============================================================================
+// hld_eng_corr_stream.v : accumulator sample history and power bins
+// ============================================================================
+
+`include "hld_defs.vh"
+
+// Tags are {last, first, accumulate, valid}. The history registers shift on
+// every clock, so a pass must present its samples on consecutive clocks.
+module hld_eng_corr_stream (
+    input wire clk,
+    input wire rst_n,
+    input wire clear,
+
+    // one sample per clock
+    input wire [                3:0] in_tag,
+    input wire [      `HLD_IQ_W-1:0] in_u,
+    input wire [2*`HLD_SAMPLE_W+5:0] in_z,
+
+    // magnitude index for the highest bin
+    output wire                       idx_valid,
+    output wire [`HLD_LUT_ADDR_W-1:0] idx,
+
+    // history, delay d of u at [32d+31:32d], R[idx(n-d)][p] at [17(8d+p)+16:17(8d+p)]
+    output wire [                3:0] hist_tag,
+    output wire [    4*`HLD_IQ_W-1:0] u_hist,
+    output wire [         4*8*17-1:0] r_hist,
+    output wire [2*`HLD_SAMPLE_W+5:0] z_out
+);
+
+    localparam IQ_W = `HLD_IQ_W;
+    localparam Z_W = 2 * `HLD_SAMPLE_W + 6;
+    localparam TAG_W = 4;
+    localparam POWERS = 8;
+    localparam R_W = 17;
+    localparam DEPTH = 4;
+    localparam MAG_W = 14;
+    localparam SQ_W = 31;
+    localparam ROOT_STAGES = 3;
+    localparam LINE_W = TAG_W + IQ_W + Z_W;
+
+    // ------------------------------------------------------------------------
+    // Squares
+    // ------------------------------------------------------------------------
+    wire signed [     15:0] in_re = in_u[15:0];
+    wire signed [     15:0] in_im = in_u[31:16];
+    wire signed [     31:0] sq_re_full = in_re * in_re;
+    wire signed [     31:0] sq_im_full = in_im * in_im;
+
+    reg         [   SQ_W:0] sq_re_reg;
+    reg         [   SQ_W:0] sq_im_reg;
+    reg         [MAG_W-1:0] mag_reg;
+
+    always @(posedge clk) begin
+        sq_re_reg <= sq_re_full;
+        sq_im_reg <= sq_im_full;
+    end
+
+    // ------------------------------------------------------------------------
+    // Power sum
+    // ------------------------------------------------------------------------
+    // The power is shifted right by 18 before the root.
+    // verilator lint_off UNUSEDSIGNAL
+    wire [SQ_W:0] mag_sum = sq_re_reg + sq_im_reg;
+    // verilator lint_on UNUSEDSIGNAL
+
+    always @(posedge clk) begin
+        mag_reg <= mag_sum[SQ_W:SQ_W-MAG_W+1];
+    end
+
+    // ------------------------------------------------------------------------
+    // Magnitude index
+    // ------------------------------------------------------------------------
+    wire [5:0] root;
+
+    hld_dpd_isqrt #(
+        .IN_W(MAG_W)
+    ) u_isqrt (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .clear(clear),
+        .en   (1'b1),
+        .value(mag_reg),
+        .root (root)
+    );
+
+    // ------------------------------------------------------------------------
+    // Tag and data delay to the index
+    // ------------------------------------------------------------------------
+    localparam LINE_STAGES = 2 + ROOT_STAGES;
+
+    reg     [       TAG_W-1:0] tag_line_reg [0:LINE_STAGES-1];
+    reg     [LINE_W-TAG_W-1:0] data_line_reg[0:LINE_STAGES-1];
+    integer                    stage;
+    integer                    data_stage;
+
+    always @(posedge clk) begin
+        if (!rst_n || clear) begin
+            for (stage = 0; stage < LINE_STAGES; stage = stage + 1) begin
+                tag_line_reg[stage] <= {TAG_W{1'b0}};
+            end
+        end else begin
+            tag_line_reg[0] <= in_tag;
+            for (stage = 1; stage < LINE_STAGES; stage = stage + 1) begin
+                tag_line_reg[stage] <= tag_line_reg[stage-1];
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        data_line_reg[0] <= {in_z, in_u};
+        for (data_stage = 1; data_stage < LINE_STAGES; data_stage = data_stage + 1) begin
+            data_line_reg[data_stage] <= data_line_reg[data_stage-1];
+        end
+    end
+
+    wire [TAG_W-1:0] root_tag = tag_line_reg[LINE_STAGES-1];
+    wire [ IQ_W-1:0] root_u = data_line_reg[LINE_STAGES-1][IQ_W-1:0];
+    wire [  Z_W-1:0] root_z = data_line_reg[LINE_STAGES-1][IQ_W+Z_W-1:IQ_W];
+
+    assign idx_valid = root_tag[0];
+    assign idx       = root;
+
+    // ------------------------------------------------------------------------
+    // Power bins of the newest sample
+    // ------------------------------------------------------------------------
+    wire [POWERS*R_W-1:0] r_now;
+
+    genvar p;
+    generate
+        for (p = 0; p < POWERS; p = p + 1) begin : g_power
+            hld_rpow_table u_rpow (
+                .bin  (root),
+                .power(p[2:0]),
+                .value(r_now[R_W*p+:R_W])
+            );
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------------
+    // History
+    // ------------------------------------------------------------------------
+    reg [           TAG_W-1:0] hist_tag_reg;
+    reg [      DEPTH*IQ_W-1:0] u_hist_reg;
+    reg [DEPTH*POWERS*R_W-1:0] r_hist_reg;
+    reg [             Z_W-1:0] z_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n || clear) begin
+            hist_tag_reg <= {TAG_W{1'b0}};
+        end else begin
+            hist_tag_reg <= root_tag;
+        end
+    end
+
+    always @(posedge clk) begin
+        u_hist_reg <= {u_hist_reg[(DEPTH-1)*IQ_W-1:0], root_u};
+        r_hist_reg <= {r_hist_reg[(DEPTH-1)*POWERS*R_W-1:0], r_now};
+        z_reg      <= root_z;
+    end
+
+    assign hist_tag = hist_tag_reg;
+    assign u_hist   = u_hist_reg;
+    assign r_hist   = r_hist_reg;
+    assign z_out    = z_reg;
+
+endmodule

@@ -1,0 +1,557 @@
+// ============================================================================
+// hld_eng_sched_path.v : job state and health of one path
+// ============================================================================
+
+`include "hld_defs.vh"
+
+module hld_eng_sched_path (
+    input wire clk,
+    input wire rst_n,
+    input wire clear,
+
+    // boundary steps, one clock each in slot order
+    input wire        stage_end,
+    input wire        stage_mode,
+    input wire        stage_release,
+    input wire        stage_slack,
+    input wire [31:0] next_slot,
+
+    // configuration
+    input wire [ 1:0] mode_req,
+    input wire [ 7:0] period,
+    input wire [ 7:0] deadline,
+    input wire [ 7:0] phase,
+    input wire [ 7:0] fault_limit,
+    input wire [15:0] nmse_margin,
+    input wire [15:0] nmse_ceiling,
+    input wire        quarantine_clear,
+
+    // path state
+    input wire dpd_bank,
+    input wire ev_swap_done,
+
+    // job events from the shared units, this path only
+    input wire                       dispatch,
+    input wire                       cap_end,
+    input wire [   `HLD_INDEX_W-1:0] cap_index,
+    input wire                       front_end,
+    input wire [ `HLD_OUTCOME_W-1:0] front_code,
+    input wire                       front_nmse_valid,
+    input wire [    `HLD_NMSE_W-1:0] front_nmse,
+    input wire                       front_acc_done,
+    input wire                       back_done,
+    input wire [ `HLD_OUTCOME_W-1:0] back_code,
+    input wire [`HLD_LUT_ADDR_W-1:0] back_bin,
+
+    // scheduling
+    output wire       eligible,
+    output wire [9:0] time_left,
+    output wire [1:0] job_kind,
+    output wire       solve_decision,
+    output wire       in_front,
+    output wire       in_back,
+
+    // sets
+    output wire                       good_slot,
+    output wire                       good_valid,
+    output wire                       applied_slot,
+    output wire [`HLD_LUT_ADDR_W-1:0] applied_bin,
+
+    // swaps and ownership
+    output wire       arm_req,
+    output wire [1:0] mode,
+    output wire       engine_owns,
+    output wire       quarantined,
+
+    // status
+    output wire [            15:0] job_status,
+    output wire [             7:0] min_slack,
+    output wire [ `HLD_NMSE_W-1:0] last_nmse,
+    output wire [`HLD_INDEX_W-1:0] capture_index,
+
+    // events
+    output wire ev_fault,
+    output wire ev_miss,
+    output wire ev_complete,
+    output wire ev_quarantine
+);
+
+    // ------------------------------------------------------------------------
+    // Codes and states
+    // ------------------------------------------------------------------------
+    localparam OUT_W = `HLD_OUTCOME_W;
+    localparam NMSE_W = `HLD_NMSE_W;
+    localparam BIN_W = `HLD_LUT_ADDR_W;
+    localparam INDEX_W = `HLD_INDEX_W;
+    localparam LEFT_W = 10;
+
+    localparam [1:0] MODE_OFF = 2'd0;
+    localparam [1:0] MODE_ADAPT = 2'd2;
+
+    localparam [1:0] KIND_MONITOR = 2'd0;
+    localparam [1:0] KIND_ADAPT = 2'd1;
+    localparam [1:0] KIND_CONVERT = 2'd2;
+
+    localparam [1:0] ARM_SET = 2'd0;
+    localparam [1:0] ARM_START = 2'd1;
+    localparam [1:0] ARM_BACK = 2'd2;
+
+    localparam STATE_W = 3;
+    localparam [STATE_W-1:0] ST_IDLE = 3'd0;
+    localparam [STATE_W-1:0] ST_PENDING = 3'd1;
+    localparam [STATE_W-1:0] ST_FRONT = 3'd2;
+    localparam [STATE_W-1:0] ST_READY = 3'd3;
+    localparam [STATE_W-1:0] ST_SOLVE = 3'd4;
+    localparam [STATE_W-1:0] ST_SOLVED = 3'd5;
+    localparam [STATE_W-1:0] ST_ENDED = 3'd6;
+    localparam [STATE_W-1:0] ST_SWAP = 3'd7;
+
+    localparam [OUT_W-1:0] OUT_COMMITTED = `HLD_OUT_COMMITTED;
+    localparam [OUT_W-1:0] OUT_ROLLED_BACK = `HLD_OUT_ROLLED_BACK;
+    localparam [OUT_W-1:0] OUT_CAPTURE_GAP = `HLD_OUT_CAPTURE_GAP;
+    localparam [OUT_W-1:0] OUT_ALIGNMENT = `HLD_OUT_ALIGNMENT;
+    localparam [OUT_W-1:0] OUT_SOLVER = `HLD_OUT_SOLVER;
+    localparam [OUT_W-1:0] OUT_OVERRUN = `HLD_OUT_OVERRUN;
+    localparam [OUT_W-1:0] OUT_NO_SIGNAL = `HLD_OUT_NO_SIGNAL;
+    localparam [OUT_W-1:0] OUT_DROPPED = `HLD_OUT_DROPPED;
+
+    localparam [BIN_W-1:0] BIN_TOP = {BIN_W{1'b1}};
+    localparam [LEFT_W-1:0] LEFT_FLOOR = 10'h300;
+    localparam [7:0] SLACK_RESET = 8'h7F;
+    localparam [7:0] COUNT_TOP = 8'hFF;
+
+    // ------------------------------------------------------------------------
+    // Release slots
+    // ------------------------------------------------------------------------
+    wire release_due;
+
+    hld_eng_sched_release u_release (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .clear (clear),
+        .start (stage_slack),
+        .target(next_slot),
+        .period(period),
+        .phase (phase),
+        .due   (release_due)
+    );
+
+    // ------------------------------------------------------------------------
+    // State
+    // ------------------------------------------------------------------------
+    reg         [STATE_W-1:0] state_reg;
+    reg         [STATE_W-1:0] state_next;
+    reg         [        1:0] kind_reg;
+    reg         [        1:0] kind_next;
+    reg         [ LEFT_W-1:0] left_reg;
+    reg         [ LEFT_W-1:0] left_next;
+    reg                       idle_slot_reg;
+    reg                       idle_slot_next;
+    reg         [        1:0] mode_reg;
+    reg         [        1:0] mode_next;
+    reg                       arm_pending_reg;
+    reg                       arm_pending_next;
+    reg                       armed_reg;
+    reg                       armed_next;
+    reg         [        1:0] arm_kind_reg;
+    reg         [        1:0] arm_kind_next;
+
+    reg                       has_good_reg;
+    reg                       has_good_next;
+    reg                       good_bank_reg;
+    reg                       good_bank_next;
+    reg         [  BIN_W-1:0] good_bin_reg;
+    reg         [  BIN_W-1:0] good_bin_next;
+    reg         [  BIN_W-1:0] cand_bin_reg;
+    reg         [  BIN_W-1:0] cand_bin_next;
+    reg         [ NMSE_W-1:0] ref_nmse_reg;
+    reg         [ NMSE_W-1:0] ref_nmse_next;
+
+    reg         [  OUT_W-1:0] outcome_reg;
+    reg         [  OUT_W-1:0] outcome_next;
+    reg         [        7:0] consec_reg;
+    reg         [        7:0] consec_next;
+    reg                       quarantined_reg;
+    reg                       quarantined_next;
+    reg         [        7:0] min_slack_reg;
+    reg         [        7:0] min_slack_next;
+    reg         [ NMSE_W-1:0] last_nmse_reg;
+    reg         [ NMSE_W-1:0] last_nmse_next;
+    reg         [INDEX_W-1:0] capture_index_reg;
+    reg         [INDEX_W-1:0] capture_index_next;
+
+    reg                       ev_fault_reg;
+    reg                       ev_fault_next;
+    reg                       ev_miss_reg;
+    reg                       ev_miss_next;
+    reg                       ev_complete_reg;
+    reg                       ev_complete_next;
+    reg                       ev_quarantine_reg;
+    reg                       ev_quarantine_next;
+
+    // Coefficient store pointers survive the engine reset with the store
+    reg                       good_slot_reg;
+    reg                       good_slot_next;
+    reg                       good_valid_reg;
+    reg                       good_valid_next;
+
+    // ------------------------------------------------------------------------
+    // Health decisions
+    // ------------------------------------------------------------------------
+    wire                      cand_applied;
+    wire signed [   NMSE_W:0] nmse_rise;
+    wire                      over_margin;
+    wire                      over_ceiling;
+    wire                      diverged;
+    wire        [        1:0] mode_wanted;
+    wire                      mode_free;
+    wire                      late;
+    wire signed [ LEFT_W-1:0] slack_now;
+    wire signed [        7:0] slack_sat;
+    wire                      start_kind;
+    wire                      front_rollback;
+    wire        [  OUT_W-1:0] back_fault;
+    wire        [        7:0] fault_count;
+    wire                      fault_quarantine;
+
+    assign cand_applied = has_good_reg && (dpd_bank != good_bank_reg);
+
+    assign nmse_rise = $signed(
+        {front_nmse[NMSE_W-1], front_nmse}
+    ) - $signed(
+        {ref_nmse_reg[NMSE_W-1], ref_nmse_reg}
+    );
+    assign over_margin = (nmse_rise > $signed({1'b0, nmse_margin}));
+    assign over_ceiling = ($signed(front_nmse) > $signed(nmse_ceiling));
+    assign diverged = over_margin || over_ceiling;
+
+    assign solve_decision = (state_reg == ST_FRONT) && front_nmse_valid && !stage_end &&
+        (kind_reg == KIND_ADAPT) && !(cand_applied && diverged);
+
+    // Mode 3 is reserved and acts as OFF
+    assign mode_wanted = (mode_req == 2'd3) ? MODE_OFF : mode_req;
+    assign mode_free = ((state_reg == ST_IDLE) || (state_reg == ST_PENDING)) &&
+        !armed_reg && !arm_pending_reg;
+
+    assign late = left_reg[LEFT_W-1];
+    assign slack_now = $signed(left_reg) - 10'sd2;
+    assign slack_sat = (slack_now > 10'sd127) ? 8'sd127 :
+        (slack_now < -10'sd128) ? -8'sd128 : slack_now[7:0];
+    assign start_kind = !has_good_reg;
+
+    // fault outcomes
+    assign front_rollback = (front_code >= OUT_CAPTURE_GAP) && (front_code <= OUT_ALIGNMENT);
+    assign back_fault = (back_code == `HLD_OUT_CONVERSION) ? back_code : OUT_SOLVER;
+    assign fault_count = (consec_reg == COUNT_TOP) ? COUNT_TOP : consec_reg + 1'b1;
+    assign fault_quarantine = (fault_limit != 8'd0) && (fault_count >= fault_limit) &&
+        !quarantined_reg;
+
+    // A fault raises the consecutive count and may quarantine the path. A
+    // quarantine with an unjudged candidate applied swaps back to the last
+    // good bank at the next boundary. The caller sets the outcome.
+    task record_fault;
+        begin
+            ev_fault_next = 1'b1;
+            consec_next   = fault_count;
+            if (fault_quarantine) begin
+                quarantined_next   = 1'b1;
+                ev_quarantine_next = 1'b1;
+                if (cand_applied) begin
+                    arm_pending_next = 1'b1;
+                    arm_kind_next    = ARM_BACK;
+                end
+            end
+        end
+    endtask
+
+    // A job that ends inside a slot completes at its end, or at its swap
+    task complete_job;
+        begin
+            ev_complete_next = 1'b1;
+            ev_miss_next     = ev_miss_next || late;
+        end
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Next state
+    // ------------------------------------------------------------------------
+    always @* begin
+        state_next         = state_reg;
+        kind_next          = kind_reg;
+        left_next          = left_reg;
+        idle_slot_next     = idle_slot_reg;
+        mode_next          = mode_reg;
+        arm_pending_next   = arm_pending_reg;
+        armed_next         = armed_reg;
+        arm_kind_next      = arm_kind_reg;
+        has_good_next      = has_good_reg;
+        good_bank_next     = good_bank_reg;
+        good_bin_next      = good_bin_reg;
+        cand_bin_next      = cand_bin_reg;
+        ref_nmse_next      = ref_nmse_reg;
+        outcome_next       = outcome_reg;
+        consec_next        = consec_reg;
+        quarantined_next   = quarantined_reg;
+        min_slack_next     = min_slack_reg;
+        last_nmse_next     = last_nmse_reg;
+        capture_index_next = capture_index_reg;
+        good_slot_next     = good_slot_reg;
+        good_valid_next    = good_valid_reg;
+        ev_fault_next      = 1'b0;
+        ev_miss_next       = 1'b0;
+        ev_complete_next   = 1'b0;
+        ev_quarantine_next = 1'b0;
+
+        // swap of this path took effect
+        if (ev_swap_done && armed_reg) begin
+            armed_next = 1'b0;
+            if (arm_kind_reg == ARM_START) begin
+                has_good_next   = 1'b1;
+                good_bank_next  = dpd_bank;
+                good_bin_next   = cand_bin_reg;
+                good_slot_next  = !good_slot_reg;
+                good_valid_next = 1'b1;
+            end
+            if (state_reg == ST_SWAP) begin
+                state_next = ST_IDLE;
+                complete_job;
+            end
+        end
+
+        if (stage_end) begin
+            // step 1, jobs end and swaps are armed
+            idle_slot_next = 1'b0;
+            if (state_reg != ST_IDLE) begin
+                left_next = (left_reg == LEFT_FLOOR) ? LEFT_FLOOR : left_reg - 1'b1;
+            end
+            case (state_reg)
+                ST_FRONT, ST_SOLVE: begin
+                    outcome_next = OUT_OVERRUN;
+                    record_fault;
+                    if (arm_pending_next) begin
+                        state_next = ST_ENDED;
+                    end else begin
+                        state_next = ST_IDLE;
+                        complete_job;
+                    end
+                end
+                ST_READY: state_next = ST_SOLVE;
+                ST_SOLVED: begin
+                    state_next    = ST_SWAP;
+                    armed_next    = 1'b1;
+                    arm_kind_next = (kind_reg == KIND_CONVERT) ? ARM_START : ARM_SET;
+                end
+                ST_ENDED: begin
+                    if (arm_pending_reg) begin
+                        state_next       = ST_SWAP;
+                        armed_next       = 1'b1;
+                        arm_pending_next = 1'b0;
+                    end else begin
+                        state_next = ST_IDLE;
+                        complete_job;
+                    end
+                end
+                default:  ;
+            endcase
+        end else begin
+            // results of the shared units
+            if (cap_end && (state_reg == ST_FRONT)) begin
+                capture_index_next = cap_index;
+            end
+            if (front_end && (state_reg == ST_FRONT)) begin
+                state_next = ST_ENDED;
+                if (front_code == OUT_NO_SIGNAL) begin
+                    outcome_next = OUT_NO_SIGNAL;
+                    consec_next  = 8'd0;
+                end else begin
+                    outcome_next = front_code;
+                    record_fault;
+                    if (front_rollback && cand_applied) begin
+                        arm_pending_next = 1'b1;
+                        arm_kind_next    = ARM_BACK;
+                    end
+                end
+            end
+            if (front_nmse_valid && (state_reg == ST_FRONT)) begin
+                last_nmse_next = front_nmse;
+                if (kind_reg == KIND_MONITOR) begin
+                    state_next   = ST_ENDED;
+                    outcome_next = OUT_COMMITTED;
+                    consec_next  = 8'd0;
+                end else if (cand_applied && diverged) begin
+                    state_next       = ST_ENDED;
+                    outcome_next     = OUT_ROLLED_BACK;
+                    arm_pending_next = 1'b1;
+                    arm_kind_next    = ARM_BACK;
+                    record_fault;
+                end else begin
+                    ref_nmse_next = front_nmse;
+                    if (cand_applied) begin
+                        good_slot_next = !good_slot_reg;
+                        good_bank_next = dpd_bank;
+                        good_bin_next  = cand_bin_reg;
+                    end
+                end
+            end
+            if (front_acc_done && (state_reg == ST_FRONT)) begin
+                state_next = ST_READY;
+            end
+            if (back_done && (state_reg == ST_SOLVE)) begin
+                cand_bin_next = back_bin;
+                if ((back_code == `HLD_OUT_NONE) || (back_code == OUT_COMMITTED)) begin
+                    state_next   = ST_SOLVED;
+                    outcome_next = OUT_COMMITTED;
+                    consec_next  = 8'd0;
+                end else begin
+                    state_next   = ST_ENDED;
+                    outcome_next = back_fault;
+                    record_fault;
+                end
+            end
+        end
+
+        // the mode takes effect between jobs with no swap outstanding
+        if (stage_mode && mode_free && (mode_wanted != mode_reg)) begin
+            mode_next = mode_wanted;
+            if (mode_wanted == MODE_ADAPT) begin
+                has_good_next = 1'b0;
+            end
+            if (mode_wanted == MODE_OFF) begin
+                state_next = ST_IDLE;
+            end
+        end
+
+        // step 2, releases
+        if (stage_release && release_due && (mode_reg != MODE_OFF) && !quarantined_reg) begin
+            if ((state_reg == ST_IDLE) || (state_next == ST_IDLE)) begin
+                state_next = ST_PENDING;
+                left_next  = {2'b00, deadline};
+            end else begin
+                outcome_next   = OUT_DROPPED;
+                ev_miss_next   = 1'b1;
+                idle_slot_next = 1'b1;
+            end
+        end
+
+        // step 3, slack of the pending job
+        if (stage_slack && (state_reg == ST_PENDING)) begin
+            if ($signed(slack_sat) < $signed(min_slack_reg)) begin
+                min_slack_next = slack_sat;
+            end
+            if (slack_now < 10'sd0) begin
+                state_next   = ST_IDLE;
+                outcome_next = OUT_DROPPED;
+                ev_miss_next = 1'b1;
+            end
+        end
+
+        // step 4, dispatch
+        if (dispatch) begin
+            state_next = (mode_reg == MODE_ADAPT) && start_kind ? ST_READY : ST_FRONT;
+            kind_next = (mode_reg != MODE_ADAPT) ? KIND_MONITOR :
+                start_kind ? KIND_CONVERT : KIND_ADAPT;
+        end
+
+        if (quarantine_clear) begin
+            quarantined_next = 1'b0;
+            consec_next      = 8'd0;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Registers
+    // ------------------------------------------------------------------------
+    always @(posedge clk) begin
+        if (!rst_n || clear) begin
+            state_reg         <= ST_IDLE;
+            kind_reg          <= KIND_MONITOR;
+            left_reg          <= {LEFT_W{1'b0}};
+            idle_slot_reg     <= 1'b0;
+            mode_reg          <= MODE_OFF;
+            arm_pending_reg   <= 1'b0;
+            arm_kind_reg      <= ARM_SET;
+            has_good_reg      <= 1'b0;
+            good_bank_reg     <= 1'b0;
+            good_bin_reg      <= BIN_TOP;
+            cand_bin_reg      <= BIN_TOP;
+            ref_nmse_reg      <= {NMSE_W{1'b0}};
+            outcome_reg       <= `HLD_OUT_NONE;
+            consec_reg        <= 8'd0;
+            quarantined_reg   <= 1'b0;
+            min_slack_reg     <= SLACK_RESET;
+            last_nmse_reg     <= {NMSE_W{1'b0}};
+            capture_index_reg <= {INDEX_W{1'b0}};
+            ev_fault_reg      <= 1'b0;
+            ev_miss_reg       <= 1'b0;
+            ev_complete_reg   <= 1'b0;
+            ev_quarantine_reg <= 1'b0;
+        end else begin
+            state_reg         <= state_next;
+            kind_reg          <= kind_next;
+            left_reg          <= left_next;
+            idle_slot_reg     <= idle_slot_next;
+            mode_reg          <= mode_next;
+            arm_pending_reg   <= arm_pending_next;
+            arm_kind_reg      <= arm_kind_next;
+            has_good_reg      <= has_good_next;
+            good_bank_reg     <= good_bank_next;
+            good_bin_reg      <= good_bin_next;
+            cand_bin_reg      <= cand_bin_next;
+            ref_nmse_reg      <= ref_nmse_next;
+            outcome_reg       <= outcome_next;
+            consec_reg        <= consec_next;
+            quarantined_reg   <= quarantined_next;
+            min_slack_reg     <= min_slack_next;
+            last_nmse_reg     <= last_nmse_next;
+            capture_index_reg <= capture_index_next;
+            ev_fault_reg      <= ev_fault_next;
+            ev_miss_reg       <= ev_miss_next;
+            ev_complete_reg   <= ev_complete_next;
+            ev_quarantine_reg <= ev_quarantine_next;
+        end
+    end
+
+    // Swaps already armed on the path outlive the engine reset
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            armed_reg      <= 1'b0;
+            good_slot_reg  <= 1'b0;
+            good_valid_reg <= 1'b0;
+        end else begin
+            armed_reg      <= armed_next;
+            good_slot_reg  <= good_slot_next;
+            good_valid_reg <= good_valid_next;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Outputs
+    // ------------------------------------------------------------------------
+    assign eligible = (state_reg == ST_PENDING) && !idle_slot_reg;
+    assign time_left = left_reg;
+    assign job_kind = kind_reg;
+    assign in_front = (state_reg == ST_FRONT) || (state_reg == ST_READY);
+    assign in_back = (state_reg == ST_SOLVE) || (state_reg == ST_SOLVED);
+
+    assign good_slot = good_slot_reg;
+    assign good_valid = good_valid_reg;
+    assign applied_slot = cand_applied ? !good_slot_reg : good_slot_reg;
+    assign applied_bin = cand_applied ? cand_bin_reg : good_bin_reg;
+
+    assign arm_req        = stage_end &&
+        ((state_reg == ST_SOLVED) || ((state_reg == ST_ENDED) && arm_pending_reg));
+    assign mode = mode_reg;
+    assign engine_owns = (mode_reg == MODE_ADAPT);
+    assign quarantined = quarantined_reg;
+
+    assign job_status = {consec_reg, 3'b000, quarantined_reg, outcome_reg};
+    assign min_slack = min_slack_reg;
+    assign last_nmse = last_nmse_reg;
+    assign capture_index = capture_index_reg;
+
+    assign ev_fault = ev_fault_reg;
+    assign ev_miss = ev_miss_reg;
+    assign ev_complete = ev_complete_reg;
+    assign ev_quarantine = ev_quarantine_reg;
+
+endmodule
