@@ -137,6 +137,60 @@ beats at the path's boundary beat.
 4. Adaptation engine
 ====================
 
-The engine (capture, alignment, correlation accumulator, Cholesky solver,
-scheduler and health monitor) is specified in the interface specification,
-section 6, and is not implemented in this release.
+4.1 Units
+---------
+
+The engine units are listed in the table below.
+
++----------------------------+----------------------------------------------------+
+| Module                     | Function                                           |
++============================+====================================================+
+| ``hld_engine``             | Engine top, capture buffers, buffer and load port  |
+|                            | routing, hold of software swaps during a capture   |
++----------------------------+----------------------------------------------------+
+| ``hld_eng_regs``           | Engine registers and windows                       |
++----------------------------+----------------------------------------------------+
+| ``hld_eng_sched``          | Slots, EDF dispatch, job sequence, health monitor, |
+|                            | coefficient store                                  |
++----------------------------+----------------------------------------------------+
+| ``hld_eng_capture``        | Observation select, settling, 4,096-sample capture |
+|                            | and segment checks                                 |
++----------------------------+----------------------------------------------------+
+| ``hld_eng_align``          | 65-lag correlation, fractional delay, gain, error  |
+|                            | write-back and NMSE                                |
++----------------------------+----------------------------------------------------+
+| ``hld_eng_corr``           | Basis generation, fit target, 16 complex MACs and  |
+|                            | the block floating point normal equations          |
++----------------------------+----------------------------------------------------+
+| ``hld_eng_solver``         | Equilibration, Cholesky, substitution, conversion  |
+|                            | to LUT entries and the load of the inactive bank   |
++----------------------------+----------------------------------------------------+
+
+4.2 Slot budget
+---------------
+
+A job captures, aligns and accumulates in its dispatch slot and solves in
+the next one. The clocks each step takes, as measured by the unit
+testbenches, are given in the table below against the default slot of
+180,000 clocks.
+
++-------------------------------+----------------+-----------------------------+
+| Step                          | Clocks         | Measured by                 |
++===============================+================+=============================+
+| Settling and capture          | about 2,400    | ``make test``, unit capture |
+|                               | plus the wait  |                             |
+|                               | for the path   |                             |
++-------------------------------+----------------+-----------------------------+
+| Alignment                     | 13,477 to      | ``make test``, unit align   |
+|                               | 13,588         |                             |
++-------------------------------+----------------+-----------------------------+
+| Accumulation, 32 basis        | 140,796        | ``make test``, unit corr    |
+| functions                     |                |                             |
++-------------------------------+----------------+-----------------------------+
+| Solve, conversion and load,   | 34,764 with an | ``make test``, unit solver  |
+| 32 basis functions            | immediate NE   |                             |
+|                               | source         |                             |
++-------------------------------+----------------+-----------------------------+
+
+The dispatch slot therefore needs about 157,000 of its 180,000 clocks at
+32 basis functions.
