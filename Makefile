@@ -94,11 +94,13 @@ synth:
 	cp -r rtl $(SYN_WORK)/src/
 	$(SYN_FLOW) synth
 	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report_synth.tcl RUN_LOG_NAME_STEM=1_3_report
-	@echo "synth: cells and area per unit instance (um^2, including submodules)"
+	@echo "synth: cells and area of each module (um^2), the first row for the whole design"
 	@awk '/=== design hierarchy ===/ { on = 1 } on && /^$$/ { blank++ } \
 	    on && blank < 2 { print } blank >= 2 { exit }' $(SYN_REPORTS)/synth_stat.txt
 	@echo "synth: worst paths before placement, reset port excluded"
 	@cat $(SYN_REPORTS)/synth_paths_summary.rpt
+	@echo "synth: worst setup slack per unit (ps)"
+	@cat $(SYN_REPORTS)/synth_unit_slack.rpt
 
 clean:
 	rm -rf build

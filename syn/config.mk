@@ -10,8 +10,11 @@ HLD_SRC     ?= $(HLD_REPO)
 # Design
 # ----------------------------------------------------------------------------
 
+# HLD_TOP selects a unit when the full design is too large for one run.
+HLD_TOP     ?= hld_dfe_top
+
 export PLATFORM             = asap7
-export DESIGN_NAME          = hld_dfe_top
+export DESIGN_NAME          = $(HLD_TOP)
 export DESIGN_NICKNAME      = hld_dfe
 
 HLD_FILES := $(shell cd $(HLD_SRC) && bash $(HLD_REPO)/scripts/flist.sh rtl/hld_dfe.f)
@@ -41,14 +44,20 @@ export SYNTH_MINIMUM_KEEP_SIZE = 0
 # Memories
 # ----------------------------------------------------------------------------
 
-# The flow refuses a memory above 4,096 bits, so HLD_ASAP7_MACROS maps the
-# large arrays onto these macros.
+# The flow refuses a memory above SYNTH_MEMORY_MAX_BITS, so HLD_ASAP7_MACROS
+# maps the large arrays onto these macros.
 export ADDITIONAL_LEFS      = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
                               $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
 export ADDITIONAL_LIBS      = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
                               $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
 export GDS_ALLOW_EMPTY      = fake.*
 export MACRO_PLACE_HALO     = 2 2
+
+# The cosine and sine table of the pulse builder (256 x 32 bits) is a
+# constant case statement that Yosys reads as a ROM and maps to gates. The
+# limit is raised from 4,096 bits to its size so that the check still stops
+# any larger array.
+export SYNTH_MEMORY_MAX_BITS = 8192
 
 # ----------------------------------------------------------------------------
 # Corners
