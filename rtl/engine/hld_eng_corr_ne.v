@@ -155,13 +155,21 @@ module hld_eng_corr_ne (
     // ------------------------------------------------------------------------
     // Read data tags, two clocks behind the access
     // ------------------------------------------------------------------------
-    reg [1:0] tag1_port_reg;
-    reg       tag1_word_reg;
-    reg [1:0] tag2_port_reg;
-    reg       tag2_word_reg;
+    reg  [1:0] tag1_port_reg;
+    reg        tag1_word_reg;
+    reg  [1:0] tag2_port_reg;
+    reg        tag2_word_reg;
+
+    // The engine reset drops the request of the solver port only. The window
+    // port belongs to software and is answered through the engine reset.
+    wire [1:0] port_keep;
+    wire [1:0] port_acked;
+
+    assign port_keep  = clear ? 2'b10 : 2'b11;
+    assign port_acked = tag2_port_reg & {2{tag2_word_reg}};
 
     always @(posedge clk) begin
-        if (!rst_n || clear) begin
+        if (!rst_n) begin
             pend_reg      <= 2'b00;
             word_reg      <= 2'b00;
             flight_reg    <= 2'b00;
@@ -171,13 +179,13 @@ module hld_eng_corr_ne (
             tag2_port_reg <= 2'b00;
             tag2_word_reg <= 1'b0;
         end else begin
-            pend_reg      <= (pend_reg & ~last_word) | (req & port_free);
-            word_reg      <= (word_reg ^ grant) & ~(req & port_free);
-            flight_reg    <= (flight_reg | last_word) & ~(tag2_port_reg &{2{tag2_word_reg}});
-            ack_reg       <= tag2_port_reg & {2{tag2_word_reg}};
-            tag1_port_reg <= grant;
+            pend_reg      <= ((pend_reg & ~last_word) | (req & port_free)) & port_keep;
+            word_reg      <= ((word_reg ^ grant) & ~(req & port_free)) & port_keep;
+            flight_reg    <= (flight_reg | last_word) & ~port_acked & port_keep;
+            ack_reg       <= port_acked & port_keep;
+            tag1_port_reg <= grant & port_keep;
             tag1_word_reg <= |(grant & word_reg);
-            tag2_port_reg <= tag1_port_reg;
+            tag2_port_reg <= tag1_port_reg & port_keep;
             tag2_word_reg <= tag1_word_reg;
         end
     end

@@ -267,7 +267,6 @@ module hld_eng_regs (
     // ------------------------------------------------------------------------
     // Write acceptance
     // ------------------------------------------------------------------------
-    reg  write_pending_reg;
     reg  wr_refused;
     wire wr_accept;
 
@@ -284,7 +283,7 @@ module hld_eng_regs (
             KIND_QUARANTINE_CLEAR: wr_refused = 1'b0;
             KIND_GAIN_REF:         wr_refused = 1'b0;
             KIND_START: begin
-                wr_refused = (mode[2*wr_path+:2] == MODE_ADAPT) || write_pending_reg;
+                wr_refused = (mode[2*wr_path+:2] == MODE_ADAPT);
             end
             default:               wr_refused = 1'b1;
         endcase
@@ -502,11 +501,22 @@ module hld_eng_regs (
     localparam [1:0] PORT_WRITE = 2'd1;
     localparam [1:0] PORT_READ = 2'd2;
 
+    // Store writes queue in two entries, the head being the one on the port.
+    // The register file performs at most one write every three clocks, a read
+    // holds the port for four clocks and a write for two, so a third entry is
+    // never needed.
+    reg                  write_pending_reg;
     reg                  write_pending_next;
     reg  [  STORE_W-1:0] write_addr_reg;
     reg  [  STORE_W-1:0] write_addr_next;
     reg  [   DATA_W-1:0] write_data_reg;
     reg  [   DATA_W-1:0] write_data_next;
+    reg                  queued_pending_reg;
+    reg                  queued_pending_next;
+    reg  [  STORE_W-1:0] queued_addr_reg;
+    reg  [  STORE_W-1:0] queued_addr_next;
+    reg  [   DATA_W-1:0] queued_data_reg;
+    reg  [   DATA_W-1:0] queued_data_next;
     reg  [          1:0] port_reg;
     reg  [          1:0] port_next;
 
@@ -539,12 +549,16 @@ module hld_eng_regs (
     reg  [   DATA_W-1:0] answer_data_next;
 
     wire                 window_start;
+    wire                 store_write;
+    wire                 write_done;
     wire                 ne_go;
     reg  [   DATA_W-1:0] ne_word;
     wire [  STORE_W-1:0] wr_store_word;
     wire [  STORE_W-1:0] rd_store_word;
 
     assign window_start  = reg_rd && rd_window;
+    assign store_write   = wr_accept && (wr_kind == KIND_START);
+    assign write_done    = (port_reg == PORT_WRITE) && store_ack;
     assign wr_store_word = store_word(KIND_START, reg_wr_addr[9:2]);
     assign rd_store_word = store_word(rd_kind, reg_rd_addr[9:2]);
     assign ne_go         = read_wait_reg && !read_store_reg && !read_issued_reg && !ne_busy_reg;
@@ -558,49 +572,65 @@ module hld_eng_regs (
     end
 
     always @* begin
-        write_pending_next = write_pending_reg;
-        write_addr_next    = write_addr_reg;
-        write_data_next    = write_data_reg;
-        port_next          = port_reg;
-        read_wait_next     = read_wait_reg;
-        read_store_next    = read_store_reg;
-        read_issued_next   = read_issued_reg;
-        read_addr_next     = read_addr_reg;
-        ne_addr_next       = ne_addr_reg;
-        ne_part_next       = ne_part_reg;
-        wait_next          = wait_reg + 1'b1;
-        ne_busy_next       = ne_busy_reg;
-        store_stale_next   = store_stale_reg;
-        ne_stale_next      = ne_stale_reg;
-        answer_next        = 1'b0;
-        answer_error_next  = 1'b0;
-        answer_data_next   = answer_data_reg;
+        write_pending_next  = write_pending_reg;
+        write_addr_next     = write_addr_reg;
+        write_data_next     = write_data_reg;
+        queued_pending_next = queued_pending_reg;
+        queued_addr_next    = queued_addr_reg;
+        queued_data_next    = queued_data_reg;
+        port_next           = port_reg;
+        read_wait_next      = read_wait_reg;
+        read_store_next     = read_store_reg;
+        read_issued_next    = read_issued_reg;
+        read_addr_next      = read_addr_reg;
+        ne_addr_next        = ne_addr_reg;
+        ne_part_next        = ne_part_reg;
+        wait_next           = wait_reg + 1'b1;
+        ne_busy_next        = ne_busy_reg;
+        store_stale_next    = store_stale_reg;
+        ne_stale_next       = ne_stale_reg;
+        answer_next         = 1'b0;
+        answer_error_next   = 1'b0;
+        answer_data_next    = answer_data_reg;
 
-        if (wr_accept && (wr_kind == KIND_START)) begin
+        // write queue
+        if (write_done) begin
+            write_pending_next  = queued_pending_reg;
+            write_addr_next     = queued_addr_reg;
+            write_data_next     = queued_data_reg;
+            queued_pending_next = 1'b0;
+        end
+
+        if (store_write && !write_pending_next) begin
             write_pending_next = 1'b1;
             write_addr_next    = wr_store_word;
             write_data_next    = reg_wr_data;
+        end else if (store_write) begin
+            queued_pending_next = 1'b1;
+            queued_addr_next    = wr_store_word;
+            queued_data_next    = reg_wr_data;
         end
 
-        // store port, a write goes ahead of a waiting read
+        // Store port. A waiting read goes first from idle, so writes arriving
+        // at the fastest pace cannot starve it, and queued writes then follow
+        // each other and the read without an idle clock.
         case (port_reg)
             PORT_IDLE: begin
-                if (write_pending_reg) begin
-                    port_next = PORT_WRITE;
-                end else if (read_wait_reg && read_store_reg && !read_issued_reg) begin
+                if (read_wait_reg && read_store_reg && !read_issued_reg) begin
                     port_next        = PORT_READ;
                     read_issued_next = 1'b1;
+                end else if (write_pending_next) begin
+                    port_next = PORT_WRITE;
                 end
             end
             PORT_WRITE: begin
-                if (store_ack) begin
-                    port_next          = PORT_IDLE;
-                    write_pending_next = 1'b0;
+                if (store_ack && !write_pending_next) begin
+                    port_next = PORT_IDLE;
                 end
             end
             PORT_READ: begin
                 if (store_ack) begin
-                    port_next        = PORT_IDLE;
+                    port_next        = write_pending_next ? PORT_WRITE : PORT_IDLE;
                     store_stale_next = 1'b0;
                     if (read_wait_reg && !store_stale_reg) begin
                         read_wait_next   = 1'b0;
@@ -651,41 +681,47 @@ module hld_eng_regs (
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            write_pending_reg <= 1'b0;
-            write_addr_reg    <= {STORE_W{1'b0}};
-            write_data_reg    <= {DATA_W{1'b0}};
-            port_reg          <= PORT_IDLE;
-            read_wait_reg     <= 1'b0;
-            read_store_reg    <= 1'b0;
-            read_issued_reg   <= 1'b0;
-            read_addr_reg     <= {STORE_W{1'b0}};
-            ne_addr_reg       <= {NE_ADDR_W{1'b0}};
-            ne_part_reg       <= 2'd0;
-            wait_reg          <= {WAIT_W{1'b0}};
-            ne_busy_reg       <= 1'b0;
-            store_stale_reg   <= 1'b0;
-            ne_stale_reg      <= 1'b0;
-            answer_reg        <= 1'b0;
-            answer_error_reg  <= 1'b0;
-            answer_data_reg   <= {DATA_W{1'b0}};
+            write_pending_reg  <= 1'b0;
+            write_addr_reg     <= {STORE_W{1'b0}};
+            write_data_reg     <= {DATA_W{1'b0}};
+            queued_pending_reg <= 1'b0;
+            queued_addr_reg    <= {STORE_W{1'b0}};
+            queued_data_reg    <= {DATA_W{1'b0}};
+            port_reg           <= PORT_IDLE;
+            read_wait_reg      <= 1'b0;
+            read_store_reg     <= 1'b0;
+            read_issued_reg    <= 1'b0;
+            read_addr_reg      <= {STORE_W{1'b0}};
+            ne_addr_reg        <= {NE_ADDR_W{1'b0}};
+            ne_part_reg        <= 2'd0;
+            wait_reg           <= {WAIT_W{1'b0}};
+            ne_busy_reg        <= 1'b0;
+            store_stale_reg    <= 1'b0;
+            ne_stale_reg       <= 1'b0;
+            answer_reg         <= 1'b0;
+            answer_error_reg   <= 1'b0;
+            answer_data_reg    <= {DATA_W{1'b0}};
         end else begin
-            write_pending_reg <= write_pending_next;
-            write_addr_reg    <= write_addr_next;
-            write_data_reg    <= write_data_next;
-            port_reg          <= port_next;
-            read_wait_reg     <= read_wait_next;
-            read_store_reg    <= read_store_next;
-            read_issued_reg   <= read_issued_next;
-            read_addr_reg     <= read_addr_next;
-            ne_addr_reg       <= ne_addr_next;
-            ne_part_reg       <= ne_part_next;
-            wait_reg          <= wait_next;
-            ne_busy_reg       <= ne_busy_next;
-            store_stale_reg   <= store_stale_next;
-            ne_stale_reg      <= ne_stale_next;
-            answer_reg        <= answer_next;
-            answer_error_reg  <= answer_error_next;
-            answer_data_reg   <= answer_data_next;
+            write_pending_reg  <= write_pending_next;
+            write_addr_reg     <= write_addr_next;
+            write_data_reg     <= write_data_next;
+            queued_pending_reg <= queued_pending_next;
+            queued_addr_reg    <= queued_addr_next;
+            queued_data_reg    <= queued_data_next;
+            port_reg           <= port_next;
+            read_wait_reg      <= read_wait_next;
+            read_store_reg     <= read_store_next;
+            read_issued_reg    <= read_issued_next;
+            read_addr_reg      <= read_addr_next;
+            ne_addr_reg        <= ne_addr_next;
+            ne_part_reg        <= ne_part_next;
+            wait_reg           <= wait_next;
+            ne_busy_reg        <= ne_busy_next;
+            store_stale_reg    <= store_stale_next;
+            ne_stale_reg       <= ne_stale_next;
+            answer_reg         <= answer_next;
+            answer_error_reg   <= answer_error_next;
+            answer_data_reg    <= answer_data_next;
         end
     end
 

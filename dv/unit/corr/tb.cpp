@@ -852,6 +852,45 @@ int main(int argc, char** argv) {
         run_job(tb, after, normal);
     }
 
+    // engine reset held: the window port reads the kept entries, the solver
+    // port request is dropped
+    {
+        const int entries = 12 * 13 / 2 + 12;
+        tb.top->clear = 1;
+        tb.tick();
+        bool window_ok = true;
+        for (int k : {0, 1, entries / 2, entries - 1}) {
+            tb.top->ne_b_req = 1;
+            tb.top->ne_b_addr = k;
+            int wait = 0;
+            while (!tb.top->ne_b_ack && wait < 20) {
+                tb.tick();
+                wait++;
+            }
+            uint64_t lo = get_bits(tb.top->ne_b_data, 0, 64);
+            uint64_t hi = get_bits(tb.top->ne_b_data, 64, 8);
+            if (wait >= 20 || !tb.ne_old[k].known || !entry_matches(lo, hi, tb.ne_old[k].entry)) {
+                window_ok = false;
+            }
+            tb.tick();
+            tb.top->ne_b_req = 0;
+            tb.tick();
+        }
+        check(window_ok, "clear_window_port_answers");
+
+        tb.top->ne_a_req = 1;
+        tb.top->ne_a_addr = 0;
+        bool solver_ack = false;
+        for (int c = 0; c < 16; c++) {
+            tb.tick();
+            solver_ack = solver_ack || tb.top->ne_a_ack;
+        }
+        tb.top->ne_a_req = 0;
+        check(!solver_ack, "clear_solver_port_dropped");
+        tb.top->clear = 0;
+        for (int c = 0; c < 4; c++) tb.tick();
+    }
+
     check(tb.port_a.stray_acks == 0 && tb.port_b.stray_acks == 0, "ports_no_stray_ack");
     check(tb.port_a.requests > 0 && tb.port_b.requests > 0, "ports_exercised");
     std::printf("clocks at 8, 16, 32 basis: %llu %llu %llu\n", (unsigned long long)clocks_at[8],

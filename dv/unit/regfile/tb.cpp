@@ -1116,6 +1116,32 @@ void test_reset_entry(Bench& b) {
     b.write(0x0014, 0);
 }
 
+// The AXI4-Lite port is behind rst_n only, so CTRL.ENGINE_RESET leaves
+// every ready and every access of the register file as it was
+void test_engine_reset(Bench& b) {
+    std::printf("-- engine reset\n");
+    b.max_delay = 0;
+    b.bready_pct = 100;
+    b.rready_pct = 100;
+    b.check(b.write(0x0008, 1) == kOkay && b.dut->engine_reset == 1, "CTRL.ENGINE_RESET set");
+    b.step();
+    b.check(b.last_awready && b.last_wready && b.last_arready,
+            "readies stay 1 while the engine reset is held");
+    b.check(b.write(0x0014, 0x00000123u) == kOkay && b.read(0x0014) == 0x00000123u,
+            "register access during the engine reset");
+    b.check(b.read(0x0008) == 1, "CTRL reads back the engine reset");
+
+    // Release, then a read and a write waiting for the first free clock
+    int release = b.enqueue(true, 0x0008, 0);
+    b.wait_for(release);
+    b.check(b.dut->engine_reset == 0, "engine reset released");
+    b.step();
+    b.check(b.last_awready && b.last_wready && b.last_arready,
+            "readies are 1 in the first clock after the release write");
+    b.check(b.read(0x0014) == 0x00000123u, "register kept through the engine reset");
+    b.write(0x0014, 0);
+}
+
 void test_reset_values(Bench& b) {
     std::printf("-- reset values\n");
     b.reset(3);
@@ -1633,6 +1659,7 @@ int main(int argc, char** argv) {
 
     test_reset_entry(b);
     test_reset_values(b);
+    test_engine_reset(b);
     test_read_write(b);
     test_access_types(b);
     test_unmapped(b);

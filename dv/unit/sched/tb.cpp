@@ -255,6 +255,7 @@ class Bench {
 
     std::unique_ptr<Vhld_sched_tb_top> dut;
     std::mt19937 rng;
+    std::mt19937 bus_rng{11};
     long cycle = 0;
     int passed = 0;
     int failed = 0;
@@ -514,7 +515,7 @@ class Bench {
         int clocks = 0;
         check(reg_read(0x0400, v, clocks) && v == 0, "unwritten start word reads 0");
         check(reg_write(0x0404 + 0x100 * 2 + 8 * 5, 0x00FFF000u), "start vector write");
-        check(!reg_write(0x0400, 5), "store write while one is queued");
+        check(reg_write(0x0400, 5), "store write right behind another");
         for (int c = 0; c < 3; ++c) tick();
         check(reg_read(0x0404 + 0x100 * 2 + 8 * 5, v, clocks) && v == 0xFFFFF000u,
               "start vector read back sign-extended");
@@ -560,9 +561,133 @@ class Bench {
     }
 
     // ------------------------------------------------------------------------
+    // Coefficient store writes at the register file pace
+    // ------------------------------------------------------------------------
+    static uint32_t sign_extend24(uint32_t w) {
+        w &= 0xFFFFFFu;
+        return (w & 0x800000u) ? (w | 0xFF000000u) : w;
+    }
+
+    // One store write every `spacing` clocks, three being the fastest the
+    // register file performs writes, with store reads started in between.
+    void store_burst(int path, int first_spacing, int last_spacing, bool with_reads,
+                     std::array<uint32_t, 2 * kBasis>& written) {
+        const uint32_t base = 0x0400u + 0x100u * static_cast<uint32_t>(path);
+        const uint32_t read_addr = 0x0400u + 0x100u * static_cast<uint32_t>((path + 1) % kPaths);
+        int refused = 0, read_errors = 0, reads = 0, late = 0;
+        bool read_open = false;
+        int read_age = 0;
+        int next_write = 0;
+        int word = 0;
+        for (int t = 0; word < 2 * kBasis || read_open; ++t) {
+            dut->clk = 0;
+            dut->eval();
+            if (read_open && dut->reg_rd_valid) {
+                if (dut->reg_rd_error) ++read_errors;
+                read_open = false;
+            }
+            bool write_now = word < 2 * kBasis && t == next_write;
+            if (write_now) {
+                uint32_t data = bus_rng();
+                dut->reg_wr = 1;
+                dut->reg_wr_addr = base + 8u * static_cast<uint32_t>(word / 2) +
+                                   4u * static_cast<uint32_t>(word % 2);
+                dut->reg_wr_data = data;
+            }
+            if (with_reads && !read_open && word < 2 * kBasis && bus_pick(0, 2) == 0) {
+                dut->reg_rd = 1;
+                dut->reg_rd_addr = read_addr + 4u * static_cast<uint32_t>(bus_pick(0, 63));
+                read_open = true;
+                read_age = 0;
+                ++reads;
+            }
+            dut->eval();
+            if (write_now) {
+                if (dut->reg_wr_error) ++refused;
+                written[word] = dut->reg_wr_data;
+                ++word;
+                next_write = t + bus_pick(first_spacing, last_spacing);
+            }
+            tick();
+            if (read_open && ++read_age > 64) {
+                ++late;
+                read_open = false;
+            }
+        }
+        char name[96];
+        std::snprintf(name, sizeof name, "path %d: %d of 64 store writes refused", path, refused);
+        check(refused == 0, name);
+        if (with_reads) {
+            std::snprintf(name, sizeof name, "path %d: %d store reads, %d SLVERR, %d late", path,
+                          reads, read_errors, late);
+            check(reads > 4 && read_errors == 0 && late == 0, name);
+        }
+        for (int k = 0; k < 2 * kBasis; ++k) {
+            uint32_t v = 0;
+            int clocks = 0;
+            bool ok = reg_read(base + 4u * static_cast<uint32_t>(k), v, clocks);
+            std::snprintf(name, sizeof name, "path %d store word %d read back", path, k);
+            check(ok && v == sign_extend24(written[k]), name);
+        }
+    }
+
+    void test_store_writes() {
+        reset();
+        std::array<uint32_t, 2 * kBasis> written{};
+        store_burst(0, 3, 3, false, written);
+        store_burst(1, 3, 3, true, written);
+        store_burst(2, 3, 6, true, written);
+        store_burst(3, 3, 4, true, written);
+    }
+
+    // ------------------------------------------------------------------------
+    // Normal equation window, each word of an entry
+    // ------------------------------------------------------------------------
+    void test_ne_window() {
+        reset();
+        for (int k : {0, 1, 2, 37, 300, 558, 559}) {
+            const uint32_t re = bus_rng(), im = bus_rng(), exponent = (bus_rng() & 0x1Fu) | 0x20u;
+            for (int part = 0; part < 3; ++part) {
+                dut->reg_rd = 1;
+                dut->reg_rd_addr = 0x8000u + 16u * static_cast<uint32_t>(k) + 4u * part;
+                const int delay = bus_pick(1, 12);
+                int requested = 0;
+                bool got = false, ok = false, addr_ok = true;
+                uint32_t v = 0;
+                for (int wait = 0; wait < 70 && !got; ++wait) {
+                    dut->clk = 0;
+                    dut->eval();
+                    if (dut->reg_rd_valid) {
+                        got = true;
+                        ok = !dut->reg_rd_error;
+                        v = dut->reg_rd_data;
+                    }
+                    if (dut->ne_req) {
+                        addr_ok = addr_ok && dut->ne_addr == static_cast<uint32_t>(k);
+                        ++requested;
+                    }
+                    const bool ack = dut->ne_req && requested == delay;
+                    dut->ne_ack = ack;
+                    // data is only valid with the ack
+                    dut->ne_data[0] = ack ? re : ~re;
+                    dut->ne_data[1] = ack ? im : ~im;
+                    dut->ne_data[2] = ack ? exponent : 0xC3u;
+                    tick();
+                }
+                dut->ne_ack = 0;
+                const uint32_t expect = part == 0 ? re : part == 1 ? im : exponent;
+                char name[96];
+                std::snprintf(name, sizeof name, "NE entry %d word %d", k, part);
+                check(got && ok && addr_ok && v == expect, name);
+            }
+        }
+    }
+
+    // ------------------------------------------------------------------------
     // Random schedule against the model
     // ------------------------------------------------------------------------
     int pick(int lo, int hi) { return lo + static_cast<int>(rng() % (hi - lo + 1)); }
+    int bus_pick(int lo, int hi) { return lo + static_cast<int>(bus_rng() % (hi - lo + 1)); }
 
     void make_script(int i) {
         PathModel& m = model.p[i];
@@ -785,6 +910,10 @@ int main(int argc, char** argv) {
     Bench bench(context.get());
     std::printf("-- engine register reset values and access types\n");
     bench.test_registers();
+    std::printf("-- coefficient store writes at the register file pace\n");
+    bench.test_store_writes();
+    std::printf("-- normal equation window words\n");
+    bench.test_ne_window();
     std::printf("-- schedule, %d slots of %d clocks against the model\n", kSlots, kSlotLen);
     bench.test_schedule();
     std::printf("sched: %d passed, %d failed\n", bench.passed, bench.failed);
