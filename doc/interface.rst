@@ -843,6 +843,10 @@ path in ADAPT must be at most 17,280 beats at the default slot length.
 6.2 Capture
 -----------
 
+The engine status registers and counters (``JOB_STATUS``, ``LAST_NMSE``,
+``CAPTURE_INDEX``, ``ENG_STATUS``, ``MIN_SLACK``, ``GAIN_REF`` and the
+counters) change in the slot in which the work that sets them ends, at any
+clock of it, and hold their final value from the next slot boundary on.
 The steps of a slot boundary take the first clocks of the slot. Within the
 first 8 clocks of the dispatch slot ``obs_path_sel`` becomes ``p``, and the
 next ``ENG_SETTLE`` valid observed beats are discarded. The transmit
@@ -1037,7 +1041,9 @@ has no job in capture or solve and no armed swap. OFF runs no jobs. In OFF
 and MONITOR software owns the inactive predistortion bank and the
 coefficient store. In ADAPT the engine owns them, and software writes to
 them and ``SWAP_REQ`` are refused with SLVERR. The first ADAPT job converts
-and loads the starting vector in its solve slot instead of capturing.
+and loads the starting vector in its solve slot instead of capturing, so
+in its dispatch slot nothing is captured and ``obs_path_sel`` keeps its
+value.
 
 7. Meeting requests
 ===================
