@@ -19,13 +19,21 @@ The harness contains the following parts:
 
 * one input driver per path, with random gaps and timed pauses;
 * one DAC sink per path, with random or held-off ``m_axis_dac_tready``;
-* an observation stream driver with random ``s_axis_obs_tvalid`` and data;
+* an observation stream driver with random ``s_axis_obs_tvalid`` and data,
+  used while no test needs the PA chain;
+* a PA chain for the engine tests. Each DAC stream feeds the PA model of its
+  path (``HldPaPath``), the receiver model (``HldObsReceiver``) selects the
+  PA named by ``obs_path_sel`` with its switch transient and ADC, and a cable
+  delay of 46 clocks brings the beat to ``s_axis_obs``. Per path, the
+  feedback can be made to vanish or be overdriven into saturation, and
+  ``tvalid`` can be given random gaps;
 * an AXI4-Lite master with one write and one read in flight, address and
   data presented in either order after random delays, and random ``bready``
   and ``rready``. It takes every address from the software register map
   header and records the clock in which each write is performed and each
   read is sampled;
-* a scoreboard per path and a model of the global registers.
+* a scoreboard per path, a model of the global registers and two engine
+  references.
 
 The scoreboard runs the transaction-level model of one path
 (``HldTxPathModel``) for each path in step with the design. A write is
@@ -44,10 +52,29 @@ independent implementations check the same ports. Any disagreement between
 the two references fails the test. The linear reference withdraws when a
 pulse bank with a non-zero threshold is switched in.
 
+The fixed-point engine model (``HldEngineModel``) runs in every clock after
+the four path models, on the same observed beats as the design. It receives
+each engine register write in the clock in which it is performed, loads the
+inactive banks of the path models and arms their swaps, so every DAC beat of
+an engine-loaded set is checked through the path scoreboard.
+
+The capture start may fall anywhere the switch window of section 6.2
+allows, so the model takes it from the design. In every slot with a
+capture, the harness reads ``CAPTURE_INDEX`` of that path 8,000 clocks into
+the slot and passes the value to the model, which checks it against the
+window and then captures from that beat. Until then the read of that
+``CAPTURE_INDEX`` is not compared. Any inconsistency the model finds fails
+the test. A second
+engine reference, written for the testbench from the specification alone,
+covers the engine registers, the slot counter and the observation port while
+every path is OFF, and withdraws at the first other MODE write. Where both
+are valid, any disagreement between them fails the test.
+
 The global registers and the interrupt are checked against a model of
 section 5.4 of the specification. Interrupt events are taken from the
-path references: an underflow or clip counter that counts, and a change of
-``PATH_STATUS.DPD_BANK`` or ``PATH_STATUS.CFR_BANK``.
+path references: an underflow or clip counter that counts, a change of
+``PATH_STATUS.DPD_BANK`` or ``PATH_STATUS.CFR_BANK``, and the job fault,
+quarantine and deadline-miss events of the engine model.
 
 The checks made in every clock of every test are listed in the table below.
 
@@ -65,14 +92,26 @@ The checks made in every clock of every test are listed in the table below.
 |                                   | to the B handshake                            |
 +-----------------------------------+-----------------------------------------------+
 | ``rvalid``                        | From two clocks after the AR handshake to the |
-|                                   | R handshake                                   |
+|                                   | R handshake. For the engine windows it rises  |
+|                                   | between 2 and 64 clocks after the handshake   |
+|                                   | and stays high to the R handshake             |
++-----------------------------------+-----------------------------------------------+
+| Read data                         | Path, global or engine reference. Engine      |
+|                                   | window data may be the value at the sampling  |
+|                                   | clock or at the clock in which ``rvalid``     |
+|                                   | rises                                         |
 +-----------------------------------+-----------------------------------------------+
 | ``irq``                           | OR of ``IRQ_RAW & IRQ_ENABLE``                |
 +-----------------------------------+-----------------------------------------------+
 | ``s_axis_obs_tready``             | 1 while ``CTRL.ENGINE_RESET`` is 0, including |
 |                                   | the first clock after ``rst_n``               |
 +-----------------------------------+-----------------------------------------------+
-| ``obs_path_sel``                  | 0                                             |
+| ``obs_path_sel``                  | Engine reference from the ninth clock of a    |
+|                                   | slot on. In the first 8 clocks either the     |
+|                                   | position before the slot or the new one       |
++-----------------------------------+-----------------------------------------------+
+| ``ENG_STATUS``                    | Every field except the busy bits [2] and [5], |
+|                                   | which are not compared                        |
 +-----------------------------------+-----------------------------------------------+
 | Assertions of the bound checkers  | None fails                                    |
 +-----------------------------------+-----------------------------------------------+
@@ -89,11 +128,23 @@ script adds the checker list and the model sources when they are present.
    build/tb/obj/hld_tb --all +verilator+rand+reset+2
    build/tb/obj/hld_tb --test swap --seed 7 +verilator+rand+reset+2
    build/tb/obj/hld_tb --list
+   build/tb/obj/hld_tb --runs
 
 ``--all`` runs every test on each of its fixed seeds, prints one ``PASS``
 or ``FAIL`` line per run with the figures the run measured and one line per
 kind of failure, and ends with ``hld_tb: N passed, N failed``. The exit
-status is 1 when any run fails. A test that needs the model fails when the
+status is 1 when any run fails. ``--runs`` lists every test with each of
+its seeds, one pair per line. Every run prints the count of each cover
+point before its closing line.
+
+``make test`` builds the testbench with ``build.sh`` and runs each pair of
+``--runs`` in a process of its own, ``JOBS`` processes at a time, each
+limited to ``RUN_TIMEOUT`` seconds (600 by default). The outputs are joined
+in list order into one ``hld_tb`` result, with the cover counts summed and
+the coverage result added. A process that times out or ends without its
+closing line counts as a failed run with a ``FAIL`` line of its own. The
+whole suite is planned for about ten minutes on eight processes, of which
+the refresh test takes about three. A test that needs the model fails when the
 model is not built in. Every run has a cycle watchdog, and every
 transaction and drain has its own, and an expired watchdog fails the run.
 Setting ``HLD_TB_TRACE`` prints the AXI4-Lite and stream handshakes of
@@ -101,7 +152,40 @@ every clock on standard error.
 
 The crest factor tests call ``dv/scripts/gen_waves.py`` and
 ``dv/scripts/metrics.py`` and write their waveforms and DAC records under
-``build/tb/waves``. The whole ``--all`` run takes well under four minutes.
+``build/tb/waves``. The engine tests write their solver dumps under
+``build/tb/eng``. ``HLD_TB_BUILD`` moves the build folder of ``build.sh``
+and of the test script, and with it these outputs.
+
+The engine tests use the PA models of ``hld_pa_model.h`` and a periodic
+multitone of 8,192 samples at 368.64 MS/s with tones up to 36 MHz, driven
+on every clock with the DAC always ready. ACLR is the worse of the two
+adjacent 80 MHz channels against the main channel, from a Welch estimate
+with a Hann window of 4,096 points on the PA output at 737.28 MS/s. The
+output NMSE is the residual of the PA output after the best five-tap
+linear fit of the actuator input. Basis entry ``j`` is term ``j/4`` at
+power ``j mod 4``. Most engine tests use 4 basis functions (term 0, powers
+0 to 3), the linearization and solver tests use 8 (terms 0 and 1), the
+random test 1 to 8 and the refresh test 32.
+
+Every engine test sets ``ENG_SLOT_LEN`` to the work of a dispatch slot at
+its basis count (section 5.6 of the interface specification) plus 10 % and
+2,000 clocks, rounded up to 1,000 clocks, because the work figures are
+approximate. The refresh test keeps the default slot, and the overrun case
+uses a 2,000-clock slot on purpose. The slot lengths are given in the table
+below. Setting ``HLD_TB_ENG_SLOT`` replaces them, to find the slot that the
+design needs.
+
++----------------------+--------------------+
+| Basis functions      | ``ENG_SLOT_LEN``   |
++======================+====================+
+| 1                    | 25,000             |
++----------------------+--------------------+
+| 4                    | 38,000             |
++----------------------+--------------------+
+| 8                    | 55,000             |
++----------------------+--------------------+
+| 32 (refresh test)    | 180,000            |
++----------------------+--------------------+
 
 3. Test list
 ============
@@ -110,127 +194,251 @@ The tests are listed in the table below. The reference column gives the
 section of the interface specification or the design-review case each test
 covers. Tests marked "linear" also run the specification-only reference.
 
-+-----------------------+-------------------------------------------+------------------+--------+
-| Test                  | Checks                                    | Covers           | Seeds  |
-+=======================+===========================================+==================+========+
-| ``reg_reset``         | Reset value of every register after       | 3.1, 5.4, 5.5    | 1, 2   |
-| (linear)              | ``rst_n``, again after every RW register  |                  |        |
-|                       | and ``PATH_CTRL.RESET`` were written. A   |                  |        |
-|                       | read and a write in the first clock after |                  |        |
-|                       | ``rst_n``                                 |                  |        |
-+-----------------------+-------------------------------------------+------------------+--------+
-| ``reg_access``        | Every RW field with all-ones, zero and    | 5.1, 5.2, 5.3,   | 1      |
-| (linear)              | random data, reserved bits and sign       | 5.5, 8           |        |
-|                       | extension. RO writes refused and          |                  |        |
-|                       | unchanged, WO reads 0, WW reads refused,  |                  |        |
-|                       | unmapped addresses beside every mapped    |                  |        |
-|                       | block refused both ways, low address bits |                  |        |
-|                       | ignored                                   |                  |        |
-+-----------------------+-------------------------------------------+------------------+--------+
-| ``reg_counters``      | ``UNDERFLOW_COUNT``: clear with no event  | 5.2, 7           | 1, 2   |
-| (linear)              | reads 0, one gap counts 1, a clear in the |                  |        |
-|                       | clock of an event reads 1, an event one   |                  |        |
-|                       | clock before the clear reads 0. Every     |                  |        |
-|                       | counter clears on any write               |                  |        |
-+-----------------------+-------------------------------------------+------------------+--------+
-| ``reg_irq``           | ``UNDERFLOW``, ``SWAP_DONE`` and          | 5.4, 7           | 1, 2   |
-| (linear)              | ``CFR_SWITCH`` alone and together, flags  |                  |        |
-|                       | set with the enable off, clears one at a  |                  |        |
-|                       | time, a clear meeting an event in the     |                  |        |
-|                       | same clock keeps the flag                 |                  |        |
-+-----------------------+-------------------------------------------+------------------+--------+
-| ``reg_axi_random``    | 800 reads and writes with random channel  | 5.1, 7           | 1, 2   |
-| (linear)              | timing during traffic. A read sampled in  |                  |        |
-|                       | the clock of a write returns the old      |                  |        |
-|                       | value                                     |                  |        |
-+-----------------------+-------------------------------------------+------------------+--------+
-| ``latency``           | Input-to-DAC latency of every sample on   | 3.2, 3.3, DR-4   | 1, 2   |
-| (linear)              | all paths, with random gaps, a            |                  |        |
-|                       | 10,000-clock gap per path, two swaps and  |                  |        |
-|                       | a carrier commit. Constant, equal on all  |                  |        |
-|                       | paths, at most 128                        |                  |        |
-+-----------------------+-------------------------------------------+------------------+--------+
-| ``flow``              | Random gaps and DAC backpressure with     | 3.2, DR-4        | 1, 2   |
-| (linear)              | stalls. Every sample delivered in order,  |                  |        |
-|                       | ``SAMPLE_INDEX`` less                     |                  |        |
-|                       | ``UNDERFLOW_COUNT`` equals the samples    |                  |        |
-|                       | accepted                                  |                  |        |
-+-----------------------+-------------------------------------------+------------------+--------+
-| ``swap``              | Three swaps per path with random terms,   | 4.4, 7, DR-7     | 1, 2   |
-| (linear)              | tables and boundary rules, both lanes     |                  |        |
-|                       | bit-exact, ``SWAP_INDEX`` at the computed |                  |        |
-|                       | boundary. A request performed in a        |                  |        |
-|                       | boundary clock takes the next boundary    |                  |        |
-+-----------------------+-------------------------------------------+------------------+--------+
-| ``swap_write_block``  | Second ``SWAP_REQ``, term and LUT writes  | 4.4, 7, DR-12    | 1, 2   |
-| (linear)              | refused while armed and up to 15 clocks   |                  |        |
-|                       | after the swap beat, accepted from 17     |                  |        |
-|                       | clocks after it, ``DPD_LUT_STAGE`` always |                  |        |
-|                       | accepted                                  |                  |        |
-+-----------------------+-------------------------------------------+------------------+--------+
-| ``reset_rstn``        | ``rst_n`` in mid-traffic with a write     | 3.1, 5.1         | 1, 2   |
-| (linear)              | holding its address and a read waiting    |                  |        |
-|                       | for ``rready``. Both dropped, a read, a   |                  |        |
-|                       | write and a sample on every path accepted |                  |        |
-|                       | in the first clock after it               |                  |        |
-+-----------------------+-------------------------------------------+------------------+--------+
-| ``reset_path``        | Path resets in mid-traffic, a read and a  | 3.1, 7           | 1, 2   |
-| (linear)              | sample in the first clock after each. A   |                  |        |
-|                       | path reset cancels a pending commit and   |                  |        |
-|                       | keeps the active pulse bank               |                  |        |
-+-----------------------+-------------------------------------------+------------------+--------+
-| ``reset_swap_armed``  | A path reset keeps an armed swap, which   | 3.1, 4.4, 7,     | 1, 2   |
-| (linear)              | takes the first boundary after it. A path | DR-6             |        |
-|                       | reset in the drain clears the drain and   |                  |        |
-|                       | keeps the bank                            |                  |        |
-+-----------------------+-------------------------------------------+------------------+--------+
-| ``isolation``         | Path 0 with a constant latency and exact  | 3.1, 3.2         | 1      |
-| (linear)              | data while path 1 stalls, path 2 is reset |                  |        |
-|                       | and path 3 is reloaded, swapped and       |                  |        |
-|                       | committed                                 |                  |        |
-+-----------------------+-------------------------------------------+------------------+--------+
-| ``obs``               | ``s_axis_obs_tready`` across engine       | 3.1, 3.4, 8      | 1      |
-| (linear)              | resets, ``obs_path_sel`` 0, every engine  |                  |        |
-|                       | register and window refused, mode fields  |                  |        |
-|                       | OFF                                       |                  |        |
-+-----------------------+-------------------------------------------+------------------+--------+
-| ``cfr_commit_rules``  | ``SWITCH_INDEX`` is the commit's          | 4.2, 7, DR-3     | 1      |
-| (linear)              | ``SAMPLE_INDEX`` plus 512, second commit  |                  |        |
-|                       | and shadow writes refused while pending   |                  |        |
-|                       | and unchanged, null banks for no carrier, |                  |        |
-|                       | ``D <= 0`` and zero weight                |                  |        |
-+-----------------------+-------------------------------------------+------------------+--------+
-| ``cfr_clip``          | Full-scale burst on all paths exhausting  | 4.1, 5.4         | 1, 2   |
-|                       | the pulse pool. Stage 1 pulse and clip    |                  |        |
-|                       | counts equal an independent count from    |                  |        |
-|                       | the input. ``CFR_CLIP`` alone and set     |                  |        |
-|                       | again by clips after its clear            |                  |        |
-+-----------------------+-------------------------------------------+------------------+--------+
-| ``cfr_counter_clear`` | Each pulse and clip counter cleared in    | 5.2, 7           | 1, 2   |
-|                       | the middle of a burst, read when quiet    |                  |        |
-+-----------------------+-------------------------------------------+------------------+--------+
-| ``cfr_disable``       | Carrier 1 disabled by a commit whose      | 4.2, 7           | 1, 2   |
-|                       | switch falls inside a burst of peaks.     |                  |        |
-|                       | Stage 1 counts equal the independent      |                  |        |
-|                       | count                                     |                  |        |
-+-----------------------+-------------------------------------------+------------------+--------+
-| ``cfr_retune``        | Retune of both carriers in 18 shadow      | 4.2, 7, DR-3     | 1, 2   |
-|                       | writes and one commit during traffic with |                  |        |
-|                       | peaks, ``SWITCH_INDEX``, refusals while   |                  |        |
-|                       | pending, a shadow write after the switch  |                  |        |
-|                       | used by the next commit only              |                  |        |
-+-----------------------+-------------------------------------------+------------------+--------+
-| ``papr_evm_narrow``   | Two 40 MHz carriers (256QAM, QPSK). PAPR  | Targets, DR-8    | 1      |
-|                       | at 0.01 % CCDF at most 7.5 dB, each       |                  |        |
-|                       | carrier's EVM within its budget, on all   |                  |        |
-|                       | four DAC outputs                          |                  |        |
-+-----------------------+-------------------------------------------+------------------+--------+
-| ``papr_evm_wide``     | A 100 MHz 256QAM and a 40 MHz QPSK        | Targets, DR-8    | 1      |
-|                       | carrier, same limits                      |                  |        |
-+-----------------------+-------------------------------------------+------------------+--------+
++-----------------------------+-------------------------------------------+------------------+--------+
+| Test                        | Checks                                    | Covers           | Seeds  |
++=============================+===========================================+==================+========+
+| ``reg_reset``               | Reset value of every register after       | 3.1, 5.4, 5.5    | 1, 2   |
+| (linear)                    | ``rst_n``, again after every RW register  |                  |        |
+|                             | and ``PATH_CTRL.RESET`` were written. A   |                  |        |
+|                             | read and a write in the first clock after |                  |        |
+|                             | ``rst_n``                                 |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``reg_access``              | Every RW field with all-ones, zero and    | 5.1, 5.2, 5.3,   | 1      |
+| (linear)                    | random data, reserved bits and sign       | 5.5, 8           |        |
+|                             | extension. RO writes refused and          |                  |        |
+|                             | unchanged, WO reads 0, WW reads refused,  |                  |        |
+|                             | unmapped addresses beside every mapped    |                  |        |
+|                             | block refused both ways, low address bits |                  |        |
+|                             | ignored                                   |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``reg_counters``            | ``UNDERFLOW_COUNT``: clear with no event  | 5.2, 7           | 1, 2   |
+| (linear)                    | reads 0, one gap counts 1, a clear in the |                  |        |
+|                             | clock of an event reads 1, an event one   |                  |        |
+|                             | clock before the clear reads 0. Every     |                  |        |
+|                             | counter clears on any write               |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``reg_irq``                 | ``UNDERFLOW``, ``SWAP_DONE`` and          | 5.4, 7           | 1, 2   |
+| (linear)                    | ``CFR_SWITCH`` alone and together, flags  |                  |        |
+|                             | set with the enable off, clears one at a  |                  |        |
+|                             | time, a clear meeting an event in the     |                  |        |
+|                             | same clock keeps the flag                 |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``reg_axi_random``          | 800 reads and writes with random channel  | 5.1, 7           | 1, 2   |
+| (linear)                    | timing during traffic. A read sampled in  |                  |        |
+|                             | the clock of a write returns the old      |                  |        |
+|                             | value                                     |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``latency``                 | Input-to-DAC latency of every sample on   | 3.2, 3.3, DR-4   | 1, 2   |
+| (linear)                    | all paths, with random gaps, a            |                  |        |
+|                             | 10,000-clock gap per path, two swaps and  |                  |        |
+|                             | a carrier commit. Constant, equal on all  |                  |        |
+|                             | paths, at most 128                        |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``flow``                    | Random gaps and DAC backpressure with     | 3.2, DR-4        | 1, 2   |
+| (linear)                    | stalls. Every sample delivered in order,  |                  |        |
+|                             | ``SAMPLE_INDEX`` less                     |                  |        |
+|                             | ``UNDERFLOW_COUNT`` equals the samples    |                  |        |
+|                             | accepted                                  |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``swap``                    | Three swaps per path with random terms,   | 4.4, 7, DR-7     | 1, 2   |
+| (linear)                    | tables and boundary rules, both lanes     |                  |        |
+|                             | bit-exact, ``SWAP_INDEX`` at the computed |                  |        |
+|                             | boundary. A request performed in a        |                  |        |
+|                             | boundary clock takes the next boundary    |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``swap_write_block``        | Second ``SWAP_REQ``, term and LUT writes  | 4.4, 7, DR-12    | 1, 2   |
+| (linear)                    | refused while armed and up to 15 clocks   |                  |        |
+|                             | after the swap beat, accepted from 17     |                  |        |
+|                             | clocks after it, ``DPD_LUT_STAGE`` always |                  |        |
+|                             | accepted                                  |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``reset_rstn``              | ``rst_n`` in mid-traffic with a write     | 3.1, 5.1         | 1, 2   |
+| (linear)                    | holding its address and a read waiting    |                  |        |
+|                             | for ``rready``. Both dropped, a read, a   |                  |        |
+|                             | write and a sample on every path accepted |                  |        |
+|                             | in the first clock after it               |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``reset_path``              | Path resets in mid-traffic, a read and a  | 3.1, 7           | 1, 2   |
+| (linear)                    | sample in the first clock after each. A   |                  |        |
+|                             | path reset cancels a pending commit and   |                  |        |
+|                             | keeps the active pulse bank               |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``reset_swap_armed``        | A path reset keeps an armed swap, which   | 3.1, 4.4, 7,     | 1, 2   |
+| (linear)                    | takes the first boundary after it. A path | DR-6             |        |
+|                             | reset in the drain clears the drain and   |                  |        |
+|                             | keeps the bank                            |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``isolation``               | Path 0 with a constant latency and exact  | 3.1, 3.2         | 1      |
+| (linear)                    | data while path 1 stalls, path 2 is reset |                  |        |
+|                             | and path 3 is reloaded, swapped and       |                  |        |
+|                             | committed                                 |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``obs``                     | ``s_axis_obs_tready`` across engine       | 3.1, 3.4, 6.1    | 1      |
+| (linear)                    | resets, ``obs_path_sel`` 0 with every     |                  |        |
+|                             | path OFF, ``ENG_SLOT_INDEX`` restarted by |                  |        |
+|                             | the engine reset, every engine register   |                  |        |
+|                             | at its reset value, mode fields OFF       |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``cfr_commit_rules``        | ``SWITCH_INDEX`` is the commit's          | 4.2, 7, DR-3     | 1      |
+| (linear)                    | ``SAMPLE_INDEX`` plus 512, second commit  |                  |        |
+|                             | and shadow writes refused while pending   |                  |        |
+|                             | and unchanged, null banks for no carrier, |                  |        |
+|                             | ``D <= 0`` and zero weight                |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``cfr_clip``                | Full-scale burst on all paths exhausting  | 4.1, 5.4         | 1, 2   |
+|                             | the pulse pool. Stage 1 pulse and clip    |                  |        |
+|                             | counts equal an independent count from    |                  |        |
+|                             | the input. ``CFR_CLIP`` alone and set     |                  |        |
+|                             | again by clips after its clear            |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``cfr_counter_clear``       | Each pulse and clip counter cleared in    | 5.2, 7           | 1, 2   |
+|                             | the middle of a burst, read when quiet    |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``cfr_disable``             | Carrier 1 disabled by a commit whose      | 4.2, 7           | 1, 2   |
+|                             | switch falls inside a burst of peaks.     |                  |        |
+|                             | Stage 1 counts equal the independent      |                  |        |
+|                             | count                                     |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``cfr_retune``              | Retune of both carriers in 18 shadow      | 4.2, 7, DR-3     | 1, 2   |
+|                             | writes and one commit during traffic with |                  |        |
+|                             | peaks, ``SWITCH_INDEX``, refusals while   |                  |        |
+|                             | pending, a shadow write after the switch  |                  |        |
+|                             | used by the next commit only              |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``papr_evm_narrow``         | Two 40 MHz carriers (256QAM, QPSK). PAPR  | Targets, DR-8    | 1      |
+|                             | at 0.01 % CCDF at most 7.5 dB, each       |                  |        |
+|                             | carrier's EVM within its budget, on all   |                  |        |
+|                             | four DAC outputs                          |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``papr_evm_wide``           | A 100 MHz 256QAM and a 40 MHz QPSK        | Targets, DR-8    | 1      |
+|                             | carrier, same limits                      |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_regs``                | Every engine RW field with all-ones, zero | 5.2, 5.6, 5.7    | 1      |
+| (linear)                    | and random data inside its stated range,  |                  |        |
+|                             | RO registers and windows refuse writes,   |                  |        |
+|                             | windows read OKAY, counters clear,        |                  |        |
+|                             | coefficient store in OFF and in the       |                  |        |
+|                             | engine reset                              |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_refresh``             | Four healthy paths in ADAPT, 32 basis     | Targets, 6.1     | 1      |
+|                             | functions, default slot. Every interval   |                  |        |
+|                             | between consecutive swaps of a path       |                  |        |
+|                             | (``SWAP_INDEX``) at most 737,280 clocks   |                  |        |
+|                             | (2 ms), no miss, no fault                 |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_linearization``       | Four paths in ADAPT on the GMP PAs. ACLR  | Targets          | 1      |
+|                             | of each PA output improved by at least    |                  |        |
+|                             | 15 dB over the unpredistorted output, and |                  |        |
+|                             | the output NMSE at most 1 dB above that   |                  |        |
+|                             | of ``HldEngineDouble`` run for the same   |                  |        |
+|                             | number of captures on the same signal     |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_lstsq``               | First solved candidate. The normal        | 6.4, 6.5         | 1, 2   |
+|                             | equations and ``cn`` read through the     |                  |        |
+|                             | windows, checked by ``check_lstsq.py``    |                  |        |
+|                             | against ``numpy.linalg.lstsq``, with      |                  |        |
+|                             | ``ENG_LAMBDA`` 0 and 200                  |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_isolation``           | Path 2 loses its feedback, saturates and  | 6.6, targets     | 1      |
+|                             | changes PA. Against a second run without  |                  |        |
+|                             | the faults, every DAC beat, swap and      |                  |        |
+|                             | capture instant of the other paths is     |                  |        |
+|                             | unchanged and none misses a deadline      |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_late_swap``           | Path 1 swap delayed by a boundary period  | 6.1, DR-13       | 1      |
+|                             | of 200,000 beats. Other paths bit-exact   |                  |        |
+|                             | against a run without the delay, the late |                  |        |
+|                             | completion counted as a miss, the next    |                  |        |
+|                             | release dropped                           |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_settle``              | Switch transient inside ``ENG_SETTLE``    | 6.2              | 1      |
+|                             | with ``tvalid`` gaps: commits. Transient  |                  |        |
+|                             | longer than the settle count: worse NMSE  |                  |        |
+|                             | or faults                                 |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_feedback_faults``     | Feedback vanishing, saturating and a      | 6.2, 6.3, 6.7    | 1      |
+|                             | missing beat in mid-capture, correlation  |                  |        |
+|                             | below ``ENG_CORR_MIN``: outcomes 4, 5, 4, |                  |        |
+|                             | 6, then a commit                          |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_swap_capture``        | MONITOR path, ``SWAP_REQ`` performed from | 6.2, 7           | 1      |
+|                             | 3 clocks before to 2 after the capture    |                  |        |
+|                             | start, aimed at the start of the first    |                  |        |
+|                             | capture, which lies within ``ENG_SETTLE`` |                  |        |
+|                             | plus 0 to 7 clocks of its slot. The swap  |                  |        |
+|                             | beat never falls inside the capture       |                  |        |
+|                             | window                                    |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_miss_overrun``        | Negative slack (dropped, ``MIN_SLACK``    | 6.1, 6.7         | 1      |
+|                             | -1), a period of one slot (dropped        |                  |        |
+|                             | releases), a 2,000-clock slot (overrun)   |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_rollback_quarantine`` | Ceiling at -128 dB: rollbacks. Lost       | 6.6, 6.7         | 1      |
+|                             | feedback: quarantine after three faults,  |                  |        |
+|                             | no jobs in quarantine, jobs again after   |                  |        |
+|                             | ``QUARANTINE_CLEAR``                      |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_load_step``           | Input raised by 4 dB after convergence.   | DR-1             | 1      |
+|                             | Commits follow, no quarantine             |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_low_bins``            | Captures below bin 42: commits, no        | DR-2             | 1      |
+|                             | conversion fault                          |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_mode_during_load``    | MODE OFF written in a solve slot. MODE    | 6.8, DR-5        | 1      |
+|                             | stays ADAPT until the swap took effect    |                  |        |
+|                             | and changes at a later slot boundary      |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_reset_swap_armed``    | Path reset while the engine swap waits    | 3.1, 7, DR-6     | 1      |
+|                             | for its boundary. The swap survives and   |                  |        |
+|                             | the job completes without a miss          |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_boundary_period``     | Boundary five slots away from the arming  | 6.1, DR-7        | 1      |
+|                             | clock: miss counted and raised            |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_gain_creep``          | Seven refreshes with ``GAIN_REF`` fixed.  | 6.3, DR-9        | 1      |
+|                             | Linear gain of the PA output within       |                  |        |
+|                             | 0.5 dB from the third refresh on          |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_bad_candidate``       | Feedback saturates with a candidate       | 6.6, DR-10       | 1      |
+|                             | applied: saturation outcome, swap back,   |                  |        |
+|                             | quarantine with no swap armed             |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_low_then_full``       | Low traffic for several refreshes, then   | DR-11            | 1      |
+|                             | full traffic: commits, no conversion      |                  |        |
+|                             | fault, no quarantine                      |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_write_block``         | Engine swap armed: term, LUT, SWAP_REQ    | 4.4, 6.8, DR-12  | 1      |
+|                             | and store writes refused, MODE stays      |                  |        |
+|                             | ADAPT, all accepted in OFF after the      |                  |        |
+|                             | drain                                     |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_no_signal``           | Zero-valued traffic: no-signal outcomes,  | 6.2, DR-14       | 1      |
+|                             | no fault, commits when traffic returns    |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_monitor``             | All paths MONITOR with ``GAIN_REF`` at    | 6.2, 6.6, 6.8    | 1      |
+|                             | 0x8000: jobs complete, NMSE reported, no  |                  |        |
+|                             | bank swapped, each capture starting       |                  |        |
+|                             | ``ENG_SETTLE`` clocks after the switch    |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_reset_engine``        | Engine reset in a capture and in a solve  | 3.1, 6.1         | 1      |
+|                             | slot, a read in the first clock after     |                  |        |
+|                             | each and a write right behind the         |                  |        |
+|                             | release, configuration kept, jobs resume  |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_reset_rstn``          | ``rst_n`` in a capture, a read and a      | 3.1              | 1      |
+|                             | write in the first clock after it, engine |                  |        |
+|                             | registers at reset, no bank valid         |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_random``              | Random basis count, level, modes,         | 6                | 1, 2   |
+|                             | periods, deadlines, phases and faults per |                  |        |
+|                             | slot. Counters never fall, no job in      |                  |        |
+|                             | quarantine                                |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
 
 Every test also compares all four paths with the model in every clock, as
-section 1 describes. The crest factor tests drive 60,000 samples of the
+section 1 describes. Every engine test also checks that ``obs_path_sel``
+changes only in the first 8 clocks of a slot and that ``ENG_SLOT_INDEX``
+follows the slot count from the engine reset. The crest factor tests drive 60,000 samples of the
 case, one per clock with the DAC always ready and the predistortion bank
 not valid, and pass the DAC record to ``metrics.py``.
 
@@ -279,6 +487,12 @@ reach each point.
 +-------------------------------------------------------------------+--------------------------------------+
 | Null bank with no carrier, with ``D <= 0`` and with zero weight   | ``cfr_commit_rules``                 |
 +-------------------------------------------------------------------+--------------------------------------+
+| ``SWAP_REQ`` within one clock of a capture start                  | ``eng_swap_capture``                 |
++-------------------------------------------------------------------+--------------------------------------+
+| Access in the first clock after an engine reset                   | ``eng_reset_engine``                 |
++-------------------------------------------------------------------+--------------------------------------+
+| Access in the first clock after ``rst_n`` in mid-job              | ``eng_reset_rstn``                   |
++-------------------------------------------------------------------+--------------------------------------+
 
 5. Interpretations
 ==================
@@ -317,13 +531,41 @@ choices in the table below.
 | ``SWAP_REQ`` or ``CFR_COMMIT``    | Accepted with OKAY and no effect              |
 | written with bit 0 clear          |                                               |
 +-----------------------------------+-----------------------------------------------+
+| Signed engine fields              | ``ENG_NMSE_CEILING``, ``LAST_NMSE``,          |
+|                                   | ``MIN_SLACK``, the coefficient store and the  |
+|                                   | vector windows may read sign-extended or as   |
+|                                   | the bare field. Both are accepted             |
++-----------------------------------+-----------------------------------------------+
+| Values beyond a stated range      | ``ENG_SETTLE`` and ``ENG_OBS_OFFSET`` above   |
+|                                   | 2048, ``ENG_NUM_BASIS`` above 32, ``MODE`` 3  |
+|                                   | and ``ENG_SLOT_LEN`` 0 are never written      |
++-----------------------------------+-----------------------------------------------+
+| Capture start after the switch    | With every observed beat valid, the capture   |
+|                                   | starts ``ENG_SETTLE`` clocks after the clock  |
+|                                   | in which ``obs_path_sel`` shows the new path  |
++-----------------------------------+-----------------------------------------------+
+| ``CAPTURE_INDEX`` update          | The design may publish the new index at the   |
+|                                   | capture start or at the end of the slot. Both |
+|                                   | are accepted                                  |
++-----------------------------------+-----------------------------------------------+
+| Coefficient store after ``rst_n`` | Not defined until written. Any value is       |
+|                                   | accepted                                      |
++-----------------------------------+-----------------------------------------------+
+| Feedback power floor              | Tests at low drive lower                      |
+|                                   | ``ENG_OBS_POWER_MIN`` to 0x20, because the    |
+|                                   | reset value needs an observed RMS of about    |
+|                                   | 4,096, above the transmit floor of            |
+|                                   | ``ENG_TX_POWER_MIN``                          |
++-----------------------------------+-----------------------------------------------+
 
 6. Limits of the testbench
 ==========================
 
 Counter saturation at 0xFFFFFFFF is not reached. The engine interrupt
-sources cannot be raised in this release and only their enables are
-checked. The stage 2 counts and the clock in which a pulse or clip counter
+flags are checked against the engine model only. The stage 2 counts and the clock in which a pulse or clip counter
 counts are checked against the model alone, and the independent count
 covers stage 1. Peak cancellation arithmetic is checked against the model
-only, because the linear reference does not implement it.
+only, because the linear reference does not implement it. The engine
+arithmetic is checked against the fixed-point engine model, and
+independently only through the solver check, the targets and the
+scenario outcomes of each engine test.

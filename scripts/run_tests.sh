@@ -15,7 +15,7 @@ RUN_TIMEOUT=${RUN_TIMEOUT:-600}
 WAVES_ARGS=${WAVES_ARGS:-build/waves}
 MODEL_ARGS=${MODEL_ARGS:-}
 KNOWN_LIST=dv/known_failing.txt
-LOG_DIR=build/test
+LOG_DIR=${TEST_LOG_DIR:-build/test}
 RESULTS=$LOG_DIR/results.tsv
 CLOSING='^[A-Za-z0-9_./-]+: [0-9]+ passed, [0-9]+ failed$'
 
@@ -38,10 +38,15 @@ record() {
 run_binary() {
     local name=$1 stem=$2
     shift 2
-    local out=$stem.out err=$stem.err rc closing passed failed names
 
-    timeout "$RUN_TIMEOUT" "$@" > "$out" 2> "$err"
-    rc=$?
+    timeout "$RUN_TIMEOUT" "$@" > "$stem.out" 2> "$stem.err"
+    score "$name" "$stem" $?
+}
+
+# score <runner> <log stem> <exit status>
+score() {
+    local name=$1 out=$2.out err=$2.err rc=$3 closing passed failed names
+
     names=$(sed -n -E 's/^FAIL:?[[:space:]]+([^[:space:]:]+).*/\1/p' "$out" | tr '\n' ' ')
     closing=$(grep -v '^[[:space:]]*$' "$out" | tail -n 1)
 
@@ -140,7 +145,7 @@ run_waves() {
 }
 
 run_top() {
-    local build=build/tb
+    local build=${HLD_TB_BUILD:-build/tb}
     if ! run_waves; then
         record hld_tb 0 1 "no-waves" hld_tb
         return
@@ -152,16 +157,96 @@ run_top() {
     fi
 
     mkdir -p "$build"
-    if ! verilator --cc --exe --build -j "$JOBS" --assert --x-assign unique --x-initial unique \
-            -Wno-fatal -f rtl/hld_dfe.f -f dv/checkers/checkers.f --top-module hld_dfe_top \
-            -CFLAGS "-O2 -std=c++17 -I$PWD/sw/include -I$PWD/dv/model" \
-            dv/tb/*.cpp dv/model/hld_tx_model.cpp dv/model/hld_double_model.cpp \
-            -Mdir "$build" -o hld_tb > "$build/build.log" 2>&1; then
+    if ! HLD_TB_BUILD=$build bash dv/tb/build.sh > "$build/build.log" 2>&1; then
         echo "  hld_tb does not build, see $build/build.log" >&2
         record hld_tb 0 1 "build-error" hld_tb
         return
     fi
-    run_binary hld_tb "$build/run" "$build/hld_tb" "$@" +verilator+rand+reset+2
+    export HLD_TB_BUILD=$build
+    if [[ $# -eq 0 || $* == --all ]]; then
+        run_top_parallel "$build"
+    else
+        run_binary hld_tb "$build/run" "$build/obj/hld_tb" "$@" +verilator+rand+reset+2
+    fi
+}
+
+# Every test and seed runs in a process of its own, JOBS at a time. The
+# outputs are joined in list order into one runner output, with a FAIL line
+# for each process that timed out or ended without its closing line.
+run_top_parallel() {
+    local build=$1 binary=$1/obj/hld_tb dir=$1/runs list entry name seed stem rc closing
+    local passed=0 failed=0 missing points
+    local runs=()
+
+    rm -rf "$dir"
+    mkdir -p "$dir"
+    if ! list=$("$binary" --runs 2> "$build/run.err") || [[ -z $list ]]; then
+        echo "  hld_tb --runs failed, see $build/run.err" >&2
+        record hld_tb 0 1 "no-run-list" hld_tb
+        return
+    fi
+    mapfile -t runs <<< "$list"
+
+    for entry in "${runs[@]}"; do
+        read -r name seed <<< "$entry"
+        while [[ $(jobs -rp | wc -l) -ge $JOBS ]]; do
+            wait -n
+        done
+        stem=$dir/$name.$seed
+        (
+            timeout "$RUN_TIMEOUT" "$binary" --test "$name" --seed "$seed" +verilator+rand+reset+2 \
+                > "$stem.out" 2> "$stem.err"
+            echo $? > "$stem.rc"
+        ) &
+    done
+    wait
+
+    {
+        for entry in "${runs[@]}"; do
+            read -r name seed <<< "$entry"
+            stem=$dir/$name.$seed
+            rc=$(cat "$stem.rc" 2> /dev/null || echo 255)
+            closing=$(grep -v '^[[:space:]]*$' "$stem.out" | tail -n 1)
+            grep -v -E "$CLOSING" "$stem.out" | grep -v '^    cover '
+            if [[ $rc -eq 124 ]]; then
+                echo "FAIL $name seed=$seed timed out after ${RUN_TIMEOUT}s"
+                failed=$((failed + 1))
+            elif ! [[ $closing =~ $CLOSING ]]; then
+                echo "FAIL $name seed=$seed exited with $rc without a result, see $stem.err"
+                failed=$((failed + 1))
+            elif [[ $rc -ne 0 && $closing == *" 0 failed" ]]; then
+                echo "FAIL $name seed=$seed exited with $rc"
+                failed=$((failed + 1))
+            else
+                passed=$((passed + $(sed -E 's/.*: ([0-9]+) passed, ([0-9]+) failed$/\1/' <<< "$closing")))
+                failed=$((failed + $(sed -E 's/.*: ([0-9]+) passed, ([0-9]+) failed$/\2/' <<< "$closing")))
+            fi
+        done
+
+        # cover counts summed over the processes
+        awk '/^    cover / {
+                 count = $NF
+                 sub(/^    cover +/, "")
+                 sub(/ +[0-9]+$/, "")
+                 total[$0] += count
+             }
+             END {
+                 for (point in total) printf "    cover %-45s %d\n", point, total[point]
+             }' "$dir"/*.out | sort > "$build/covers.txt"
+        cat "$build/covers.txt"
+        points=$(wc -l < "$build/covers.txt")
+        missing=$(awk '$NF == 0' "$build/covers.txt" | wc -l)
+        if [[ $points -eq 0 || $missing -gt 0 ]]; then
+            echo "FAIL coverage points=$points missing=$missing"
+            failed=$((failed + 1))
+        else
+            echo "PASS coverage points=$points missing=0"
+            passed=$((passed + 1))
+        fi
+        echo "hld_tb: $passed passed, $failed failed"
+    } > "$build/run.out"
+
+    score hld_tb "$build/run" 0
 }
 
 # ----------------------------------------------------------------------------
@@ -177,7 +262,7 @@ if [[ ${#runners[@]} -eq 0 ]]; then
         echo "  no unit testbench under dv/unit" >&2
         record unit 0 1 "incomplete" unit
     fi
-    runners+=(model_selftest "hld_tb --all")
+    runners+=(model_selftest hld_tb)
 fi
 
 for runner in "${runners[@]}"; do

@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : path models, self-test and waveform metrics
+# Makefile : path and engine models, self-tests and waveform metrics
 # ============================================================================
 
 ROOT    := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
@@ -8,11 +8,13 @@ CXX     ?= g++
 CXXFLAGS ?= -std=c++17 -O2 -Wall -Wextra
 CASES   := nr100q256_nr40qpsk nr40q256_nr40qpsk
 
-MODEL_OBJS := $(BUILD)/hld_tx_model.o $(BUILD)/hld_double_model.o $(BUILD)/hld_case.o
+MODEL_OBJS  := $(BUILD)/hld_tx_model.o $(BUILD)/hld_double_model.o $(BUILD)/hld_case.o
+ENGINE_OBJS := $(BUILD)/hld_tx_model.o $(BUILD)/hld_engine_model.o $(BUILD)/hld_engine_double.o \
+               $(BUILD)/hld_pa_model.o
 
-.PHONY: all waves selftest metrics check clean
+.PHONY: all waves selftest engine metrics check clean
 
-all: $(BUILD)/model_selftest $(BUILD)/model_run
+all: $(BUILD)/model_selftest $(BUILD)/model_run $(BUILD)/engine_selftest
 
 $(BUILD)/%.o: $(ROOT)/dv/model/%.cpp $(wildcard $(ROOT)/dv/model/*.h)
 	@mkdir -p $(BUILD)
@@ -22,6 +24,9 @@ $(BUILD)/model_selftest: $(BUILD)/model_selftest.o $(MODEL_OBJS)
 	$(CXX) -o $@ $^
 
 $(BUILD)/model_run: $(BUILD)/model_run.o $(MODEL_OBJS)
+	$(CXX) -o $@ $^
+
+$(BUILD)/engine_selftest: $(BUILD)/engine_selftest.o $(ENGINE_OBJS)
 	$(CXX) -o $@ $^
 
 # Waveforms
@@ -34,6 +39,13 @@ $(BUILD)/waves/.done: $(ROOT)/dv/scripts/gen_waves.py
 selftest: $(BUILD)/model_selftest waves
 	$(BUILD)/model_selftest $(addprefix $(BUILD)/waves/,$(CASES))
 
+# Engine model checks and the closed loop
+engine: $(BUILD)/engine_selftest
+	@status=0; \
+	$(BUILD)/engine_selftest --dump $(BUILD)/engine_normal.txt || status=1; \
+	python3 $(ROOT)/dv/scripts/check_lstsq.py $(BUILD)/engine_normal.txt || status=1; \
+	exit $$status
+
 # Both models on every case, then PAPR and EVM against the targets
 metrics: $(BUILD)/model_run waves
 	@set -e; for c in $(CASES); do \
@@ -43,7 +55,7 @@ metrics: $(BUILD)/model_run waves
 	    $(BUILD)/out/$$c/dac_double.txt $(BUILD)/out/$$c/dac_fixed.txt; \
 	done
 
-check: selftest metrics
+check: selftest engine metrics
 
 clean:
 	rm -rf $(BUILD)

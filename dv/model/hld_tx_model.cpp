@@ -336,6 +336,13 @@ void HldTxPathModel::rst() {
   clear_path();
   pending_.clear();
   events_ = HldPathEvents();
+
+  tap_ = HldTap();
+  engine_owned_ = false;
+  swap_hold_ = false;
+  swap_held_ = false;
+  mode_req_ = 0;
+  mode_ = 0;
 }
 
 void HldTxPathModel::clear_path() {
@@ -386,6 +393,8 @@ void HldTxPathModel::count_event(uint32_t* counter, bool event) {
 
 void HldTxPathModel::clock(const HldPathPortsIn& in) {
   events_ = HldPathEvents();
+  tap_ = HldTap();
+  tap_.swap_armed = swap_armed_;
 
   if (path_reset_) {
     clear_path();
@@ -463,6 +472,13 @@ void HldTxPathModel::advance(bool take, const HldIq& sample) {
   }
   HldBeat dpd_out = actuator_.process(dpd_in, dpd_bank_[dpd_sel_]);
 
+  tap_.adv = true;
+  tap_.real = !dpd_in.empty;
+  tap_.bank = dpd_sel_;
+  tap_.index = (uint32_t)(advance_count_ - kHldDpdEntry);
+  tap_.lane[0] = dpd_in.empty ? HldIq{0, 0} : dpd_in.lane[0];
+  tap_.lane[1] = dpd_in.empty ? HldIq{0, 0} : dpd_in.lane[1];
+
   // Actuator and output register delay
   int slot = (int)(advance_count_ % (kHldOutSlice - kHldDpdEntry));
   HldBeat leaving = delay_[slot];
@@ -492,6 +508,8 @@ uint32_t HldTxPathModel::status() const {
   if (cfr_bank_) value |= 1u << 5;
   if (!pulse_bank_[cfr_bank_]->null) value |= 1u << 6;
   if (commit_pending_) value |= 1u << 7;
+  value |= (mode_req_ & 3) << 8;
+  value |= (mode_ & 3) << 10;
   return value;
 }
 
@@ -574,7 +592,7 @@ bool HldTxPathModel::reg_write(uint32_t offset, uint32_t data) {
     case 0x01C:
       return false;
     case 0x008:
-      if ((data & 1) && swap_armed_) return false;
+      if ((data & 1) && (swap_armed_ || engine_owned_ || swap_held_)) return false;
       break;
     case 0x048:
       if ((data & 1) && commit_pending_) return false;
@@ -593,7 +611,7 @@ bool HldTxPathModel::reg_write(uint32_t offset, uint32_t data) {
       if (shadow_reg) {
         if (commit_pending_) return false;
       } else if (dpd_reg) {
-        if (dpd_blocked()) return false;
+        if (dpd_blocked() || engine_owned_) return false;
       } else {
         return false;
       }
@@ -615,7 +633,12 @@ void HldTxPathModel::apply_write(const PendingWrite& write) {
       if (path_reset_) clear_path();
       return;
     case 0x008:
-      if (data & 1) swap_armed_ = true;
+      if (data & 1) {
+        if (swap_hold_)
+          swap_held_ = true;
+        else
+          swap_armed_ = true;
+      }
       return;
     case 0x00C:
       boundary_period_ = data & 0xFFFFFF;
@@ -660,4 +683,40 @@ void HldTxPathModel::apply_write(const PendingWrite& write) {
     bank.lut_i[term][entry] = hld_sext(lut_stage_, 18);
     bank.lut_q[term][entry] = hld_sext(data, 18);
   }
+}
+
+// ----------------------------------------------------------------------------
+// Engine hooks
+// ----------------------------------------------------------------------------
+bool HldTxPathModel::engine_load_term(int term, uint32_t cfg) {
+  if (dpd_blocked() || term < 0 || term >= kHldDpdTerms) return false;
+  dpd_bank_[dpd_sel_ ^ 1].term_cfg[term] = cfg & 0x1F;
+  return true;
+}
+
+bool HldTxPathModel::engine_load_lut(int term, int entry, int32_t re, int32_t im) {
+  if (dpd_blocked() || term < 0 || term >= kHldDpdTerms || entry < 0 || entry >= kHldLutDepth) return false;
+  HldDpdBank& bank = dpd_bank_[dpd_sel_ ^ 1];
+  bank.lut_i[term][entry] = hld_sat18(re);
+  bank.lut_q[term][entry] = hld_sat18(im);
+  return true;
+}
+
+bool HldTxPathModel::engine_arm_swap() {
+  if (swap_armed_) return false;
+  swap_armed_ = true;
+  return true;
+}
+
+void HldTxPathModel::set_swap_hold(bool hold) {
+  swap_hold_ = hold;
+  if (!hold && swap_held_) {
+    swap_held_ = false;
+    swap_armed_ = true;
+  }
+}
+
+void HldTxPathModel::set_mode_status(uint32_t requested, uint32_t effective) {
+  mode_req_ = requested & 3;
+  mode_ = effective & 3;
 }

@@ -173,6 +173,16 @@ class HldActuatorModel {
   uint32_t idx_[4];
 };
 
+// Beat at the actuator input, as the engine sees it
+struct HldTap {
+  bool adv = false;
+  bool real = false;
+  bool swap_armed = false;
+  int bank = 0;
+  uint32_t index = 0;
+  HldIq lane[2] = {{0, 0}, {0, 0}};
+};
+
 // ----------------------------------------------------------------------------
 // Path model
 // ----------------------------------------------------------------------------
@@ -198,6 +208,22 @@ class HldTxPathModel {
   uint32_t in_count() const { return in_count_; }
   uint32_t out_count() const { return out_count_; }
   bool advance_enable() const { return !path_reset_ && out_count_ < 2; }
+
+  // Engine side
+  // The tap of the last clock(). swap_armed is the state at the start of that clock, so a beat that took
+  // a swap still shows it armed.
+  const HldTap& tap() const { return tap_; }
+  bool swap_armed() const { return swap_armed_; }
+  bool write_blocked() const { return dpd_blocked(); }
+  bool engine_load_term(int term, uint32_t cfg);
+  bool engine_load_lut(int term, int entry, int32_t re, int32_t im);
+  bool engine_arm_swap();
+  void set_engine_owned(bool owned) { engine_owned_ = owned; }
+  bool engine_owned() const { return engine_owned_; }
+  // A software swap request taken during the hold is armed when the hold is released
+  void set_swap_hold(bool hold);
+  bool swap_held() const { return swap_held_; }
+  void set_mode_status(uint32_t requested, uint32_t effective);
 
  private:
   struct PendingWrite {
@@ -262,6 +288,14 @@ class HldTxPathModel {
 
   std::vector<PendingWrite> pending_;
   HldPathEvents events_;
+
+  // Engine hooks
+  HldTap tap_;
+  bool engine_owned_ = false;
+  bool swap_hold_ = false;
+  bool swap_held_ = false;
+  uint32_t mode_req_ = 0;
+  uint32_t mode_ = 0;
 };
 
 #endif

@@ -5,20 +5,29 @@
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
+# HLD_TB_BUILD moves the build folder, build/tb by default
+build=${HLD_TB_BUILD:-build/tb}
+
 checkers=()
 if [[ -f dv/checkers/checkers.f ]]; then
   checkers=(-f dv/checkers/checkers.f)
 fi
 
+# models that are present are built in, each announced by a define
 models=()
-for source in dv/model/hld_tx_model.cpp dv/model/hld_double_model.cpp; do
+defines=""
+for source in dv/model/hld_tx_model.cpp dv/model/hld_double_model.cpp dv/model/hld_engine_model.cpp \
+              dv/model/hld_engine_double.cpp dv/model/hld_pa_model.cpp; do
   if [[ -f "$source" ]]; then
     models+=("$source")
   fi
 done
+[[ -f dv/model/hld_engine_model.cpp ]] && defines+=" -DHLD_TB_HAVE_ENGINE=1"
+[[ -f dv/model/hld_engine_double.cpp ]] && defines+=" -DHLD_TB_HAVE_ENGINE_DOUBLE=1"
+[[ -f dv/model/hld_pa_model.cpp ]] && defines+=" -DHLD_TB_HAVE_PA=1"
 
-mkdir -p build/tb
-verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal \
+mkdir -p "$build"
+verilator --cc --exe --build -j "${JOBS:-2}" --assert --x-assign unique --x-initial unique -Wno-fatal \
   -f rtl/hld_dfe.f "${checkers[@]}" --top-module hld_dfe_top \
-  -CFLAGS "-O2 -std=c++17 -I$(pwd)/sw/include -I$(pwd)/dv/model -I$(pwd)/dv/tb" \
-  dv/tb/*.cpp "${models[@]}" -Mdir build/tb/obj -o hld_tb
+  -CFLAGS "-O2 -std=c++17 -I$(pwd)/sw/include -I$(pwd)/dv/model -I$(pwd)/dv/tb$defines" \
+  dv/tb/*.cpp "${models[@]}" -Mdir "$build/obj" -o hld_tb

@@ -4,17 +4,19 @@
 
 #include "hld_tb_env.h"
 
+#include <cctype>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
-#include <cmath>
 
 #include "Vhld_dfe_top.h"
+#include "hld_tb_engine_ref.h"
 #include "hld_tb_linear_ref.h"
 #include "verilated.h"
 
 namespace {
 
-const int kMaxMessages = 16;
+const int kMaxMessages = 40;
 
 int32_t sx16(uint32_t v) { return int32_t(int16_t(uint16_t(v & 0xFFFF))); }
 
@@ -33,7 +35,7 @@ std::string hld_hex(uint32_t v) {
 // ============================================================================
 // Construction
 // ============================================================================
-HldEnv::HldEnv(uint64_t seed, bool use_model, bool use_linear) : rng(seed) {
+HldEnv::HldEnv(uint64_t seed, bool use_model, bool use_linear) : seed(seed), rng(seed), obs(seed) {
   trace_ = std::getenv("HLD_TB_TRACE") != nullptr;
   context_ = new VerilatedContext;
   context_->randReset(2);
@@ -51,6 +53,24 @@ HldEnv::HldEnv(uint64_t seed, bool use_model, bool use_linear) : rng(seed) {
     tx[p].source = [this]() { return HldIq{rng.sample(), rng.sample()}; };
   }
   if (use_model && !HLD_TB_HAVE_MODEL) fail("the transaction-level reference model is not built into this testbench");
+
+  // engine references, the model first
+  if (use_model) {
+    HldPathRef* first[4];
+    bool complete = true;
+    for (int p = 0; p < 4; p++) {
+      first[p] = refs_[p].empty() ? nullptr : refs_[p][0].get();
+      complete = complete && first[p];
+    }
+    if (complete) {
+      auto model = hld_make_engine_model(first);
+      if (model) {
+        engine_refs_.push_back(std::move(model));
+        engine_model_ = true;
+      }
+    }
+  }
+  engine_refs_.emplace_back(new HldEngineRegsRef);
 
   // inputs idle, first clock unchecked because state is random before reset
   dut_->clk = 0;
@@ -73,6 +93,7 @@ HldEnv::HldEnv(uint64_t seed, bool use_model, bool use_linear) : rng(seed) {
   dut_->eval();
   for (int p = 0; p < 4; p++)
     for (auto& ref : refs_[p]) ref->rst();
+  for (auto& ref : engine_refs_) ref->rst();
   rst_prev_low_ = true;
 
   reset_rstn(3);
@@ -89,15 +110,24 @@ HldEnv::~HldEnv() {
 // ============================================================================
 void HldEnv::fail(const std::string& message) {
   // one line per distinct message, with its first clock and its count
-  std::string key = message;
-  for (char& c : key)
-    if (c >= '0' && c <= '9') c = '#';
+  std::string key;
+  for (size_t k = 0; k < message.size(); k++) {
+    char c = message[k];
+    if (c == 'x' && !key.empty() && key.back() == '#') {
+      // hexadecimal value, one key for every value
+      while (k + 1 < message.size() && std::isxdigit(static_cast<unsigned char>(message[k + 1]))) k++;
+      continue;
+    }
+    key += c >= '0' && c <= '9' ? '#' : c;
+  }
   for (size_t k = 0; k < failure_keys_.size(); k++)
     if (failure_keys_[k] == key) {
       failure_counts_[k]++;
       return;
     }
-  if (int(failure_keys_.size()) >= kMaxMessages) {
+  // checks of the test body keep room of their own beside the per-clock checks
+  int limit = in_tick_ ? kMaxMessages : 2 * kMaxMessages;
+  if (int(failure_keys_.size()) >= limit) {
     overflow_++;
     return;
   }
@@ -171,6 +201,89 @@ bool HldEnv::path_read(int path, uint32_t offset, uint32_t* data, const std::str
   }
   if (!have) fail("no exact reference for the read of " + where);
   *data = value;
+  return ok;
+}
+
+// width of the signed engine fields, 0 for every other address
+int engine_signed_bits(uint32_t addr) {
+  if (addr == HLD_ENG_NMSE_CEILING) return 16;
+  for (uint32_t p = 0; p < 4; p++) {
+    if (addr == HLD_LAST_NMSE(p)) return 16;
+    if (addr == HLD_MIN_SLACK(p)) return 8;
+  }
+  bool store = addr >= HLD_COEF_STORE(0, 0) && addr < HLD_COEF_STORE(3, 31) + 8;
+  bool solve = addr >= HLD_SOLVE_WINDOW(0) && addr < HLD_SOLVE_WINDOW(31) + 8;
+  bool good = addr >= HLD_GOOD_WINDOW(0, 0) && addr < HLD_GOOD_WINDOW(3, 31) + 8;
+  return store || solve || good ? 24 : 0;
+}
+
+bool HldEnv::engine_read(uint32_t addr, HldAxiOp* op) {
+  HldEngineRead first, two_forms;
+  bool have = false;
+  uint32_t mask = 0xFFFFFFFFu;
+  for (auto& ref : engine_refs_)
+    if (ref->exact()) mask &= ~ref->ignored_bits(addr);
+  for (auto& ref : engine_refs_) {
+    if (!ref->exact()) continue;
+    HldEngineRead r = ref->reg_read(addr);
+    if (!have) {
+      first = r;
+      have = true;
+      continue;
+    }
+    if (r.ok && !r.any && r.have_alternative) two_forms = r;
+    // a later reference checks the first where it has a defined value
+    bool agree = r.ok == first.ok;
+    if (agree && r.ok && !r.any && !first.any)
+      agree = ((first.data ^ r.data) & mask) == 0 || (r.have_alternative && ((first.data ^ r.alternative) & mask) == 0);
+    if (!agree && !engine_disagree_reported_) {
+      fail("engine references disagree on the read of " + hld_hex(addr) + ": " + engine_refs_[0]->name() + " " +
+           (first.ok ? hld_hex(first.data) : "SLVERR") + ", " + ref->name() + " " + (r.ok ? hld_hex(r.data) : "SLVERR"));
+      engine_disagree_reported_ = true;
+    }
+  }
+  if (!have) {
+    if (!engine_inexact_reported_) fail("no engine reference can predict the read of " + hld_hex(addr));
+    engine_inexact_reported_ = true;
+    op->exp_any = true;
+    return true;
+  }
+  op->exp_any = first.any;
+  op->exp_data = first.data;
+  op->exp_mask = mask;
+  if (first.have_alternative) op->exp_alt = first.alternative;
+  // a signed field may read sign-extended or bare, the specification does not say which
+  int bits = engine_signed_bits(addr);
+  if (bits && first.ok && !first.any && !two_forms.have_alternative) {
+    uint32_t field = first.data & ((1u << bits) - 1);
+    uint32_t extended = uint32_t(int32_t(field << (32 - bits)) >> (32 - bits));
+    op->exp_alt = first.data == field ? extended : field;
+  }
+  if (two_forms.have_alternative && first.ok && !first.any) {
+    if (first.data == two_forms.data) op->exp_alt = two_forms.alternative;
+    else if (first.data == two_forms.alternative) op->exp_alt = two_forms.data;
+  }
+  return first.ok;
+}
+
+bool HldEnv::engine_write(uint32_t addr, uint32_t data) {
+  bool have = false, ok = false;
+  for (auto& ref : engine_refs_) {
+    bool exact_before = ref->exact();
+    bool r = ref->reg_write(addr, data);
+    if (!exact_before) continue;
+    if (!have) {
+      ok = r;
+      have = true;
+    } else if (r != ok && !engine_disagree_reported_) {
+      fail("engine references disagree on the response to the write of " + hld_hex(data) + " to " + hld_hex(addr));
+      engine_disagree_reported_ = true;
+    }
+  }
+  if (!have && !engine_inexact_reported_) {
+    fail("no engine reference can predict the write to " + hld_hex(addr));
+    engine_inexact_reported_ = true;
+  }
   return ok;
 }
 
@@ -270,6 +383,7 @@ void HldEnv::drive_axi() {
 void HldEnv::tick() {
   const int64_t t = clock_;
   if (t >= watchdog) throw HldWatchdog{t};
+  in_tick_ = true;
   // The reset ends on the first edge that samples rst_n high. Every output
   // is low in each clock that follows an edge with rst_n low, including the
   // clock in which rst_n is already high again.
@@ -338,10 +452,38 @@ void HldEnv::tick() {
   check(bool(dut_->irq) == irq_expect || bool(dut_->irq) == irq_lagged, "irq expected " + std::to_string(irq_expect));
   if (trace_) std::fprintf(stderr, "%lld irq=%d raw=%08X enable=%08X\n", (long long)t, int(dut_->irq), irq_raw_, irq_enable_);
   bool obs_ready_expect = !(ctrl_ & HLD_CTRL_ENGINE_RESET);
+  uint32_t sel_expect = 0;
+  bool engine_have = false;
+  for (auto& ref : engine_refs_) {
+    if (!ref->exact()) continue;
+    if (!engine_have) {
+      sel_expect = ref->obs_path_sel();
+      engine_have = true;
+    } else if (!forced_low && ref->obs_path_sel() != sel_expect && !engine_disagree_reported_) {
+      fail("engine references disagree on obs_path_sel");
+      engine_disagree_reported_ = true;
+    }
+    if (!forced_low) check(ref->obs_tready() == obs_ready_expect, std::string(ref->name()) + ": s_axis_obs_tready differs from CTRL.ENGINE_RESET");
+  }
   if (forced_low) obs_ready_expect = false;
   check(bool(dut_->s_axis_obs_tready) == obs_ready_expect,
         "s_axis_obs_tready expected " + std::to_string(obs_ready_expect));
-  check(dut_->obs_path_sel == 0, "obs_path_sel not 0");
+  bool sel_settled = true;
+  for (auto& ref : engine_refs_)
+    if (ref->exact()) sel_settled = sel_settled && ref->obs_path_sel_settled();
+  if (engine_have && !forced_low) {
+    const uint32_t sel = dut_->obs_path_sel;
+    if (sel_settled) {
+      check(sel == sel_expect, "obs_path_sel expected " + std::to_string(sel_expect) + ", seen " + std::to_string(sel));
+      sel_settled_ = sel_expect;
+    } else {
+      // the switch may move in any of the first clocks of a slot
+      check(sel == sel_expect || sel == sel_settled_, "obs_path_sel in the switch window expected " +
+                                                          std::to_string(sel_settled_) + " or " + std::to_string(sel_expect) +
+                                                          ", seen " + std::to_string(sel));
+    }
+  }
+  const uint32_t obs_sel_now = dut_->obs_path_sel;
   obs_checked++;
 
   bool bvalid_expect = false, rvalid_expect = false;
@@ -351,6 +493,23 @@ void HldEnv::tick() {
     check(arready == !rch_.in_progress, "arready expected " + std::to_string(!rch_.in_progress));
     bvalid_expect = wch_.op && wch_.op->perform >= 0 && t > wch_.op->perform;
     rvalid_expect = rch_.op && rch_.op->ar_hs >= 0 && t >= rch_.op->ar_hs + 2;
+    if (rch_.op && rch_.op->window && rch_.op->ar_hs >= 0) {
+      // window reads: rvalid rises between 2 and 64 clocks after AR and stays
+      int64_t age = t - rch_.op->ar_hs;
+      if (!rch_.rvalid_risen) {
+        rvalid_expect = rvalid && age >= 2 && age <= 64;
+        if (!rvalid && age > 64) fail("window read of " + hld_hex(rch_.op->addr) + ": rvalid not risen 64 clocks after AR");
+        if (rvalid && rvalid_expect) {
+          rch_.rvalid_risen = true;
+          HldAxiOp late;
+          bool ok = engine_read(rch_.op->addr & 0xFFFCu, &late);
+          if (ok && !late.exp_any) {
+            rch_.op->have_late = true;
+            rch_.op->exp_late = late.exp_data;
+          }
+        }
+      }
+    }
   } else {
     check(!awready && !wready && !arready, "AXI4-Lite ready high in reset");
   }
@@ -378,8 +537,19 @@ void HldEnv::tick() {
   }
   dut_->s_axis_tx_tvalid = tx_valid;
   dut_->m_axis_dac_tready = dac_ready;
-  dut_->s_axis_obs_tvalid = rst_n_ && rng.chance(obs_valid);
-  dut_->s_axis_obs_tdata = (uint64_t(rng.u32()) << 32) | rng.u32();
+  HldObsPortsIn obs_in;
+  if (obs.enabled) {
+    obs_in = obs.output();
+    obs_in.tvalid = obs_in.tvalid && rst_n_;
+  } else {
+    obs_in.tvalid = rst_n_ && rng.chance(obs_valid);
+    uint32_t w0 = rng.u32(), w1 = rng.u32();
+    obs_in.s0 = HldIq{sx16(w0), sx16(w0 >> 16)};
+    obs_in.s1 = HldIq{sx16(w1), sx16(w1 >> 16)};
+  }
+  dut_->s_axis_obs_tvalid = obs_in.tvalid;
+  dut_->s_axis_obs_tdata = (uint64_t(uint32_t(obs_in.s1.i) & 0xFFFF) << 32) | (uint64_t(uint32_t(obs_in.s1.q) & 0xFFFF) << 48) |
+                           (uint64_t(uint32_t(obs_in.s0.i) & 0xFFFF)) | (uint64_t(uint32_t(obs_in.s0.q) & 0xFFFF) << 16);
   drive_axi();
   dut_->s_axil_awvalid = awvalid_;
   dut_->s_axil_wvalid = wvalid_;
@@ -408,6 +578,11 @@ void HldEnv::tick() {
     }
     if (((dac_ready & dac_tvalid) >> p) & 1) dac[p].beats.push_back(HldDacRecord{t, dac0[p], dac1[p]});
   }
+  if (obs.enabled) {
+    bool beat[4];
+    for (int p = 0; p < 4; p++) beat[p] = ((dac_ready & dac_tvalid) >> p) & 1;
+    obs.clock(t, beat, dac0, dac1, obs_sel_now);
+  }
 
   // AXI handshakes
   HldAxiOpPtr wdone, rdone;
@@ -435,7 +610,12 @@ void HldEnv::tick() {
     HldAxiOp& op = *rch_.op;
     uint32_t a = op.addr & 0xFFFCu, v = 0, alternative = 0xFFFFFFFFu;
     bool ok;
-    if (a < 0x100) ok = global_read(a, &v, &alternative);
+    op.window = (a >= 0x8000 && a < 0xC000) || (a >= HLD_COEF_STORE(0, 0) && a < HLD_COEF_STORE(4, 0));
+    if (engine_address(a)) {
+      ok = engine_read(a, &op);
+      v = op.exp_data;
+      alternative = op.exp_alt;
+    } else if (a < 0x100) ok = global_read(a, &v, &alternative);
     else if (a >= 0x1000 && a < 0x5000) ok = path_read(int(a >> 12) - 1, a & 0xFFF, &v, "read of " + hld_hex(a));
     else ok = false;
     op.expected = true;
@@ -460,7 +640,9 @@ void HldEnv::tick() {
     if (rch_.op && rch_.op->ar_hs == t - 1) cover("read sampled in the clock of a write");
     if (trace_) std::fprintf(stderr, "%lld write %08X <= %08X performed\n", (long long)t, a, op.data);
     bool ok = false;
-    if (a < 0x100) {
+    if (engine_address(a)) {
+      ok = engine_write(a, op.data);
+    } else if (a < 0x100) {
       ok = a == HLD_CTRL || a == HLD_IRQ_STATUS || a == HLD_IRQ_ENABLE;
       global_write = ok;
       global_addr = a;
@@ -511,13 +693,23 @@ void HldEnv::tick() {
   if (!rst_n_ || rst_prev_low_) {
     for (int p = 0; p < 4; p++)
       for (auto& ref : refs_[p]) ref->rst();
+    for (auto& ref : engine_refs_) ref->rst();
     ctrl_ = irq_enable_ = irq_raw_ = irq_raw_lagged_ = events_previous_ = 0;
+    sel_settled_ = 0;
   } else {
     uint32_t events = 0;
     for (int p = 0; p < 4; p++) {
       HldPathPortsIn in{bool((tx_valid >> p) & 1), tx_data[p], bool((dac_ready >> p) & 1)};
       in.tx_tdata = HldIq{int32_t(int16_t(tx_data[p].i)), int32_t(int16_t(tx_data[p].q))};
       for (auto& ref : refs_[p]) ref->clock(in);
+#if HLD_TB_HAVE_MODEL
+      if (obs.recording[p] && !refs_[p].empty()) {
+        if (auto* model = dynamic_cast<HldModelRef*>(refs_[p][0].get())) {
+          const HldTap& tap = model->path_model()->tap();
+          if (tap.adv && tap.real) obs.record_tap(p, tap.lane);
+        }
+      }
+#endif
       if (!reference_exact(p)) continue;
 
       uint32_t uf = probe(p, hld_offset(HLD_UNDERFLOW_COUNT(0))), clip1 = probe(p, hld_offset(HLD_CFR1_CLIP_COUNT(0))), clip2 = probe(p, hld_offset(HLD_CFR2_CLIP_COUNT(0))), status = probe(p, hld_offset(HLD_PATH_STATUS(0)));
@@ -540,11 +732,26 @@ void HldEnv::tick() {
       if ((old_status[p] ^ status) & HLD_PATH_STATUS_DPD_BANK) events |= HLD_IRQ_SWAP_DONE(p);
       if ((old_status[p] ^ status) & HLD_PATH_STATUS_CFR_BANK) events |= HLD_IRQ_CFR_SWITCH(p);
     }
+    HldObsPortsIn engine_in = obs_in;
+    engine_in.tvalid = obs_in.tvalid && !(ctrl_ & HLD_CTRL_ENGINE_RESET);
+    bool engine_events_taken = false;
+    for (auto& ref : engine_refs_) {
+      bool was_exact = ref->exact();
+      ref->clock(engine_in);
+      if (was_exact && !engine_events_taken) {
+        events |= ref->irq_events() & HLD_IRQ_ALL_MASK;
+        engine_events_taken = true;
+      }
+    }
+    engine_capture_start();
     if (irq_clear & events) cover("interrupt flag clear meeting its event");
     irq_raw_ = (irq_raw_ & ~irq_clear) | events;
     irq_raw_lagged_ = (irq_raw_lagged_ & ~irq_clear) | events_previous_;
     events_previous_ = events;
-    if (global_write && global_addr == HLD_CTRL) ctrl_ = global_data & HLD_CTRL_ENGINE_RESET;
+    if (global_write && global_addr == HLD_CTRL) {
+      ctrl_ = global_data & HLD_CTRL_ENGINE_RESET;
+      for (auto& ref : engine_refs_) ref->set_engine_reset(ctrl_ != 0);
+    }
     if (global_write && global_addr == HLD_IRQ_ENABLE) irq_enable_ = global_data & HLD_IRQ_ALL_MASK;
   }
 
@@ -561,9 +768,11 @@ void HldEnv::tick() {
     if (wch_.op->w_hs == t) wch_.w_held = true;
   }
   if (rdone) {
+    auto same = [&](uint32_t expected) { return ((rdone->rdata ^ expected) & rdone->exp_mask) == 0; };
     if (rdone->expected)
       check(rdone->resp == rdone->exp_resp &&
-                (rdone->resp != HLD_RESP_OKAY || rdone->rdata == rdone->exp_data || rdone->rdata == rdone->exp_alt),
+                (rdone->resp != HLD_RESP_OKAY || rdone->exp_any || same(rdone->exp_data) || same(rdone->exp_alt) ||
+                 (rdone->have_late && same(rdone->exp_late))),
             "read of " + hld_hex(rdone->addr) + " answered " + std::to_string(rdone->resp) + " " + hld_hex(rdone->rdata) +
                 ", expected " + std::to_string(rdone->exp_resp) + " " + hld_hex(rdone->exp_data));
     if ((rdone->addr & 0xFFFCu) == HLD_IRQ_STATUS && rdone->resp == HLD_RESP_OKAY)
@@ -592,6 +801,45 @@ void HldEnv::tick() {
   context_->timeInc(1);
   rst_prev_low_ = !rst_n_;
   clock_++;
+  in_tick_ = false;
+}
+
+// ============================================================================
+// Engine capture start
+// ============================================================================
+// The model learns the capture start of the design from CAPTURE_INDEX, read
+// once per capture slot after the capture ended, and checks it against the
+// window of the specification.
+void HldEnv::engine_capture_start() {
+  if (!engine_model_) return;
+  HldEngineRef* model = engine_refs_[0].get();
+
+  if (capture_read_ && (capture_read_->state == HldAxiOp::DONE || capture_read_->state == HldAxiOp::ABORTED)) {
+    HldAxiOpPtr op = capture_read_;
+    capture_read_.reset();
+    if (op->state == HldAxiOp::DONE && model->exact()) {
+      if (op->resp != HLD_RESP_OKAY)
+        fail("read of CAPTURE_INDEX of path " + std::to_string(capture_read_path_) + " refused");
+      else if (model->capture_path_waiting() != capture_read_path_)
+        fail("read of CAPTURE_INDEX of path " + std::to_string(capture_read_path_) + " ended after its capture slot");
+      else
+        model->capture_started(op->rdata);
+    }
+  }
+
+  int path = model->exact() ? model->capture_path_waiting() : -1;
+  if (path >= 0 && !capture_read_ && model->clock_in_slot() == kCaptureReadClock) {
+    capture_read_ = post_read(HLD_CAPTURE_INDEX(path));
+    capture_read_path_ = path;
+  }
+
+  for (auto& ref : engine_refs_) {
+    std::string error = ref->reference_error();
+    if (!error.empty() && !engine_error_reported_) {
+      fail(std::string(ref->name()) + ": " + error);
+      engine_error_reported_ = true;
+    }
+  }
 }
 
 // ============================================================================

@@ -15,6 +15,7 @@
 #include <vector>
 
 #include "hld_dfe_regs.h"
+#include "hld_tb_obs.h"
 #include "hld_tb_types.h"
 
 class Vhld_dfe_top;
@@ -58,7 +59,14 @@ struct HldAxiOp {
   uint32_t exp_resp = 0;
   uint32_t exp_data = 0;
   uint32_t exp_alt = 0xFFFFFFFFu;
+  uint32_t exp_mask = 0xFFFFFFFFu;
   bool irq_at_sample = false;
+
+  // engine windows answer late and may be sampled until rvalid rises
+  bool window = false;
+  bool exp_any = false;
+  bool have_late = false;
+  uint32_t exp_late = 0;
 };
 using HldAxiOpPtr = std::shared_ptr<HldAxiOp>;
 
@@ -105,6 +113,7 @@ class HldEnv {
  public:
   HldEnv(uint64_t seed, bool use_model, bool use_linear);
   ~HldEnv();
+  const uint64_t seed;
 
   // clocking
   void tick();
@@ -133,6 +142,8 @@ class HldEnv {
   void cover(const std::string& point) { covers_[point]++; }
   const std::map<std::string, int64_t>& covers() const { return covers_; }
   int64_t watchdog = 2000000;
+  bool engine_model() const { return engine_model_; }
+  HldPathRef* path_ref(int path) const { return refs_[path].empty() ? nullptr : refs_[path][0].get(); }
   const std::vector<std::string>& figures() const { return figures_; }
   int64_t mismatches() const { return mismatches_; }
   int64_t compared_beats() const { return compared_beats_; }
@@ -144,6 +155,7 @@ class HldEnv {
   HldTxDriver tx[4];
   HldDacSink dac[4];
   double obs_valid = 0.5;
+  HldObsChain obs;
 
   // independent observations
   int64_t obs_checked = 0;
@@ -160,20 +172,37 @@ class HldEnv {
     HldAxiOpPtr op;
     bool in_progress = false;
     bool r_seen = false;
+    bool rvalid_risen = false;
   };
 
   void drive_axi();
+  void engine_capture_start();
   bool global_read(uint32_t addr, uint32_t* data, uint32_t* alternative) const;
   bool path_read(int path, uint32_t offset, uint32_t* data, const std::string& where);
+  bool engine_read(uint32_t addr, HldAxiOp* op);
+  bool engine_write(uint32_t addr, uint32_t data);
+  bool engine_address(uint32_t addr) const { return (addr >= 0x0100 && addr < 0x1000) || (addr >= 0x8000 && addr < 0xC000); }
   uint32_t probe(int path, uint32_t offset) const;
 
   VerilatedContext* context_;
   Vhld_dfe_top* dut_;
   std::vector<std::unique_ptr<HldPathRef>> refs_[4];
+  std::vector<std::unique_ptr<HldEngineRef>> engine_refs_;
+  bool engine_model_ = false;
+  bool engine_error_reported_ = false;
+  bool engine_inexact_reported_ = false;
+  bool engine_disagree_reported_ = false;
   int64_t clock_ = 0;
+  bool in_tick_ = false;
   bool trace_ = false;
   bool rst_n_ = true;
   bool rst_prev_low_ = false;
+
+  // design capture start, read back for the engine model
+  static constexpr int64_t kCaptureReadClock = 8000;
+  HldAxiOpPtr capture_read_;
+  int capture_read_path_ = -1;
+  uint32_t sel_settled_ = 0;
 
   // global registers
   uint32_t ctrl_ = 0;

@@ -43,6 +43,9 @@ const char* const kCoverPoints[] = {
     "null bank with no carrier",
     "null bank with D <= 0",
     "null bank with zero weight",
+    "SWAP_REQ in the clock of a capture start",
+    "access in the first clock after an engine reset",
+    "access in the first clock after rst_n in mid-job",
 };
 
 std::map<std::string, int64_t> g_covers;
@@ -76,7 +79,17 @@ bool run_one(const HldTestInfo& test, uint64_t seed) {
 }
 
 void usage() {
-  std::printf("usage: hld_tb --all | --list | --test NAME [--seed N]\n");
+  std::printf("usage: hld_tb --all | --list | --runs | --test NAME [--seed N]\n");
+}
+
+// counts of this process, summed over processes by the test script
+int print_covers() {
+  int missing = 0;
+  for (const char* point : kCoverPoints) {
+    std::printf("    cover %-45s %lld\n", point, (long long)g_covers[point]);
+    if (g_covers[point] == 0) missing++;
+  }
+  return missing;
 }
 
 }  // namespace
@@ -84,11 +97,12 @@ void usage() {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   std::string name;
-  bool all = false, list = false, have_seed = false;
+  bool all = false, list = false, runs = false, have_seed = false;
   uint64_t seed = 1;
   for (int i = 1; i < argc; i++) {
     if (!std::strcmp(argv[i], "--all")) all = true;
     else if (!std::strcmp(argv[i], "--list")) list = true;
+    else if (!std::strcmp(argv[i], "--runs")) runs = true;
     else if (!std::strcmp(argv[i], "--test") && i + 1 < argc) name = argv[++i];
     else if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) seed = std::strtoull(argv[++i], nullptr, 0), have_seed = true;
     else if (argv[i][0] != '+') {
@@ -101,6 +115,11 @@ int main(int argc, char** argv) {
     for (auto& t : hld_tests()) std::printf("%s\n", t.name);
     return 0;
   }
+  if (runs) {
+    for (auto& t : hld_tests())
+      for (uint64_t s : t.seeds) std::printf("%s %llu\n", t.name, (unsigned long long)s);
+    return 0;
+  }
 
   int passed = 0, failed = 0;
   for (auto& t : hld_tests()) {
@@ -111,15 +130,13 @@ int main(int argc, char** argv) {
       (run_one(t, seed) ? passed : failed)++;
     }
   }
-  if (all) {
-    int missing = 0;
-    for (const char* point : kCoverPoints) {
-      std::printf("    cover %-45s %lld\n", point, (long long)g_covers[point]);
-      if (g_covers[point] == 0) missing++;
+  if (passed + failed > 0) {
+    int missing = print_covers();
+    if (all) {
+      std::printf("%s coverage points=%d missing=%d\n", missing ? "FAIL" : "PASS", int(sizeof(kCoverPoints) / sizeof(kCoverPoints[0])),
+                  missing);
+      (missing ? failed : passed)++;
     }
-    std::printf("%s coverage points=%d missing=%d\n", missing ? "FAIL" : "PASS", int(sizeof(kCoverPoints) / sizeof(kCoverPoints[0])),
-                missing);
-    (missing ? failed : passed)++;
   }
   if (passed + failed == 0) {
     std::printf("hld_tb: no test named '%s'\n", name.c_str());

@@ -218,7 +218,65 @@ struct RwReg {
   uint32_t addr;
   uint32_t mask;
   int sign_bits;
+  uint32_t limit = 0xFFFFFFFFu;
 };
+
+// engine registers with their reset values and the bits compared
+struct EngineReg {
+  uint32_t addr;
+  uint32_t value;
+  uint32_t mask;
+};
+
+std::vector<EngineReg> engine_reset_values() {
+  std::vector<EngineReg> v = {
+      {HLD_ENG_SLOT_LEN, 180000, 0xFFFFFFFFu}, {HLD_ENG_SETTLE, 256, 0xFFFFFFFFu},     {HLD_ENG_OBS_OFFSET, 64, 0xFFFFFFFFu},
+      {HLD_ENG_NUM_BASIS, 0, 0xFFFFFFFFu},     {HLD_ENG_MU, 0x8000, 0xFFFFFFFFu},     {HLD_ENG_LAMBDA, 0, 0xFFFFFFFFu},
+      {HLD_ENG_FAULT_LIMIT, 4, 0xFFFFFFFFu},   {HLD_ENG_NMSE_MARGIN, 0x300, 0xFFFFFFFFu}, {HLD_ENG_NMSE_CEILING, 0xF600, 0xFFFF},
+      {HLD_ENG_OBS_POWER_MIN, 0x100, 0xFFFFFFFFu}, {HLD_ENG_SAT_LIMIT, 8, 0xFFFFFFFFu}, {HLD_ENG_CORR_MIN, 0x4000, 0xFFFFFFFFu},
+      {HLD_ENG_TX_POWER_MIN, 0x40, 0xFFFFFFFFu}, {HLD_ENG_STATUS, 0, 0xFFFFFFFFu}};
+  for (uint32_t j = 0; j < HLD_MAX_BASIS; j++) v.push_back({HLD_ENG_BASIS(j), 0, 0xFFFFFFFFu});
+  for (uint32_t t = 0; t < 8; t++) v.push_back({HLD_ENG_TERM_CFG(t), 0, 0xFFFFFFFFu});
+  for (uint32_t p = 0; p < HLD_NUM_PATHS; p++) {
+    for (auto r : std::vector<EngineReg>{{HLD_MODE(p), 0, 0xFFFFFFFFu},         {HLD_JOB_PERIOD(p), 4, 0xFFFFFFFFu},
+                                         {HLD_JOB_DEADLINE(p), 4, 0xFFFFFFFFu}, {HLD_JOB_PHASE(p), p, 0xFFFFFFFFu},
+                                         {HLD_JOB_STATUS(p), 0, 0xFFFFFFFFu},   {HLD_FAULT_COUNT(p), 0, 0xFFFFFFFFu},
+                                         {HLD_MISS_COUNT(p), 0, 0xFFFFFFFFu},   {HLD_MIN_SLACK(p), 0x7F, 0xFF},
+                                         {HLD_LAST_NMSE(p), 0, 0xFFFFFFFFu},    {HLD_CAPTURE_INDEX(p), 0, 0xFFFFFFFFu},
+                                         {HLD_QUARANTINE_CLEAR(p), 0, 0xFFFFFFFFu}, {HLD_GAIN_REF(p), 0x8000, 0xFFFFFFFFu},
+                                         {HLD_COMPLETE_COUNT(p), 0, 0xFFFFFFFFu}})
+      v.push_back(r);
+  }
+  return v;
+}
+
+// engine RW fields. Values above a field's stated range are not written,
+// because the specification does not say what they do. MODE stays OFF here.
+std::vector<RwReg> engine_rw_registers() {
+  std::vector<RwReg> v = {{HLD_ENG_SLOT_LEN, 0xFFFFF, 0, 0xFFFFF},   {HLD_ENG_SETTLE, 0xFFF, 0, 2048},
+                          {HLD_ENG_OBS_OFFSET, 0xFFF, 0, 2048},      {HLD_ENG_NUM_BASIS, 0x3F, 0, 32},
+                          {HLD_ENG_MU, 0xFFFF, 0},                   {HLD_ENG_LAMBDA, 0xFFFF, 0},
+                          {HLD_ENG_FAULT_LIMIT, 0xFF, 0},            {HLD_ENG_NMSE_MARGIN, 0xFFFF, 0},
+                          {HLD_ENG_OBS_POWER_MIN, 0xFFFF, 0},        {HLD_ENG_SAT_LIMIT, 0x3FF, 0},
+                          {HLD_ENG_CORR_MIN, 0xFFFF, 0},             {HLD_ENG_TX_POWER_MIN, 0xFFFF, 0}};
+  for (uint32_t j = 0; j < HLD_MAX_BASIS; j++) v.push_back({HLD_ENG_BASIS(j), 0x3F, 0});
+  for (uint32_t t = 0; t < 8; t++) v.push_back({HLD_ENG_TERM_CFG(t), 0x1E, 0});
+  for (uint32_t p = 0; p < HLD_NUM_PATHS; p++) {
+    v.push_back({HLD_JOB_PERIOD(p), 0xFF, 0});
+    v.push_back({HLD_JOB_DEADLINE(p), 0xFF, 0});
+    v.push_back({HLD_JOB_PHASE(p), 0xFF, 0});
+    v.push_back({HLD_GAIN_REF(p), 0xFFFF, 0});
+  }
+  return v;
+}
+
+// data for an RW field that stays inside its stated range
+uint32_t rw_data(const RwReg& r, uint32_t data) {
+  if (r.limit == 0xFFFFFFFFu) return data;
+  uint32_t v = data & r.mask;
+  if (v > r.limit) v %= r.limit + 1;
+  return v == 0 && r.addr == HLD_ENG_SLOT_LEN ? 1000 : v;
+}
 
 std::vector<RwReg> rw_registers(int p) {
   std::vector<RwReg> v = {{HLD_BOUNDARY_PERIOD(p), 0xFFFFFF, 0}, {HLD_BOUNDARY_OFFSET(p), 0xFFFFFF, 0},
@@ -242,11 +300,31 @@ uint32_t rw_expect(const RwReg& r, uint32_t data) {
 
 // addresses next to mapped registers that the map leaves unmapped
 std::vector<uint32_t> unmapped_addresses() {
-  std::vector<uint32_t> v = {HLD_CTRL + 4,         HLD_IRQ_RAW + 4,       HLD_ENG_SLOT_LEN - 4,  HLD_ENG_SLOT_LEN,
-                             HLD_ENG_STATUS,       HLD_ENG_BASIS(31),     HLD_MODE(0),           HLD_GAIN_REF(3),
-                             HLD_COEF_STORE(0, 0), HLD_COEF_STORE(3, 31), HLD_PATH_BASE(0) - 4,  HLD_PATH_BASE(4),
-                             HLD_NE_WINDOW(0) - 4, HLD_NE_WINDOW(0),      HLD_NE_WINDOW(559),    HLD_SOLVE_WINDOW(0),
-                             HLD_SOLVE_WINDOW(31), 0xFFFCu};
+  std::vector<uint32_t> v = {HLD_CTRL + 4,
+                             HLD_IRQ_RAW + 4,
+                             HLD_ENG_SLOT_LEN - 4,
+                             HLD_ENG_SLOT_INDEX + 4,
+                             HLD_ENG_TERM_CFG(0) - 4,
+                             HLD_ENG_TERM_CFG(7) + 4,
+                             HLD_ENG_BASIS(0) - 4,
+                             HLD_COMPLETE_COUNT(0) + 4,
+                             HLD_COMPLETE_COUNT(3) + 4,
+                             HLD_ENG_PATH_BASE(3) + 0x3C,
+                             HLD_COEF_STORE(0, 0) - 4,
+                             HLD_COEF_STORE(3, 31) + 8,
+                             HLD_PATH_BASE(0) - 4,
+                             HLD_PATH_BASE(4),
+                             HLD_NE_WINDOW(0) - 4,
+                             HLD_NE_WINDOW(0) + 12,
+                             HLD_NE_WINDOW(559) + 12,
+                             HLD_NE_WINDOW(560),
+                             HLD_SOLVE_WINDOW(0) - 4,
+                             HLD_SOLVE_WINDOW(31) + 8,
+                             HLD_GOOD_WINDOW(0, 0) - 4,
+                             HLD_GOOD_WINDOW(3, 31) + 8,
+                             0xBFFCu,
+                             0xC000u,
+                             0xFFFCu};
   for (int p = 0; p < kPaths; p++) {
     for (uint32_t a : {HLD_CFR2_CLIP_COUNT(p) + 4, HLD_CFR_THRESH1(p) - 4, HLD_CFR_COMMIT(p) + 4,
                        HLD_CAR_WEIGHT(p, 0) + 4, HLD_CAR_WEIGHT(p, 1) + 4, HLD_CAR_WEIGHT(p, 1) + 8,
@@ -265,6 +343,12 @@ void check_reset_values(HldEnv& env, const std::string& when) {
     env.check(resp == HLD_RESP_OKAY && v == r.value, when + ": " + hld_hex(r.addr) + " reads " + hld_hex(v) + " resp " +
                                                          num(resp) + ", reset value " + hld_hex(r.value));
   }
+  for (auto& r : engine_reset_values()) {
+    uint32_t v = 0;
+    uint32_t resp = env.read(r.addr, &v);
+    env.check(resp == HLD_RESP_OKAY && (v & r.mask) == r.value, when + ": " + hld_hex(r.addr) + " reads " + hld_hex(v) +
+                                                                    " resp " + num(resp) + ", reset value " + hld_hex(r.value));
+  }
 }
 
 // ============================================================================
@@ -281,6 +365,12 @@ void test_reg_reset(HldEnv& env) {
     for (auto& r : rw_registers(p)) env.wr_ok(r.addr, env.rng.u32() | 1);
     env.wr_ok(HLD_PATH_CTRL(p), HLD_PATH_CTRL_RESET);
   }
+  for (auto& r : engine_rw_registers()) env.wr_ok(r.addr, rw_data(r, env.rng.u32() | 1));
+  for (int p = 0; p < kPaths; p++)
+    for (uint32_t j = 0; j < HLD_MAX_BASIS; j++) {
+      env.wr_ok(HLD_COEF_STORE(p, j), uint32_t(int32_t(env.rng.u32() << 8) >> 8));
+      env.wr_ok(HLD_COEF_STORE(p, j) + 4, uint32_t(int32_t(env.rng.u32() << 8) >> 8));
+    }
   env.wr_ok(HLD_IRQ_ENABLE, HLD_IRQ_ALL_MASK);
   env.wr_ok(HLD_CTRL, HLD_CTRL_ENGINE_RESET);
   settle(env);
@@ -299,7 +389,7 @@ void test_reg_reset(HldEnv& env) {
   env.check(env.rd(HLD_BOUNDARY_OFFSET(1)) == 7, "write in the first clock after rst_n lost");
   env.wr_ok(HLD_BOUNDARY_OFFSET(1), 0);
   check_reset_values(env, "after rst_n with registers written");
-  env.note("registers checked: " + num(int64_t(reset_values().size())) + " per pass");
+  env.note("registers checked: " + num(int64_t(reset_values().size() + engine_reset_values().size())) + " per pass");
 }
 
 void test_reg_access(HldEnv& env) {
@@ -867,6 +957,98 @@ void test_reset_swap_armed(HldEnv& env) {
 }
 
 // ============================================================================
+// Engine register map
+// ============================================================================
+void test_eng_regs(HldEnv& env) {
+  env.axi_timing.max_delay = 4;
+  env.axi_timing.bready = 0.5;
+  env.axi_timing.rready = 0.5;
+  int checked = 0;
+  for (auto& r : engine_rw_registers()) {
+    for (uint32_t data : {0xFFFFFFFFu, 0u, env.rng.u32(), env.rng.u32()}) {
+      uint32_t d = rw_data(r, data);
+      env.wr_ok(r.addr, d);
+      uint32_t v = env.rd(r.addr);
+      env.check(v == (d & r.mask), hld_hex(r.addr) + " written " + hld_hex(d) + " reads " + hld_hex(v) + ", expected " +
+                                       hld_hex(d & r.mask));
+      checked++;
+    }
+  }
+  // the signed ceiling may read back sign-extended
+  env.wr_ok(HLD_ENG_NMSE_CEILING, 0xFFFF8123u);
+  env.check((env.rd(HLD_ENG_NMSE_CEILING) & 0xFFFF) == 0x8123, "ENG_NMSE_CEILING field lost");
+  env.wr_ok(HLD_ENG_NMSE_CEILING, 0xF600);
+  env.wr_ok(HLD_ENG_SLOT_LEN, 180000);
+  for (int p = 0; p < kPaths; p++) {
+    env.wr_ok(HLD_MODE(p), 0);
+    env.check(env.rd(HLD_MODE(p)) == 0, "MODE reads back");
+    for (uint32_t j : {0u, 31u}) {
+      uint32_t data = env.rng.u32();
+      env.wr_ok(HLD_COEF_STORE(p, j), data);
+      uint32_t v = env.rd(HLD_COEF_STORE(p, j));
+      env.check((v & 0xFFFFFF) == (data & 0xFFFFFF), "coefficient store " + hld_hex(HLD_COEF_STORE(p, j)) + " reads " + hld_hex(v));
+    }
+  }
+
+  // engine status, counters and windows refuse writes, windows read OKAY
+  for (uint32_t a : {HLD_ENG_STATUS, HLD_ENG_SLOT_INDEX, HLD_JOB_STATUS(1), HLD_MIN_SLACK(2), HLD_LAST_NMSE(3),
+                     HLD_CAPTURE_INDEX(0), HLD_NE_WINDOW(0), HLD_NE_WINDOW(559) + 8, HLD_SOLVE_WINDOW(31) + 4,
+                     HLD_GOOD_WINDOW(2, 5)}) {
+    env.check(env.write(a, 0xFFFFFFFFu) == HLD_RESP_SLVERR, "write to RO " + hld_hex(a) + " not refused");
+    uint32_t v;
+    env.check(env.read(a, &v) == HLD_RESP_OKAY, "read of " + hld_hex(a) + " refused");
+    checked += 2;
+  }
+  env.check(env.rd(HLD_QUARANTINE_CLEAR(1)) == 0, "QUARANTINE_CLEAR does not read 0");
+  for (uint32_t a : {HLD_FAULT_COUNT(0), HLD_MISS_COUNT(1), HLD_COMPLETE_COUNT(2)}) {
+    env.wr_ok(a, 0xFFFFFFFFu);
+    env.check(env.rd(a) == 0, "counter " + hld_hex(a) + " after a clear");
+  }
+
+
+  // coefficient store: values inside the signed 24-bit range, then words with
+  // bits above it, which are reserved
+  int refused_clean = 0, refused_wide = 0, wrong = 0;
+  for (int p = 0; p < kPaths; p++)
+    for (uint32_t j = 0; j < HLD_MAX_BASIS; j++)
+      for (uint32_t part = 0; part < 2; part++) {
+        uint32_t a = HLD_COEF_STORE(p, j) + 4 * part;
+        uint32_t clean = uint32_t(int32_t(env.rng.u32() << 8) >> 8);
+        if (env.write(a, clean) != HLD_RESP_OKAY) refused_clean++;
+        else if ((env.rd(a) & 0xFFFFFF) != (clean & 0xFFFFFF)) wrong++;
+        uint32_t wide = (clean & 0xFFFFFF) | (env.rng.u32() & 0xFF000000u);
+        if (env.write(a, wide) != HLD_RESP_OKAY) refused_wide++;
+        else if ((env.rd(a) & 0xFFFFFF) != (clean & 0xFFFFFF)) wrong++;
+        checked += 4;
+      }
+  // store writes do not depend on the basis count
+  for (uint32_t count : {4u, 32u}) {
+    env.wr_ok(HLD_ENG_NUM_BASIS, count);
+    int refused_low = 0, refused_high = 0;
+    for (uint32_t j = 0; j < HLD_MAX_BASIS; j++)
+      for (uint32_t part = 0; part < 2; part++)
+        if (env.write(HLD_COEF_STORE(2, j) + 4 * part, j) != HLD_RESP_OKAY) (j < count ? refused_low : refused_high)++;
+    env.check(refused_low + refused_high == 0, "ENG_NUM_BASIS " + num(count) + ": store writes refused below it " +
+                                                   num(refused_low) + ", above it " + num(refused_high));
+  }
+
+  // the store keeps its ownership rule while the engine is held in reset
+  env.wr_ok(HLD_CTRL, HLD_CTRL_ENGINE_RESET);
+  int refused_reset = 0;
+  for (uint32_t j = 0; j < HLD_MAX_BASIS; j++)
+    for (uint32_t part = 0; part < 2; part++)
+      if (env.write(HLD_COEF_STORE(1, j) + 4 * part, j + part) != HLD_RESP_OKAY) refused_reset++;
+  env.wr_ok(HLD_CTRL, 0);
+  env.check(refused_reset == 0, num(refused_reset) + " of 64 coefficient store writes refused in the engine reset");
+  env.check(refused_clean == 0, num(refused_clean) + " coefficient store writes of 24-bit values refused in OFF");
+  env.check(refused_wide == 0, num(refused_wide) + " coefficient store writes with reserved upper bits refused in OFF");
+  env.check(wrong == 0, num(wrong) + " coefficient store words read back wrong");
+  env.note("accesses checked: " + num(checked) + ", coefficient writes refused " + num(refused_clean) + " clean, " +
+           num(refused_wide) + " with upper bits");
+  for (int q = 0; q < kPaths; q++) drain(env, q);
+}
+
+// ============================================================================
 // Isolation and observation port
 // ============================================================================
 void test_isolation(HldEnv& env) {
@@ -905,27 +1087,31 @@ void test_obs(HldEnv& env) {
     env.run(env.rng.range(5, 200));
   }
 
-  // engine registers and windows answer SLVERR in this release
-  std::vector<uint32_t> engine = {HLD_ENG_SLOT_LEN,      HLD_ENG_SETTLE,      HLD_ENG_OBS_OFFSET,  HLD_ENG_NUM_BASIS,
-                                  HLD_ENG_MU,            HLD_ENG_LAMBDA,      HLD_ENG_FAULT_LIMIT, HLD_ENG_NMSE_MARGIN,
-                                  HLD_ENG_NMSE_CEILING,  HLD_ENG_OBS_POWER_MIN, HLD_ENG_SAT_LIMIT, HLD_ENG_CORR_MIN,
-                                  HLD_ENG_TX_POWER_MIN,  HLD_ENG_STATUS,      HLD_ENG_SLOT_INDEX,  HLD_ENG_BASIS(0),
-                                  HLD_ENG_BASIS(31),     HLD_NE_WINDOW(0),    HLD_NE_WINDOW(559),  HLD_SOLVE_WINDOW(31)};
-  for (int p = 0; p < kPaths; p++)
-    for (uint32_t a : {HLD_MODE(p), HLD_JOB_PERIOD(p), HLD_JOB_DEADLINE(p), HLD_JOB_PHASE(p), HLD_JOB_STATUS(p),
-                       HLD_FAULT_COUNT(p), HLD_MISS_COUNT(p), HLD_MIN_SLACK(p), HLD_LAST_NMSE(p), HLD_CAPTURE_INDEX(p),
-                       HLD_QUARANTINE_CLEAR(p), HLD_GAIN_REF(p), HLD_COMPLETE_COUNT(p), HLD_COEF_STORE(p, 0)})
-      engine.push_back(a);
-  for (uint32_t a : engine) {
-    uint32_t v;
-    env.check(env.read(a, &v) == HLD_RESP_SLVERR, "engine read " + hld_hex(a) + " not refused");
-    env.check(env.write(a, 1) == HLD_RESP_SLVERR, "engine write " + hld_hex(a) + " not refused");
+  // slot counter restarts with every engine reset
+  env.wr_ok(HLD_ENG_SLOT_LEN, 1000);
+  env.wr_ok(HLD_CTRL, HLD_CTRL_ENGINE_RESET);
+  env.run(50);
+  env.check(env.rd(HLD_ENG_SLOT_INDEX) == 0, "ENG_SLOT_INDEX not 0 in the engine reset");
+  auto release = env.post_write(HLD_CTRL, 0);
+  env.wait(release);
+  env.run(3500 - (env.now() - release->perform));
+  uint32_t slot = env.rd(HLD_ENG_SLOT_INDEX);
+  env.check(slot == 3, "ENG_SLOT_INDEX 3,500 clocks after the engine reset reads " + num(slot) + ", expected 3");
+
+  // every engine register at its reset value and the switch idle
+  env.wr_ok(HLD_ENG_SLOT_LEN, 180000);
+  int engine = 0;
+  for (auto& r : engine_reset_values()) {
+    uint32_t v = 0;
+    uint32_t resp = env.read(r.addr, &v);
+    env.check(resp == HLD_RESP_OKAY && (v & r.mask) == (r.addr == HLD_ENG_SLOT_LEN ? 180000 : r.value),
+              hld_hex(r.addr) + " reads " + hld_hex(v));
+    engine++;
   }
   for (int p = 0; p < kPaths; p++)
     env.check((env.rd(HLD_PATH_STATUS(p)) >> HLD_PATH_STATUS_MODE_REQ_SHIFT & 0xF) == 0, "mode fields not OFF");
   for (int q = 0; q < kPaths; q++) drain(env, q);
-  env.note("observation port checked in " + num(env.obs_checked) + " clocks, engine addresses " +
-           num(int64_t(engine.size())));
+  env.note("observation port checked in " + num(env.obs_checked) + " clocks, engine registers " + num(engine));
 }
 
 // ============================================================================
@@ -1216,7 +1402,7 @@ bool read_case(HldEnv& env, const std::string& dir, std::vector<std::pair<std::s
 }
 
 void run_targets(HldEnv& env, const std::string& name) {
-  std::string root = "build/tb/waves";
+  std::string root = hld_build_dir() + "/waves";
   std::string dir = root + "/" + name;
   std::string log = root + "/" + name + ".gen.log";
   std::string gen = "mkdir -p " + root + " && python3 dv/scripts/gen_waves.py " + root + " --case " + name +
@@ -1315,8 +1501,14 @@ void test_papr_evm_wide(HldEnv& env) { run_targets(env, "nr100q256_nr40qpsk"); }
 // ============================================================================
 // Test list
 // ============================================================================
+std::string hld_build_dir() {
+  const char* dir = std::getenv("HLD_TB_BUILD");
+  return dir && *dir ? dir : "build/tb";
+}
+
 const std::vector<HldTestInfo>& hld_tests() {
-  static const std::vector<HldTestInfo> tests = {
+  static const std::vector<HldTestInfo> tests = [] {
+    std::vector<HldTestInfo> list = {
       {"reg_reset",         test_reg_reset,         false, true,  {1, 2},  400000},
       {"reg_access",        test_reg_access,        false, true,  {1},     400000},
       {"reg_counters",      test_reg_counters,      false, true,  {1, 2},  200000},
@@ -1338,6 +1530,10 @@ const std::vector<HldTestInfo>& hld_tests() {
       {"cfr_retune",        test_cfr_retune,        true,  false, {1, 2},  100000},
       {"papr_evm_narrow",   test_papr_evm_narrow,   true,  false, {1},     200000},
       {"papr_evm_wide",     test_papr_evm_wide,     true,  false, {1},     200000},
-  };
+      {"eng_regs",          test_eng_regs,          false, true,  {1},     400000},
+    };
+    hld_add_engine_tests(&list);
+    return list;
+  }();
   return tests;
 }

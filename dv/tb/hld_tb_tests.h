@@ -6,6 +6,7 @@
 #define HLD_TB_TESTS_H
 
 #include <cstdint>
+#include <string>
 #include <vector>
 
 #include "hld_tb_env.h"
@@ -20,5 +21,11 @@ struct HldTestInfo {
 };
 
 const std::vector<HldTestInfo>& hld_tests();
+
+// folder of the build, where the tests write their files
+std::string hld_build_dir();
+
+// engine tests, appended to the list
+void hld_add_engine_tests(std::vector<HldTestInfo>* list);
 
 #endif

@@ -6,6 +6,7 @@
 #define HLD_TB_TYPES_H
 
 #include <cstdint>
+#include <string>
 
 // The transaction-level model provides the port structs. Without it the
 // testbench declares the same structs so the linear-path reference still
@@ -58,10 +59,67 @@ class HldModelRef : public HldPathRef {
   bool reg_write(uint32_t offset, uint32_t data) override { return model.reg_write(offset, data); }
   bool reg_read(uint32_t offset, uint32_t* data) const override { return model.reg_read(offset, data); }
   void clock(const HldPathPortsIn& in) override { model.clock(in); }
+  HldTxPathModel* path_model() { return &model; }
 
  private:
   HldTxPathModel model;
 };
 #endif
+
+// ----------------------------------------------------------------------------
+// Engine reference interface
+// ----------------------------------------------------------------------------
+struct HldObsPortsIn {
+  bool tvalid;
+  HldIq s0;
+  HldIq s1;
+};
+
+struct HldEngineRead {
+  bool ok = false;
+  uint32_t data = 0;
+  // a second value the design may return where the specification allows two
+  bool have_alternative = false;
+  uint32_t alternative = 0;
+  // the content is not defined yet, any data with OKAY is accepted
+  bool any = false;
+};
+
+class HldEngineRef {
+ public:
+  virtual ~HldEngineRef() {}
+  virtual const char* name() const = 0;
+  virtual void rst() = 0;
+  virtual bool obs_tready() const = 0;
+  virtual uint32_t obs_path_sel() const = 0;
+
+  // engine registers and windows, 0x0100 - 0x0FFF and 0x8000 - 0xBFFF
+  virtual bool reg_write(uint32_t addr, uint32_t data) = 0;
+  virtual HldEngineRead reg_read(uint32_t addr) const = 0;
+
+  // CTRL.ENGINE_RESET as the register holds it from the next clock
+  virtual void set_engine_reset(bool held) = 0;
+
+  // JOB_FAULT, QUARANTINE and DEADLINE_MISS flags raised in the last clock
+  virtual uint32_t irq_events() const = 0;
+  virtual void clock(const HldObsPortsIn& in) = 0;
+
+  // false once the reference meets a case it cannot predict
+  virtual bool exact() const { return true; }
+
+  // read bits of addr that carry no defined value
+  virtual uint32_t ignored_bits(uint32_t addr) const { return 0; }
+
+  // false while obs_path_sel may still move after a slot boundary
+  virtual bool obs_path_sel_settled() const { return true; }
+
+  // capture start of the design, taken from its CAPTURE_INDEX
+  virtual int capture_path_waiting() const { return -1; }
+  virtual void capture_started(uint32_t capture_index) {}
+  virtual int64_t clock_in_slot() const { return -1; }
+
+  // first inconsistency the reference found, empty while there is none
+  virtual std::string reference_error() const { return std::string(); }
+};
 
 #endif

@@ -1,0 +1,742 @@
+// ============================================================================
+// engine_selftest.cpp : adaptation engine model checks and closed loop
+// ============================================================================
+
+#include <cmath>
+#include <complex>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "hld_engine_double.h"
+#include "hld_engine_model.h"
+#include "hld_pa_model.h"
+#include "hld_tx_model.h"
+
+namespace {
+
+int g_passed = 0;
+int g_failed = 0;
+
+void check(bool condition, const std::string& what) {
+  if (condition) {
+    g_passed++;
+  } else {
+    g_failed++;
+    std::printf("FAIL %s\n", what.c_str());
+  }
+}
+
+std::string fmt(const char* format, double a = 0, double b = 0, double c = 0) {
+  char text[256];
+  std::snprintf(text, sizeof(text), format, a, b, c);
+  return text;
+}
+
+// ----------------------------------------------------------------------------
+// Register offsets
+// ----------------------------------------------------------------------------
+const uint32_t kSlotLen      = 0x0100;
+const uint32_t kSettle       = 0x0104;
+const uint32_t kObsOffset    = 0x0108;
+const uint32_t kNumBasis     = 0x010C;
+const uint32_t kLambda       = 0x0114;
+const uint32_t kFaultLimit   = 0x0118;
+const uint32_t kBasis        = 0x0180;
+const uint32_t kTermCfg      = 0x0140;
+const uint32_t kCoefStore    = 0x0400;
+
+uint32_t path_reg(int p, uint32_t offset) { return 0x0200 + 0x40 * p + offset; }
+const uint32_t kMode         = 0x00;
+const uint32_t kJobPeriod    = 0x04;
+const uint32_t kJobDeadline  = 0x08;
+const uint32_t kJobPhase     = 0x0C;
+const uint32_t kJobStatus    = 0x10;
+const uint32_t kFaultCount   = 0x14;
+const uint32_t kMissCount    = 0x18;
+const uint32_t kMinSlack     = 0x1C;
+const uint32_t kLastNmse     = 0x20;
+const uint32_t kQuarClear    = 0x28;
+const uint32_t kGainRef      = 0x2C;
+const uint32_t kComplete     = 0x30;
+
+// ============================================================================
+// Bench: four path models, PAs, observation receiver and the engine
+// ============================================================================
+struct Bench {
+  HldTxPathModel path[4];
+  HldTxPathModel* ptr[4];
+  std::unique_ptr<HldEngineModel> engine;
+  std::vector<std::unique_ptr<HldPaPath>> pa;
+  HldObsReceiver receiver;
+  std::vector<std::vector<HldIq>> stimulus;
+  size_t position[4] = {0, 0, 0, 0};
+  bool feed[4] = {true, true, true, true};
+  uint64_t clocks = 0;
+  // optional record of path 0: DAC samples at full scale 1.0
+  bool record_dac = false;
+  std::vector<HldCx> dac;
+  // transmit windows of path 0 captures, in order
+  std::vector<std::vector<HldIq>> captures;
+  int capture_slot = -1;
+
+  explicit Bench(double rms = 0.2) {
+    for (int p = 0; p < 4; p++) ptr[p] = &path[p];
+    engine.reset(new HldEngineModel(ptr));
+    for (int p = 0; p < 4; p++) {
+      pa.emplace_back(new HldPaPath(hld_pa_params(p)));
+      std::vector<HldCx> noise = hld_band_noise(1 << 16, 0.12, rms, 11 + 7 * p);
+      std::vector<HldIq> samples(noise.size());
+      for (size_t n = 0; n < noise.size(); n++)
+        samples[n] = HldIq{hld_sat16(std::lround(noise[n].real() * 32768.0)),
+                           hld_sat16(std::lround(noise[n].imag() * 32768.0))};
+      stimulus.push_back(samples);
+    }
+  }
+
+  bool write(uint32_t addr, uint32_t data) {
+    bool ok = engine->reg_write(addr, data);
+    step();
+    return ok;
+  }
+
+  uint32_t read(uint32_t addr) {
+    uint32_t value = 0;
+    if (!engine->reg_read(addr, &value)) value = 0xDEADBEEF;
+    return value;
+  }
+
+  void step() {
+    for (int p = 0; p < 4; p++) {
+      HldPathPortsOut out = path[p].outputs();
+      HldPathPortsIn in;
+      in.tx_tvalid = feed[p];
+      in.tx_tdata = stimulus[p][position[p] % stimulus[p].size()];
+      in.dac_tready = true;
+      if (in.tx_tvalid && out.tx_tready) position[p]++;
+      pa[p]->clock(out.dac_tvalid, out.dac0, out.dac1);
+      if (record_dac && p == 0) {
+        dac.push_back(out.dac_tvalid ? HldCx(out.dac0.i / 32768.0, out.dac0.q / 32768.0) : HldCx(0, 0));
+        dac.push_back(out.dac_tvalid ? HldCx(out.dac1.i / 32768.0, out.dac1.q / 32768.0) : HldCx(0, 0));
+      }
+      path[p].clock(in);
+    }
+    const HldPaPath* const pas[4] = {pa[0].get(), pa[1].get(), pa[2].get(), pa[3].get()};
+    bool valid = false;
+    HldIq obs0{0, 0}, obs1{0, 0};
+    receiver.clock(engine->obs_path_sel(), pas, &valid, &obs0, &obs1);
+    engine->clock(valid, obs0, obs1);
+    const HldEngineModel::CaptureData& last = engine->last_capture();
+    if (last.slot != capture_slot) {
+      capture_slot = last.slot;
+      if (last.path == 0) captures.push_back(last.u);
+    }
+    clocks++;
+  }
+
+  void run(uint64_t count) {
+    for (uint64_t k = 0; k < count; k++) step();
+  }
+
+  void run_to_slot(uint32_t slot) {
+    while (engine->slot_index() < slot) step();
+  }
+};
+
+// ============================================================================
+// Arithmetic facts
+// ============================================================================
+void test_tables() {
+  check(hld_eng_r(0, 0) == 32768, "R[0][0]");
+  check(hld_eng_r(63, 1) == (int)std::lround(32768.0 * 63.5 / 64), "R[63][1]");
+  check(hld_eng_fd(0, 3) == 32768 && hld_eng_fd(0, 0) == 0 && hld_eng_fd(0, 7) == 0, "FD[0] is a unit tap");
+  int sum = 0;
+  for (int k = 0; k < 8; k++) sum += hld_eng_fd(16, k);
+  check(std::abs(sum - 32768) <= 4, "FD[16] sums to unity");
+  check(hld_eng_fd(16, 3) == hld_eng_fd(16, 4), "FD[16] is symmetric");
+  check(hld_eng_log(1) == 0 && hld_eng_log(2) == 256 && hld_eng_log(3) == 256 + 150, "LOG of small values");
+  check(hld_eng_log(1u << 20) == 256 * 20, "LOG of a power of two");
+  // 10 dB below: LOG difference close to 256 * log2(10)
+  int nmse = hld_eng_nmse(1000, 10000);
+  check(std::abs(nmse - (-10 * 256)) <= 8, fmt("NMSE of a tenth is -10 dB (got %.0f)", nmse));
+}
+
+// Synthetic capture: y is a scaled, rotated copy of u delayed by a known fraction
+void test_alignment() {
+  const int length = 8192;
+  std::vector<HldCx> s = hld_band_noise(length, 0.2, 0.2, 5);
+  const double delays[3] = {20.25, 33.0, 47.7};
+  for (double delay : delays) {
+    std::vector<HldCx> spectrum = s;
+    hld_fft(&spectrum, false);
+    for (int k = 0; k < length; k++) {
+      double f = (k < length / 2 ? k : k - length) / (double)length;
+      spectrum[k] *= std::polar(1.0, -2.0 * M_PI * f * delay);
+    }
+    hld_fft(&spectrum, true);
+    const HldCx gain = std::polar(0.7, 1.1);
+    std::vector<HldIq> u(kHldEngSamples), y(kHldEngSamples);
+    for (int n = 0; n < kHldEngSamples; n++) {
+      u[n] = HldIq{(int32_t)std::lround(s[n + 100].real() * 32768), (int32_t)std::lround(s[n + 100].imag() * 32768)};
+      HldCx v = gain * spectrum[n + 100];
+      y[n] = HldIq{(int32_t)std::lround(v.real() * 32768), (int32_t)std::lround(v.imag() * 32768)};
+    }
+    HldEngAlign align = hld_eng_align(u, y, 0x4000, 0, true);
+    check(align.outcome == kHldOutNone, fmt("alignment at delay %.2f succeeds", delay));
+    check(align.lag == (int)std::lround(delay), fmt("integer lag at delay %.2f (got %.0f)", delay, align.lag));
+    double measured = align.delay / 32.0;
+    check(std::fabs(measured - delay) <= 3.0 / 32.0,
+          fmt("fractional delay %.2f measured %.3f", delay, measured));
+    double g_expected = 32768.0 / 0.7;
+    check(std::fabs(align.gain_ref - g_expected) < 0.01 * g_expected,
+          fmt("latched gain %.0f expected %.0f", align.gain_ref, g_expected));
+    double phase = std::atan2((double)align.gain_im, (double)align.gain_re);
+    check(std::fabs(std::remainder(phase + 1.1, 2 * M_PI)) < 0.01, fmt("gain phase %.3f expected -1.1", phase));
+    check(align.nmse < -25 * 256, fmt("NMSE of a clean copy %.1f dB", align.nmse / 256.0));
+  }
+
+  // Uncorrelated observation
+  std::vector<HldCx> other = hld_band_noise(length, 0.2, 0.2, 77);
+  std::vector<HldIq> u(kHldEngSamples), y(kHldEngSamples);
+  for (int n = 0; n < kHldEngSamples; n++) {
+    u[n] = HldIq{(int32_t)std::lround(s[n].real() * 32768), (int32_t)std::lround(s[n].imag() * 32768)};
+    y[n] = HldIq{(int32_t)std::lround(other[n].real() * 32768), (int32_t)std::lround(other[n].imag() * 32768)};
+  }
+  check(hld_eng_align(u, y, 0x4000, 0x8000, false).outcome == kHldOutAlignment, "uncorrelated capture is an alignment fault");
+}
+
+// Small well-conditioned system against a direct double solution
+void test_solver() {
+  std::mt19937 rng(3);
+  std::normal_distribution<double> normal(0.0, 1.0);
+  const int count = 5;
+  std::vector<HldCx> truth(count);
+  for (HldCx& c : truth) c = HldCx(normal(rng), normal(rng)) * 0.3;
+
+  std::vector<std::vector<HldCx>> phi(300, std::vector<HldCx>(count));
+  std::vector<HldCx> z(300);
+  for (int n = 0; n < 300; n++) {
+    HldCx acc = 0.0;
+    for (int j = 0; j < count; j++) {
+      phi[n][j] = HldCx(std::lround(normal(rng) * 8000), std::lround(normal(rng) * 8000)) * (1.0 + j);
+      acc += phi[n][j] * truth[j];
+    }
+    z[n] = HldCx(std::lround(acc.real() + normal(rng) * 50), std::lround(acc.imag() + normal(rng) * 50));
+  }
+  HldEngNormal ne;
+  ne.count = count;
+  std::vector<HldCx> a(count * count), b(count);
+  for (int i = 0; i < count; i++) {
+    for (int j = i; j < count; j++) {
+      int64_t re = 0, im = 0;
+      for (int n = 0; n < 300; n++) {
+        HldCx v = std::conj(phi[n][i]) * phi[n][j];
+        re += (int64_t)v.real();
+        im += (int64_t)v.imag();
+      }
+      ne.a.push_back(hld_eng_bfp(re, im));
+    }
+    int64_t re = 0, im = 0;
+    for (int n = 0; n < 300; n++) {
+      HldCx v = std::conj(phi[n][i]) * z[n];
+      re += (int64_t)v.real();
+      im += (int64_t)v.imag();
+    }
+    ne.b.push_back(hld_eng_bfp(re, im));
+  }
+  for (int i = 0; i < count; i++) {
+    for (int j = i; j < count; j++) {
+      const HldEngEntry& e = ne.at(i, j);
+      HldCx v(std::ldexp((double)e.re, e.exp), std::ldexp((double)e.im, e.exp));
+      a[i * count + j] = v;
+      a[j * count + i] = std::conj(v);
+    }
+    b[i] = HldCx(std::ldexp((double)ne.b[i].re, ne.b[i].exp), std::ldexp((double)ne.b[i].im, ne.b[i].exp));
+  }
+  check(ne.at(0, 0).exp > 0, "diagonal needs a block exponent");
+
+  bool ok = false;
+  std::vector<HldCx> direct = HldEngineDouble::solve(a, b, count, 0.0, &ok);
+  HldEngSolve solve = hld_eng_solve(ne, 0);
+  check(ok && !solve.fault, "small system solves");
+  if (ok && !solve.fault) {
+    double err = 0.0, ref = 0.0;
+    for (int j = 0; j < count; j++) {
+      HldCx got(solve.cn[j].re / 65536.0, solve.cn[j].im / 65536.0);
+      err += std::norm(got - direct[j]);
+      ref += std::norm(direct[j]);
+    }
+    double rel = std::sqrt(err / ref);
+    // 24-bit result at scale 2^-16 for values near 0.3: rounding alone gives about 2e-5
+    check(rel < 1e-4, fmt("fixed solve against double, relative error %.2e", rel));
+  }
+
+  // Regularization moves the solution towards zero
+  HldEngSolve damped = hld_eng_solve(ne, 65535);
+  double plain = 0.0, shrunk = 0.0;
+  for (int j = 0; j < count && !damped.fault && !solve.fault; j++) {
+    plain += std::hypot(solve.cn[j].re, solve.cn[j].im);
+    shrunk += std::hypot(damped.cn[j].re, damped.cn[j].im);
+  }
+  check(!damped.fault && shrunk < 0.75 * plain, "unit lambda halves the solution scale roughly");
+
+  // Zero diagonal
+  HldEngNormal broken = ne;
+  broken.a[0] = HldEngEntry();
+  check(hld_eng_solve(broken, 0).fault, "zero diagonal is a solver fault");
+}
+
+// Conversion range faults and the filled bins above Hr
+void test_conversion() {
+  HldEngBasis basis;
+  basis.count = 3;
+  basis.term[0] = 0;
+  basis.power[0] = 0;
+  basis.term[1] = 0;
+  basis.power[1] = 2;
+  basis.term[2] = 2;
+  basis.power[2] = 7;
+  uint32_t term_cfg[8] = {0, 2, 0x1E, 0, 0, 0, 0, 0};
+  HldEngCoef cn[32];
+  cn[0] = HldEngCoef{65536, 0};
+  cn[1] = HldEngCoef{-20000, 3000};
+  cn[2] = HldEngCoef{4000000, -4000000};
+
+  HldEngTables tables;
+  check(!hld_eng_convert(cn, basis, term_cfg, 63, &tables), "large power-7 coefficient faults at Hr 63");
+  bool ok = hld_eng_convert(cn, basis, term_cfg, 20, &tables);
+  check(ok, "the same vector converts with Hr 20");
+  bool filled = true;
+  for (int t = 0; t < 8; t++)
+    for (int i = 21; i < 64; i++)
+      filled &= tables.lut_re[t][i] == tables.lut_re[t][20] && tables.lut_im[t][i] == tables.lut_im[t][20];
+  check(filled, "bins above Hr repeat bin Hr");
+  int64_t expected = ((int64_t)65536 * 32768 + (int64_t)-20000 * hld_eng_r(5, 2) + (1 << 14)) >> 15;
+  check(tables.lut_re[0][5] == expected, "LUT entry from its formula");
+  check(tables.term_cfg[0] == 1 && tables.term_cfg[1] == 2 && tables.term_cfg[2] == 0x1F,
+        "term enables follow the basis table");
+}
+
+// ============================================================================
+// Register map
+// ============================================================================
+void test_register_map() {
+  Bench bench;
+  bool written = true;
+  for (int j = 0; j < kHldEngMaxBasis; j++) written &= bench.write(kBasis + 4 * j, (uint32_t)(j + 1) & 0x3F);
+  for (int t = 0; t < kHldDpdTerms; t++) written &= bench.write(kTermCfg + 4 * t, (uint32_t)(2 * t + 2) & 0x1E);
+  check(written, "every ENG_BASIS and ENG_TERM_CFG write accepted");
+  bool basis_ok = true, term_ok = true;
+  for (int j = 0; j < kHldEngMaxBasis; j++) basis_ok &= bench.read(kBasis + 4 * j) == ((uint32_t)(j + 1) & 0x3F);
+  for (int t = 0; t < kHldDpdTerms; t++) term_ok &= bench.read(kTermCfg + 4 * t) == ((uint32_t)(2 * t + 2) & 0x1E);
+  check(basis_ok, "ENG_BASIS[0..31] read back apart from ENG_TERM_CFG");
+  check(term_ok, "ENG_TERM_CFG[0..7] read back apart from ENG_BASIS");
+
+  // Signed fields
+  check(bench.read(0x0120) == 0xFFFFF600u, "ENG_NMSE_CEILING reset value reads sign-extended");
+  bench.write(0x0120, 0x12345);
+  check(bench.read(0x0120) == 0x2345u, "positive ENG_NMSE_CEILING reads as written");
+  check(bench.read(path_reg(0, kMinSlack)) == 0x7Fu, "MIN_SLACK reset value");
+  bench.write(kCoefStore + 4, 0x00800000);
+  check(bench.read(kCoefStore + 4) == 0xFF800000u, "coefficient store reads sign-extended");
+}
+
+// ============================================================================
+// Scheduling
+// ============================================================================
+void setup_monitor(Bench& bench, uint32_t slot_len) {
+  bench.write(kSlotLen, slot_len);
+  bench.write(kSettle, 16);
+  bench.write(kObsOffset, 16);
+  bench.write(kFaultLimit, 255);
+}
+
+void test_default_schedule() {
+  Bench bench;
+  for (int p = 0; p < 4; p++) bench.feed[p] = false;
+  setup_monitor(bench, 3000);
+  for (int p = 0; p < 4; p++) bench.write(path_reg(p, kMode), 1);
+  bench.run_to_slot(1);
+  uint32_t first = 0;
+  bool sel_ok = true;
+  int last_sel_slot = -1;
+  while (bench.engine->slot_index() < 14) {
+    uint32_t slot = bench.engine->slot_index();
+    if ((int)slot != last_sel_slot && slot >= 2) {
+      last_sel_slot = (int)slot;
+      sel_ok &= bench.engine->obs_path_sel() == (slot % 4);
+    }
+    bench.step();
+  }
+  check(sel_ok, "obs_path_sel follows the default phases");
+  std::vector<int> order;
+  for (const auto& job : bench.engine->jobs())
+    if (job.slot >= 2 && job.slot < 14) {
+      order.push_back(job.path);
+      check(job.path == job.slot % 4, fmt("job of path %.0f dispatched in slot %.0f", job.path, job.slot));
+      check(job.outcome == kHldOutCaptureGap, "an idle path ends its capture with a gap fault");
+    }
+  check(order.size() == 12, fmt("twelve jobs in twelve slots (got %.0f)", order.size()));
+  for (int p = 0; p < 4; p++) check(bench.read(path_reg(p, kMissCount)) == 0, "no misses with default phases");
+  first = bench.read(path_reg(0, kFaultCount));
+  check(first >= 3, "gap faults counted");
+  check((bench.read(path_reg(0, kJobStatus)) & 15) == kHldOutCaptureGap, "JOB_STATUS outcome is capture gap");
+}
+
+void test_edf() {
+  // Ties go to the lowest path, and the last path runs out of slack
+  {
+    Bench bench;
+    for (int p = 0; p < 4; p++) bench.feed[p] = false;
+    setup_monitor(bench, 2000);
+    for (int p = 0; p < 4; p++) bench.write(path_reg(p, kJobPhase), 10);
+    for (int p = 0; p < 4; p++) bench.write(path_reg(p, kMode), 1);
+    bench.run_to_slot(17);
+    bench.run(100);
+    std::vector<int> order;
+    for (const auto& job : bench.engine->jobs())
+      if (job.slot >= 10) order.push_back(job.path);
+    check(order == std::vector<int>({0, 1, 2, 0, 1, 2}), "EDF tie order 0, 1, 2 and path 3 dropped");
+    check(bench.read(path_reg(3, kMissCount)) == 2, fmt("two misses of path 3 (got %.0f)", bench.read(path_reg(3, kMissCount))));
+    check(bench.read(path_reg(0, kMinSlack)) == 2 && bench.read(path_reg(1, kMinSlack)) == 1 &&
+              bench.read(path_reg(2, kMinSlack)) == 0 && bench.read(path_reg(3, kMinSlack)) == 0xFFFFFFFFu,
+          "MIN_SLACK 2, 1, 0, -1");
+    check((bench.read(path_reg(3, kJobStatus)) & 15) == kHldOutDropped, "dropped outcome");
+  }
+  // Earliest deadline first
+  {
+    Bench bench;
+    for (int p = 0; p < 4; p++) bench.feed[p] = false;
+    setup_monitor(bench, 2000);
+    const uint32_t deadline[4] = {5, 4, 4, 3};
+    for (int p = 0; p < 4; p++) {
+      bench.write(path_reg(p, kJobPhase), 10);
+      bench.write(path_reg(p, kJobDeadline), deadline[p]);
+      bench.write(path_reg(p, kJobPeriod), 8);
+      bench.write(path_reg(p, kMode), 1);
+    }
+    bench.run_to_slot(15);
+    std::vector<int> order;
+    for (const auto& job : bench.engine->jobs())
+      if (job.slot >= 10) order.push_back(job.path);
+    check(order == std::vector<int>({3, 1, 2, 0}), "EDF order 3, 1, 2, 0");
+    for (int p = 0; p < 4; p++) check(bench.read(path_reg(p, kMissCount)) == 0, "no misses when every slack holds");
+  }
+}
+
+// ============================================================================
+// Closed loop
+// ============================================================================
+struct LoopResult {
+  double aclr_before = 0.0;
+  double aclr_after = 0.0;
+  double nmse_fixed = 0.0;
+  double nmse_double = 0.0;
+  int commits = 0;
+  int rollbacks = 0;
+  int faults = 0;
+  uint32_t max_refresh = 0;
+};
+
+const int kTerms = 3;
+const int kPowers[kTerms] = {7, 4, 3};
+
+HldEngBasis loop_basis() {
+  HldEngBasis basis;
+  int j = 0;
+  for (int t = 0; t < kTerms; t++) {
+    basis.sig_delay[t] = t;
+    basis.env_delay[t] = t;
+    for (int p = 0; p < kPowers[t]; p++) {
+      basis.term[j] = t;
+      basis.power[j] = p;
+      j++;
+    }
+  }
+  basis.count = j;
+  return basis;
+}
+
+double measure_aclr(Bench& bench, int clocks) {
+  bench.dac.clear();
+  bench.record_dac = true;
+  bench.run(clocks);
+  bench.record_dac = false;
+  std::vector<HldCx> out = bench.pa[0]->run(bench.dac);
+  // main channel 90 MHz wide, adjacent channel 100 MHz away at 737.28 MHz
+  return hld_aclr_db(out, 45.0 / 737.28, 55.0 / 737.28, 145.0 / 737.28);
+}
+
+// Normal equations and their solution, in the text format of check_lstsq.py
+void dump_normal(const char* file, const HldEngNormal& normal, uint32_t lambda) {
+  FILE* out = std::fopen(file, "w");
+  if (!out) {
+    check(false, std::string("cannot write ") + file);
+    return;
+  }
+  HldEngSolve solve = hld_eng_solve(normal, lambda);
+  std::fprintf(out, "count %d\nlambda %u\n", normal.count, lambda);
+  int k = 0;
+  for (const HldEngEntry& e : normal.a)
+    std::fprintf(out, "entry %d %lld %lld %d\n", k++, (long long)e.re, (long long)e.im, e.exp);
+  for (const HldEngEntry& e : normal.b)
+    std::fprintf(out, "entry %d %lld %lld %d\n", k++, (long long)e.re, (long long)e.im, e.exp);
+  for (size_t j = 0; j < solve.cn.size(); j++) std::fprintf(out, "cn %zu %d %d\n", j, solve.cn[j].re, solve.cn[j].im);
+  std::fclose(out);
+}
+
+const char* g_dump = nullptr;
+
+void test_closed_loop(int iterations) {
+  const uint32_t slot_len = 40000;
+  const uint32_t lambda = 2;
+  Bench bench;
+  HldEngBasis basis = loop_basis();
+
+  bench.write(kSlotLen, slot_len);
+  bench.write(kSettle, 256);
+  bench.write(kObsOffset, 16);
+  bench.write(kNumBasis, basis.count);
+  bench.write(kLambda, lambda);
+  for (int t = 0; t < kTerms; t++) bench.write(kTermCfg + 4 * t, (basis.sig_delay[t] << 1) | (basis.env_delay[t] << 3));
+  for (int j = 0; j < basis.count; j++) bench.write(kBasis + 4 * j, basis.term[j] | (basis.power[j] << 3));
+  for (int p = 0; p < 4; p++) {
+    bench.write(kCoefStore + 0x100 * p, 65536);
+    bench.write(path_reg(p, kGainRef), 0);
+  }
+
+  LoopResult result;
+  bench.run(20000);
+  result.aclr_before = measure_aclr(bench, 60000);
+
+  for (int p = 0; p < 4; p++) bench.write(path_reg(p, kMode), 2);
+  uint32_t start = bench.engine->slot_index();
+  uint32_t last_complete[4] = {0, 0, 0, 0};
+  uint32_t last_slot_seen[4] = {start, start, start, start};
+  uint32_t refresh_max = 0;
+  uint32_t stop = start + 4 * (uint32_t)iterations + 6;
+  while (bench.engine->slot_index() < stop) {
+    bench.step();
+    for (int p = 0; p < 4; p++) {
+      uint32_t count = 0;
+      bench.engine->reg_read(path_reg(p, kComplete), &count);
+      if (count != last_complete[p]) {
+        last_complete[p] = count;
+        uint32_t slot = bench.engine->slot_index();
+        if (count > 2) refresh_max = std::max(refresh_max, slot - last_slot_seen[p]);
+        last_slot_seen[p] = slot;
+      }
+    }
+  }
+  result.max_refresh = refresh_max;
+  if (g_dump) dump_normal(g_dump, bench.engine->last_normal(), lambda);
+
+  for (const auto& job : bench.engine->jobs()) {
+    if (getenv("HLD_ENGINE_TRACE"))
+      std::printf("job path %d slot %d kind %d outcome %d nmse %.2f delay %.3f bin %d gain 0x%04X\n", job.path, job.slot,
+                  job.kind, job.outcome, job.nmse / 256.0, job.delay / 32.0, job.highest_bin, job.gain_ref);
+    if (job.outcome == kHldOutCommitted) result.commits++;
+    if (job.outcome == kHldOutRolledBack) result.rollbacks++;
+    if (hld_eng_outcome_is_fault(job.outcome)) result.faults++;
+  }
+  result.aclr_after = measure_aclr(bench, 60000);
+
+  // Double-precision loop on the same actuator input and PA
+  HldEngineDoubleConfig config;
+  config.basis = basis;
+  config.mu = 1.0;
+  config.lambda = lambda / 65536.0;
+  HldEngineDouble reference(config);
+  std::vector<HldCx> start_vector(basis.count, 0.0);
+  start_vector[0] = 1.0;
+  reference.set_applied(start_vector, 63);
+  // Same transmit windows as the fixed loop's captures of path 0
+  const HldPaPath& pa0 = *bench.pa[0];
+  std::vector<double> nmse_fixed_list, nmse_double_list;
+  for (const auto& job : bench.engine->jobs())
+    if (job.path == 0 && job.captured && job.kind == HldEngineModel::kAdapt) nmse_fixed_list.push_back(job.nmse / 256.0);
+  for (size_t k = 0; k < bench.captures.size(); k++) {
+    std::vector<HldCx> u(kHldEngSamples), y(kHldEngSamples, HldCx(0.0, 0.0));
+    for (int n = 0; n < kHldEngSamples; n++) u[n] = HldCx(bench.captures[k][n].i / 32768.0, bench.captures[k][n].q / 32768.0);
+    std::vector<HldCx> x = reference.actuate(u, reference.applied(), reference.applied_bin());
+    for (HldCx& v : x)
+      v = HldCx(std::max(-1.0, std::min(32767.0 / 32768, v.real())), std::max(-1.0, std::min(32767.0 / 32768, v.imag())));
+    std::vector<HldCx> y_full = pa0.delay_block(pa0.run(x));
+    HldCx rotate = std::polar(bench.receiver.feedback, bench.receiver.mixer_phase);
+    for (int n = 0; n < kHldEngSamples; n++) {
+      int m = n + 2 * 16 - 36;
+      if (m >= 0) y[n] = y_full[m] * rotate;
+    }
+    HldEngineDoubleStep step = reference.step(u, y);
+    if (!step.aligned || !step.solved) {
+      check(false, fmt("double loop step %.0f aligned %.0f solved %.0f", k, step.aligned, step.solved));
+      break;
+    }
+    nmse_double_list.push_back(step.nmse_db);
+    if (getenv("HLD_ENGINE_TRACE"))
+      std::printf("double step %zu nmse %.2f delay %.3f bin %d gain %.4f\n", k, step.nmse_db, step.delay, step.highest_bin,
+                  std::abs(step.gain));
+  }
+  // Mean from the third capture on, in linear terms
+  auto tail_mean = [](const std::vector<double>& list) {
+    double sum = 0.0;
+    int used = 0;
+    for (size_t k = 2; k < list.size(); k++, used++) sum += std::pow(10.0, list[k] / 10.0);
+    return used ? 10.0 * std::log10(sum / used) : 0.0;
+  };
+  check(nmse_fixed_list.size() == nmse_double_list.size() && nmse_fixed_list.size() >= 4,
+        fmt("both loops judged every capture (%.0f fixed, %.0f double)", (double)nmse_fixed_list.size(),
+            (double)nmse_double_list.size()));
+  result.nmse_fixed = tail_mean(nmse_fixed_list);
+  result.nmse_double = tail_mean(nmse_double_list);
+
+  std::printf("closed loop: %d iterations, ACLR %.1f dB before, %.1f dB after, improvement %.1f dB\n", iterations,
+              result.aclr_before, result.aclr_after, result.aclr_before - result.aclr_after);
+  std::printf("closed loop: NMSE fixed %.2f dB, double %.2f dB, commits %d, rollbacks %d, faults %d\n",
+              result.nmse_fixed, result.nmse_double, result.commits, result.rollbacks, result.faults);
+  std::printf("closed loop: longest refresh interval %u slots of %u clocks (%.3f ms)\n", result.max_refresh, slot_len,
+              result.max_refresh * slot_len / 368640.0);
+  for (int p = 0; p < 4; p++)
+    std::printf("closed loop: path %d LAST_NMSE %.2f dB, GAIN_REF 0x%04X, faults %u, misses %u\n", p,
+                (int16_t)(bench.read(path_reg(p, kLastNmse)) & 0xFFFF) / 256.0, bench.read(path_reg(p, kGainRef)),
+                bench.read(path_reg(p, kFaultCount)), bench.read(path_reg(p, kMissCount)));
+
+  check(result.aclr_before - result.aclr_after >= 15.0,
+        fmt("ACLR improvement %.1f dB, at least 15", result.aclr_before - result.aclr_after));
+  check(result.nmse_fixed - result.nmse_double <= 1.0,
+        fmt("fixed NMSE %.2f dB within 1 dB of double %.2f dB", result.nmse_fixed, result.nmse_double));
+  check(result.faults == result.rollbacks, "no faults other than roll-backs in the healthy loop");
+  for (int p = 0; p < 4; p++) check(bench.read(path_reg(p, kMissCount)) == 0, fmt("no misses on path %.0f", p));
+  // 2 ms at 368.64 MHz
+  check(result.max_refresh * (double)slot_len <= 2e-3 * 368.64e6, "every path refreshed within 2 ms");
+}
+
+// ============================================================================
+// Capture start of the design
+// ============================================================================
+struct StartRun {
+  uint32_t index = 0;
+  int64_t predicted = -1;
+  int32_t nmse = 0;
+  std::vector<uint32_t> window;
+  std::string error;
+  bool settled_ok = true;
+  int waiting_before = -2;
+  int waiting_after = -2;
+  uint32_t capture_index_reg = 0;
+};
+
+// Path 0 in ADAPT: the start vector loads in slot 4 and slot 8 captures. A start index, when given, is
+// handed to the model at the first clock of slot 8, before the beat exists.
+StartRun run_capture_start(uint32_t settle, bool give, uint32_t index) {
+  const uint32_t capture_slot = 8;
+  Bench bench;
+  HldEngBasis basis = loop_basis();
+  bench.write(kSlotLen, 6000);
+  bench.write(kSettle, settle);
+  bench.write(kObsOffset, 16);
+  bench.write(kNumBasis, basis.count);
+  for (int t = 0; t < kTerms; t++) bench.write(kTermCfg + 4 * t, (basis.sig_delay[t] << 1) | (basis.env_delay[t] << 3));
+  for (int j = 0; j < basis.count; j++) bench.write(kBasis + 4 * j, basis.term[j] | (basis.power[j] << 3));
+  bench.write(kCoefStore, 65536);
+  bench.write(path_reg(0, kGainRef), 0);
+  bench.write(path_reg(0, kMode), 2);
+
+  StartRun run;
+  bench.run_to_slot(capture_slot);
+  HldEngineModel& engine = *bench.engine;
+  run.waiting_before = engine.capture_path_waiting();
+  if (give) {
+    engine.capture_started(index);
+    run.waiting_after = engine.capture_path_waiting();
+  }
+  while (engine.slot_index() == capture_slot) {
+    bool early = engine.clock_in_slot() < HldEngineModel::kSelectWindow;
+    run.settled_ok &= engine.obs_path_sel_settled() != early;
+    if (engine.predicted_start() >= 0) run.predicted = engine.predicted_start();
+    bench.step();
+  }
+
+  run.index = bench.read(path_reg(0, 0x24));
+  run.capture_index_reg = run.index;
+  run.nmse = (int32_t)bench.read(path_reg(0, kLastNmse));
+  int entries = basis.count * (basis.count + 1) / 2 + basis.count;
+  for (int k = 0; k < entries; k++)
+    for (uint32_t field = 0; field < 12; field += 4) run.window.push_back(bench.read(0x8000 + 16 * k + field));
+  run.error = engine.model_error();
+  return run;
+}
+
+void test_capture_start() {
+  const uint32_t settle = 256;
+  StartRun own = run_capture_start(settle, false, 0);
+  StartRun late = run_capture_start(settle + 6, false, 0);
+  check(own.error.empty() && late.error.empty(), "no model error without a given start");
+  check(own.waiting_before == 0, "capture of path 0 expected in its dispatch slot");
+  check(own.settled_ok, "obs_path_sel unsettled in exactly the first 8 clocks of the slot");
+  check(late.predicted == own.predicted + 6, fmt("six more settle beats start 6 clocks later (%.0f, %.0f)",
+                                                 own.predicted, late.predicted));
+  check(late.index == own.index + 6, fmt("beats advance every clock (index %.0f, %.0f)", own.index, late.index));
+  check(!own.window.empty() && own.window != late.window, "a 6-clock shift changes the normal equations");
+
+  // Design start 6 clocks after the model's own start
+  StartRun shifted = run_capture_start(settle, true, late.index);
+  check(shifted.waiting_after == -1, "no capture waiting once its start is given");
+  check(shifted.error.empty(), "start 6 clocks late is accepted: " + shifted.error);
+  check(shifted.capture_index_reg == late.index, "CAPTURE_INDEX follows the given start");
+  check(shifted.window == late.window, "given start gives the normal equations of the shifted own capture");
+  check(shifted.nmse == late.nmse, "given start gives the NMSE of the shifted own capture");
+
+  // Starts outside the window
+  StartRun too_late = run_capture_start(settle, true, own.index + HldEngineModel::kStartTolerance + 1);
+  check(too_late.error.find("clocks after the predicted start") != std::string::npos,
+        "start 17 clocks late is an error: " + too_late.error);
+  StartRun too_early = run_capture_start(settle, true, own.index - 1);
+  check(too_early.error.find("before the earliest allowed start") != std::string::npos,
+        "start 1 clock early is an error: " + too_early.error);
+  StartRun missing = run_capture_start(settle, true, own.index + 100000);
+  check(missing.error.find("no beat of path 0") != std::string::npos, "start index never reached is an error");
+
+  // MONITOR job without a fault
+  Bench monitor;
+  monitor.write(kSlotLen, 6000);
+  monitor.write(kObsOffset, 16);
+  monitor.write(path_reg(0, kMode), 1);
+  monitor.run_to_slot(6);
+  int monitored = 0;
+  for (const auto& job : monitor.engine->jobs())
+    if (job.path == 0 && job.captured) {
+      monitored++;
+      check(job.outcome == kHldOutCommitted, fmt("MONITOR job in slot %.0f reports committed", job.slot));
+    }
+  check(monitored >= 1 && (monitor.read(path_reg(0, kJobStatus)) & 15) == kHldOutCommitted,
+        "JOB_STATUS of a MONITOR path is committed");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  int iterations = 12;
+  for (int k = 1; k < argc; k++)
+    if (!std::strcmp(argv[k], "--iterations") && k + 1 < argc)
+      iterations = std::atoi(argv[++k]);
+    else if (!std::strcmp(argv[k], "--dump") && k + 1 < argc)
+      g_dump = argv[++k];
+
+  test_tables();
+  test_alignment();
+  test_solver();
+  test_conversion();
+  test_register_map();
+  test_default_schedule();
+  test_edf();
+  test_capture_start();
+  test_closed_loop(iterations);
+
+  std::printf("engine_selftest: %d passed, %d failed\n", g_passed, g_failed);
+  return g_failed == 0 ? 0 : 1;
+}

@@ -1,0 +1,390 @@
+// ============================================================================
+// hld_engine_model.h : fixed-point model of the adaptation engine
+// ============================================================================
+
+#ifndef HLD_ENGINE_MODEL_H
+#define HLD_ENGINE_MODEL_H
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "hld_tx_model.h"
+
+// ----------------------------------------------------------------------------
+// Constants
+// ----------------------------------------------------------------------------
+constexpr int kHldEngPaths       = 4;
+constexpr int kHldEngBeats       = 2048;
+constexpr int kHldEngSamples     = 4096;
+constexpr int kHldEngSegment     = 512;
+constexpr int kHldEngMaxBasis    = 32;
+constexpr int kHldEngNeEntries   = 560;
+constexpr int kHldEngAlignLen    = 3968;
+constexpr int kHldEngCorrLen     = 1024;
+constexpr int kHldEngCorrLags    = 65;
+
+enum HldEngOutcome {
+  kHldOutNone        = 0,
+  kHldOutCommitted   = 1,
+  kHldOutRolledBack  = 2,
+  kHldOutCaptureGap  = 3,
+  kHldOutFeedback    = 4,
+  kHldOutSaturation  = 5,
+  kHldOutAlignment   = 6,
+  kHldOutSolver      = 7,
+  kHldOutConversion  = 8,
+  kHldOutOverrun     = 9,
+  kHldOutNoSignal    = 10,
+  kHldOutDropped     = 11,
+};
+
+bool hld_eng_outcome_is_fault(int outcome);
+
+// ----------------------------------------------------------------------------
+// Arithmetic of section 6
+// ----------------------------------------------------------------------------
+struct HldEngCoef {
+  int32_t re = 0;
+  int32_t im = 0;
+};
+
+struct HldEngBasis {
+  int count = 0;
+  int term[kHldEngMaxBasis] = {};
+  int power[kHldEngMaxBasis] = {};
+  int sig_delay[kHldDpdTerms] = {};
+  int env_delay[kHldDpdTerms] = {};
+};
+
+int32_t hld_eng_r(int bin, int power);
+int32_t hld_eng_fd(int frac, int tap);
+int32_t hld_eng_log(uint64_t value);
+int32_t hld_eng_nmse(uint64_t error_energy, uint64_t signal_energy);
+uint32_t hld_eng_index(const HldIq& sample);
+
+// Gain CORDIC: (x, y) sets the phase, start_u the magnitude. x_final is the final X.
+void hld_eng_cordic(int64_t x, int64_t y, int64_t start_u, int64_t* u, int64_t* v, int64_t* x_final);
+
+struct HldEngAlign {
+  int outcome = kHldOutNone;
+  int lag = 0;
+  int64_t cm[kHldEngCorrLags] = {};
+  int64_t eu = 0;
+  int64_t ey = 0;
+  int delay = 0;
+  int li = 0;
+  int frac = 0;
+  std::vector<HldIq> ya;
+  int shift = 0;
+  int64_t gain_re = 0;
+  int64_t gain_im = 0;
+  uint32_t gain_ref = 0;
+  bool latched = false;
+  std::vector<HldIq> error;
+  uint64_t ee = 0;
+  uint64_t eu2 = 0;
+  int32_t nmse = 0;
+};
+
+// latch: GAIN_REF is 0 at an ADAPT capture
+HldEngAlign hld_eng_align(const std::vector<HldIq>& u, const std::vector<HldIq>& y, uint32_t corr_min,
+                          uint32_t gain_ref, bool latch);
+
+struct HldEngEntry {
+  int64_t re = 0;
+  int64_t im = 0;
+  int exp = 0;
+};
+
+HldEngEntry hld_eng_bfp(int64_t re, int64_t im);
+
+struct HldEngNormal {
+  int count = 0;
+  std::vector<HldEngEntry> a;
+  std::vector<HldEngEntry> b;
+  int highest_bin = 0;
+  const HldEngEntry& at(int i, int j) const;
+};
+
+int hld_eng_highest_bin(const std::vector<HldIq>& u);
+
+HldEngNormal hld_eng_accumulate(const std::vector<HldIq>& u, const std::vector<HldIq>& error,
+                                const HldEngBasis& basis, const HldEngCoef* applied, int applied_bin,
+                                uint32_t mu);
+
+struct HldEngSolve {
+  bool fault = false;
+  std::vector<int> diag_exp;
+  int b_exp = 0;
+  std::vector<HldEngCoef> cn;
+};
+
+HldEngSolve hld_eng_solve(const HldEngNormal& normal, uint32_t lambda);
+
+struct HldEngTables {
+  uint32_t term_cfg[kHldDpdTerms] = {};
+  int32_t lut_re[kHldDpdTerms][kHldLutDepth] = {};
+  int32_t lut_im[kHldDpdTerms][kHldLutDepth] = {};
+};
+
+// false on a conversion fault
+bool hld_eng_convert(const HldEngCoef* cn, const HldEngBasis& basis, const uint32_t* term_cfg, int highest_bin,
+                     HldEngTables* tables);
+
+// ----------------------------------------------------------------------------
+// Engine model
+// ----------------------------------------------------------------------------
+class HldEngineModel {
+ public:
+  enum JobKind { kMonitor = 0, kAdapt = 1, kStart = 2 };
+
+  struct JobRecord {
+    int path = 0;
+    int slot = -1;
+    int outcome = kHldOutNone;
+    int nmse = 0;
+    uint32_t capture_index = 0;
+    int kind = kMonitor;
+    int release = 0;
+    int deadline = 0;
+    int complete_slot = -1;
+    bool missed = false;
+    bool captured = false;
+    bool solved = false;
+    int lag = 0;
+    int delay = 0;
+    int highest_bin = 0;
+    int applied = 0;
+    uint32_t gain_ref = 0;
+    std::vector<HldEngCoef> cn;
+  };
+
+  struct CaptureData {
+    int path = -1;
+    int slot = -1;
+    std::vector<HldIq> u;
+    std::vector<HldIq> y;
+  };
+
+  explicit HldEngineModel(HldTxPathModel* paths[kHldEngPaths]);
+  void rst();
+  void set_engine_reset(bool held);
+  bool reg_write(uint32_t addr, uint32_t data);
+  bool reg_read(uint32_t addr, uint32_t* data) const;
+  uint32_t obs_path_sel() const { return obs_sel_; }
+  // obs_path_sel may still change in the first clocks of a slot
+  bool obs_path_sel_settled() const { return slot_clock_ >= kSelectWindow; }
+  bool obs_tready() const { return !engine_reset_; }
+  bool engine_owns(int path) const { return mode_[path & 3] == 2; }
+  void clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1);
+  uint32_t irq_events() const { return irq_events_; }
+
+  // Inspection
+  const std::vector<JobRecord>& jobs() const { return jobs_; }
+  uint32_t slot_index() const { return slot_; }
+  uint32_t clock_in_slot() const { return slot_clock_; }
+  const CaptureData& last_capture() const { return last_capture_; }
+  const HldEngNormal& last_normal() const { return normal_; }
+  HldEngBasis basis() const { return make_basis(); }
+  bool quarantined(int path) const { return health_[path & 3].quarantined; }
+  int effective_mode(int path) const { return mode_[path & 3]; }
+
+  // Capture start of the design
+  int capture_path_waiting() const;
+  void capture_started(uint32_t capture_index);
+  const std::string& model_error() const { return error_; }
+  // Slot clock of the model's own capture start, or -1
+  int64_t predicted_start() const { return predicted_start_; }
+
+  // Address map
+  static constexpr uint32_t kTermCfgBase = 0x0140;
+  static constexpr uint32_t kBasisBase   = 0x0180;
+
+  // ENG_STATUS capture busy and solve busy
+  static constexpr uint32_t kStatusBusyMask = (1u << 2) | (1u << 5);
+
+  // Capture start window
+  static constexpr uint32_t kSelectWindow   = 8;
+  static constexpr uint32_t kStartTolerance = 16;
+
+ private:
+  enum JobState { kIdle = 0, kPending, kCapture, kSolve, kWaitSwap };
+  enum Applied { kAppliedOther = 0, kAppliedGood, kAppliedCandidate };
+  enum CapturePhase { kSettle = 0, kWaitStart, kRunning, kDone };
+
+  struct PendingWrite {
+    uint32_t addr;
+    uint32_t data;
+  };
+
+  struct Job {
+    JobState state = kIdle;
+    int kind = kMonitor;
+    int release = 0;
+    int deadline = 0;
+    int slot = 0;
+    int record = -1;
+    // decided in the capture slot
+    bool ended = false;
+    int outcome = kHldOutNone;
+    bool roll_back = false;
+    bool solve = false;
+    // published at the end of the capture slot
+    bool have_index = false;
+    uint32_t index = 0;
+    bool captured = false;
+    int bin = 0;
+    bool have_nmse = false;
+    int32_t nmse = 0;
+    int32_t latched_gain = -1;
+    HldEngNormal normal;
+  };
+
+  // Beat at the actuator input of one path in one clock
+  struct TapRecord {
+    bool adv = false;
+    bool real = false;
+    bool armed = false;
+    uint32_t index = 0;
+    HldIq lane[2] = {{0, 0}, {0, 0}};
+  };
+
+  struct ClockRecord {
+    TapRecord tap[kHldEngPaths];
+    bool obs_valid = false;
+    HldIq obs[2] = {{0, 0}, {0, 0}};
+  };
+
+  struct Capture {
+    bool active = false;
+    bool complete = false;
+    int path = 0;
+    CapturePhase phase = kSettle;
+    uint32_t settled = 0;
+    uint32_t first_clock = 0;
+    std::vector<HldIq> u;
+    std::vector<HldIq> y;
+    int64_t seg_power_u = 0;
+    int64_t seg_power_y = 0;
+    uint32_t seg_sat = 0;
+    int tx_beats = 0;
+    int obs_beats = 0;
+  };
+
+  struct Health {
+    bool have_good = false;
+    std::vector<HldEngCoef> good = std::vector<HldEngCoef>(kHldEngMaxBasis);
+    int good_bin = 63;
+    std::vector<HldEngCoef> candidate = std::vector<HldEngCoef>(kHldEngMaxBasis);
+    int candidate_bin = 63;
+    int applied = kAppliedOther;
+    bool have_reference = false;
+    int32_t reference = 0;
+    bool quarantined = false;
+    uint32_t consecutive = 0;
+  };
+
+  void clear_runtime();
+  void apply_write(const PendingWrite& write);
+  void boundary(int next_slot);
+  void end_capture_slot(int path);
+  void end_solve_slot(int path);
+  void finish_job(int path, int outcome, int last_slot);
+  void record_outcome(int path, int outcome);
+  void count_miss(int path);
+  void record_clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1);
+  void capture_step(const ClockRecord& record, uint32_t clock);
+  void capture_end(int outcome);
+  int64_t start_for_select(uint32_t select_clock) const;
+  void resolve_start(size_t from);
+  void restart_capture(uint32_t clock);
+  void model_fail(const std::string& what);
+  void analyse(int path);
+  void update_modes();
+  void publish_status(int path);
+  void set_hold(int path, bool hold);
+  int basis_count() const;
+  HldEngBasis make_basis() const;
+  uint32_t eng_status() const;
+
+  HldTxPathModel* paths_[kHldEngPaths];
+  bool engine_reset_ = false;
+
+  // Configuration
+  uint32_t slot_len_ = 180000;
+  uint32_t settle_ = 256;
+  uint32_t obs_offset_ = 64;
+  uint32_t num_basis_ = 0;
+  uint32_t mu_ = 0x8000;
+  uint32_t lambda_ = 0;
+  uint32_t fault_limit_ = 4;
+  uint32_t nmse_margin_ = 0x300;
+  uint32_t nmse_ceiling_ = 0xF600;
+  uint32_t obs_power_min_ = 0x100;
+  uint32_t sat_limit_ = 8;
+  uint32_t corr_min_ = 0x4000;
+  uint32_t tx_power_min_ = 0x40;
+  uint32_t basis_cfg_[kHldEngMaxBasis] = {};
+  uint32_t term_cfg_[kHldDpdTerms] = {};
+  uint32_t mode_req_[kHldEngPaths] = {};
+  uint32_t period_[kHldEngPaths] = {};
+  uint32_t deadline_[kHldEngPaths] = {};
+  uint32_t phase_[kHldEngPaths] = {};
+  uint32_t gain_ref_[kHldEngPaths] = {};
+  HldEngCoef store_[kHldEngPaths][kHldEngMaxBasis];
+
+  // Status and counters
+  uint32_t outcome_[kHldEngPaths] = {};
+  uint32_t fault_count_[kHldEngPaths] = {};
+  uint32_t miss_count_[kHldEngPaths] = {};
+  int32_t min_slack_[kHldEngPaths] = {};
+  int32_t last_nmse_[kHldEngPaths] = {};
+  uint32_t capture_index_[kHldEngPaths] = {};
+  uint32_t complete_count_[kHldEngPaths] = {};
+  HldEngEntry ne_window_[kHldEngNeEntries];
+  HldEngCoef cn_window_[kHldEngMaxBasis];
+  int last_solve_path_ = 0;
+  int last_capture_bin_ = 0;
+
+  // Scheduler
+  uint32_t slot_len_active_ = 180000;
+  uint32_t slot_ = 0;
+  uint32_t slot_clock_ = 0;
+  uint64_t clock_ = 0;
+  uint32_t obs_sel_ = 0;
+  int mode_[kHldEngPaths] = {};
+  Job job_[kHldEngPaths];
+  bool arm_next_[kHldEngPaths] = {};
+  bool idle_[kHldEngPaths] = {};
+  int solve_path_ = -1;
+  Capture capture_;
+  Health health_[kHldEngPaths];
+  HldEngNormal normal_;
+
+  // Events of the current clock, for the counters and the interrupt flags
+  uint32_t irq_events_ = 0;
+  bool ev_fault_[kHldEngPaths] = {};
+  bool ev_miss_[kHldEngPaths] = {};
+  bool ev_complete_[kHldEngPaths] = {};
+
+  std::vector<PendingWrite> pending_;
+  std::vector<JobRecord> jobs_;
+  CaptureData last_capture_;
+  // Work products of the capture slot, published at its end
+  HldEngAlign align_;
+
+  // Clocks of the current and the previous slot
+  std::vector<ClockRecord> history_;
+  std::vector<ClockRecord> previous_history_;
+
+  // Capture start given by the testbench
+  int capture_slot_path_ = -1;
+  int64_t predicted_start_ = -1;
+  bool start_given_ = false;
+  bool start_pending_ = false;
+  uint32_t start_index_ = 0;
+  std::string error_;
+};
+
+#endif
