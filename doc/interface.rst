@@ -852,7 +852,10 @@ first 8 clocks of the dispatch slot ``obs_path_sel`` becomes ``p``, and the
 next ``ENG_SETTLE`` valid observed beats are discarded. The transmit
 capture then starts at the first advance of path ``p`` at which no swap is
 armed on ``p``. A software swap request of ``p`` made while the capture is
-waiting or running is held and handed to the path when the capture ends.
+waiting or running is held. It is handed to the path two clocks after the
+clock that ends the capture (the clock of its last observed beat, or the
+clock of the beat or check that ends it with a fault or outcome), and then
+acts as a ``SWAP_REQ`` performed in that clock.
 ``CAPTURE_INDEX`` reports the sample index of the first captured beat.
 
 The transmit window is the 2,048 beats at the actuator input of ``p`` on
@@ -1105,9 +1108,6 @@ in the table below with its outcome.
 8. Implementation status
 ========================
 
-The transmit paths, their registers and the global registers are
-implemented. The adaptation engine of section 6, its registers of section
-5.6 and its windows of section 5.7 are specified but not yet implemented.
-Their addresses are unmapped in the current release and answer SLVERR,
-``obs_path_sel`` stays 0 and observed beats are discarded. The mode fields
-of ``PATH_STATUS`` read 0 (OFF).
+Every unit of this specification is implemented. The results of the
+current release, its failing tests and its missed targets are listed in
+the known issues of the release.
