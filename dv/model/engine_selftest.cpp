@@ -429,6 +429,103 @@ void test_edf() {
 }
 
 // ============================================================================
+// Starting vector, engine reset, drops and the swap hold
+// ============================================================================
+const uint32_t kCtrlSwapReq   = 0x008;
+const uint32_t kCaptureIndex  = 0x24;
+const uint32_t kSwapIndexReg  = 0x018;
+const uint32_t kEngStatus     = 0x0134;
+
+void setup_basis(Bench& bench, int count, int path) {
+  bench.write(kNumBasis, (uint32_t)count);
+  for (int j = 0; j < count; j++) bench.write(kBasis + 4 * j, (uint32_t)(j & 7) << 3);
+  bench.write(kCoefStore + 0x100 * path, 65536);
+}
+
+void test_starting_vector_select() {
+  Bench bench(0.25);
+  bench.write(kSlotLen, 8000);
+  bench.write(kObsOffset, 16);
+  setup_basis(bench, 4, 1);
+  bench.write(path_reg(1, kMode), 2);
+
+  // slot 1 loads the starting vector of path 1, slot 5 captures it
+  bench.run_to_slot(1);
+  bool kept = true;
+  while (bench.engine->slot_index() < 2) {
+    kept &= bench.engine->obs_path_sel() == 0;
+    bench.step();
+  }
+  check(kept, "obs_path_sel keeps its value in the slot of the starting-vector job");
+  bench.run_to_slot(5);
+  bench.run(HldEngineModel::kSelectWindow);
+  check(bench.engine->obs_path_sel() == 1, "obs_path_sel moves to path 1 for its first capture");
+
+  // Hr and LAST_NMSE of the capture, from the next boundary on
+  bench.run_to_slot(6);
+  const HldEngineModel::CaptureData& last = bench.engine->last_capture();
+  uint32_t bin = (bench.read(kEngStatus) >> 8) & 63;
+  check(last.path == 1 && (int)bin == hld_eng_highest_bin(last.u) && bin > 0,
+        fmt("ENG_STATUS highest bin %.0f is Hr of the capture", bin));
+  check(bench.read(path_reg(1, kLastNmse)) != 0, "LAST_NMSE set by the reference capture");
+}
+
+void test_engine_reset_schedule() {
+  Bench bench;
+  for (int p = 0; p < 4; p++) bench.feed[p] = false;
+  setup_monitor(bench, 2000);
+  bench.engine->set_engine_reset(true);
+  bench.write(path_reg(0, kJobDeadline), 1);
+  bench.write(path_reg(0, kMode), 1);
+  setup_basis(bench, 4, 1);
+  bench.write(path_reg(1, kJobPeriod), 1);
+  bench.write(path_reg(1, kJobPhase), 0);
+  bench.write(path_reg(1, kMode), 2);
+  bench.run(200);
+  check(bench.read(path_reg(0, kMissCount)) == 0 && bench.engine->jobs().empty(), "no job released during the engine reset");
+  bench.engine->set_engine_reset(false);
+
+  // path 0 has slack -1 at every release, path 1 is released while its last job runs
+  bench.run_to_slot(1);
+  check(bench.read(path_reg(0, kMissCount)) == 1, fmt("one drop of path 0 in slot 0 (got %.0f)", bench.read(path_reg(0, kMissCount))));
+  bench.run_to_slot(10);
+  bench.run(100);
+  check(bench.read(path_reg(0, kMissCount)) == 3, fmt("three drops of path 0 by slot 9 (got %.0f)", bench.read(path_reg(0, kMissCount))));
+  check(bench.read(path_reg(0, kMinSlack)) == 0xFFFFFFFFu, "MIN_SLACK of path 0 is -1");
+  int dropped = 0, late = 0;
+  for (const auto& job : bench.engine->jobs()) {
+    if (job.path != 1) continue;
+    if (job.outcome == kHldOutDropped) dropped++;
+    if (job.missed) late++;
+  }
+  check(dropped > 0 && bench.read(path_reg(1, kMissCount)) == (uint32_t)(dropped + late),
+        fmt("path 1 misses %.0f count each of %.0f dropped and %.0f late jobs once", bench.read(path_reg(1, kMissCount)),
+            dropped, late));
+}
+
+void test_swap_hold() {
+  // requests in the settle phase and inside the window both wait for the capture end
+  const uint32_t request_clock[2] = {30, 1000};
+  for (int k = 0; k < 2; k++) {
+    Bench bench(0.25);
+    bench.write(kSlotLen, 8000);
+    bench.write(kSettle, 64);
+    bench.write(kObsOffset, 40);
+    bench.write(path_reg(0, kJobPeriod), 3);
+    bench.write(path_reg(0, kJobDeadline), 3);
+    bench.write(path_reg(0, kMode), 1);
+    bench.run_to_slot(3);
+    bench.run(request_clock[k]);
+    check(bench.path[0].reg_write(kCtrlSwapReq, 1), "SWAP_REQ in MONITOR accepted");
+    bench.run_to_slot(4);
+    uint32_t capture = bench.read(path_reg(0, kCaptureIndex)), swap_at = 0;
+    bench.path[0].reg_read(kSwapIndexReg, &swap_at);
+    check(swap_at - capture == 40 + kHldEngBeats,
+          fmt("swap beat %.0f after the capture start, ENG_OBS_OFFSET plus 2048 expected", swap_at - capture));
+  }
+}
+
+// ============================================================================
 // Closed loop
 // ============================================================================
 struct LoopResult {
@@ -735,6 +832,9 @@ int main(int argc, char** argv) {
   test_default_schedule();
   test_edf();
   test_capture_start();
+  test_starting_vector_select();
+  test_engine_reset_schedule();
+  test_swap_hold();
   test_closed_loop(iterations);
 
   std::printf("engine_selftest: %d passed, %d failed\n", g_passed, g_failed);

@@ -513,6 +513,7 @@ HldEngineModel::HldEngineModel(HldTxPathModel* paths[kHldEngPaths]) {
 
 void HldEngineModel::rst() {
   engine_reset_ = false;
+  restart_due_ = false;
   slot_len_ = 180000;
   settle_ = 256;
   obs_offset_ = 64;
@@ -1379,7 +1380,6 @@ void HldEngineModel::boundary(int next_slot) {
   job.state = kCapture;
   job.slot = next_slot;
   job.kind = mode_[chosen] == 2 ? (health_[chosen].have_good ? kAdapt : kStart) : kMonitor;
-  obs_sel_ = (uint32_t)chosen;
 
   JobRecord rec;
   rec.path = chosen;
@@ -1390,7 +1390,9 @@ void HldEngineModel::boundary(int next_slot) {
   job.record = (int)jobs_.size();
   jobs_.push_back(rec);
 
+  // The starting-vector job captures nothing and leaves obs_path_sel where it is
   if (job.kind != kStart) {
+    obs_sel_ = (uint32_t)chosen;
     capture_ = Capture();
     capture_.active = true;
     capture_.path = chosen;
@@ -1410,16 +1412,21 @@ void HldEngineModel::clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1
   for (const PendingWrite& write : pending_) apply_write(write);
   pending_.clear();
 
+  // No slot runs while the engine reset is held, so slot 0 begins in the first clock after it
   if (engine_reset_) {
     clear_runtime();
-    boundary(0);
+    restart_due_ = true;
     clock_++;
     return;
+  }
+  if (restart_due_) {
+    restart_due_ = false;
+    boundary(0);
   }
 
   // Swaps decided at the last boundary are armed in the first clock of the slot
   for (int p = 0; p < kHldEngPaths; p++) {
-    if (!arm_next_[p]) continue;
+    if (!arm_next_[p] || slot_clock_ != 0) continue;
     arm_next_[p] = false;
     if (paths_[p]) paths_[p]->engine_arm_swap();
   }

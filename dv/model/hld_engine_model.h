@@ -310,6 +310,7 @@ class HldEngineModel {
 
   HldTxPathModel* paths_[kHldEngPaths];
   bool engine_reset_ = false;
+  bool restart_due_ = false;
 
   // Configuration
   uint32_t slot_len_ = 180000;
