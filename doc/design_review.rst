@@ -19,13 +19,13 @@ named.
 +-------+-----------------------------------+--------------+------------------------------------+---------------------------+
 | ID    | Failing case                      | Severity     | Fix                                | Covered by                |
 +=======+===================================+==============+====================================+===========================+
-| DR-1  | A 3 to 5 dB load rise makes the   | Loop hang    | Only a candidate can diverge. A    | Not built. Planned test   |
-|       | last good set measure worse than  |              | capture taken with the last good   | ``eng_load_step``         |
+| DR-1  | A 3 to 5 dB load rise makes the   | Loop hang    | Only a candidate can diverge. A    | ``eng_load_step``         |
+|       | last good set measure worse than  |              | capture taken with the last good   |                           |
 |       | its own old NMSE, so it is rolled |              | set refreshes the reference and    |                           |
 |       | back to itself until quarantine   |              | always solves a new candidate      |                           |
 +-------+-----------------------------------+--------------+------------------------------------+---------------------------+
-| DR-2  | Captures stay below bin 42, the   | Loop hang    | The highest reached bin is         | Not built. Planned test   |
-|       | polynomial extrapolated above it  |              | recorded, higher bins copy its     | ``eng_low_bins``          |
+| DR-2  | Captures stay below bin 42, the   | Loop hang    | The highest reached bin is         | ``eng_low_bins``          |
+|       | polynomial extrapolated above it  |              | recorded, higher bins copy its     |                           |
 |       | leaves the LUT range, and every   |              | entry, and only reached bins are   |                           |
 |       | conversion faults                 |              | range-checked                      |                           |
 +-------+-----------------------------------+--------------+------------------------------------+---------------------------+
@@ -40,20 +40,20 @@ named.
 |       | gap delayed the end of a burst by |              | an empty sample on an input gap    |                           |
 |       | 10,116 clocks                     |              |                                    |                           |
 +-------+-----------------------------------+--------------+------------------------------------+---------------------------+
-| DR-5  | A mode change in the middle of a  | Data         | Mode writes take effect at a slot  | Not built. Planned test   |
-|       | solver load let a half-new set go | corruption   | boundary with no job or armed swap | ``eng_mode_during_load``  |
+| DR-5  | A mode change in the middle of a  | Data         | Mode writes take effect at a slot  | ``eng_mode_during_load``  |
+|       | solver load let a half-new set go | corruption   | boundary with no job or armed swap |                           |
 |       | on air                            |              | of the path. The store is          |                           |
 |       |                                   |              | engine-owned in ADAPT              |                           |
 +-------+-----------------------------------+--------------+------------------------------------+---------------------------+
-| DR-6  | A path reset cleared an armed     | Data         | A path reset keeps the bank        | ``reset_swap_armed``      |
-|       | swap, so the engine's view of the | corruption   | select, the valid flags and an     |                           |
+| DR-6  | A path reset cleared an armed     | Data         | A path reset keeps the bank        | ``reset_swap_armed``,     |
+|       | swap, so the engine's view of the | corruption   | select, the valid flags and an     | ``eng_reset_swap_armed``  |
 |       | banks and the store disagreed     |              | armed swap, and only restarts the  |                           |
 |       |                                   |              | boundary counter                   |                           |
 +-------+-----------------------------------+--------------+------------------------------------+---------------------------+
-| DR-7  | A boundary period of 131,072      | Refresh      | A job completes when its swap      | Transmit part:            |
-|       | samples stretched refresh         | target, miss | takes effect and a late completion | ``swap``. Scheduler part  |
-|       | intervals to 2.13 ms without a    | undetected   | is a miss. The boundary period in  | not built, planned test   |
-|       | counted miss                      |              | ADAPT is limited to 17,280 beats   | ``eng_boundary_period``   |
+| DR-7  | A boundary period of 131,072      | Refresh      | A job completes when its swap      | ``swap``,                 |
+|       | samples stretched refresh         | target, miss | takes effect and a late completion | ``eng_boundary_period``   |
+|       | intervals to 2.13 ms without a    | undetected   | is a miss. The boundary period in  |                           |
+|       | counted miss                      |              | ADAPT is limited to 17,280 beats   |                           |
 +-------+-----------------------------------+--------------+------------------------------------+---------------------------+
 | DR-8  | A 32-tap pulse is wider than a 20 | EVM, ACLR    | A 48-tap pulse with a 15-clock     | ``papr_evm_narrow``,      |
 |       | MHz carrier, so one carrier's     |              | detection. The narrowest supported | ``papr_evm_wide``         |
@@ -69,36 +69,36 @@ Each held for the plan and changed the specification.
 +-------+-----------------------------------+--------------+------------------------------------+---------------------------+
 | ID    | Failing case                      | Severity     | Fix                                | Covered by                |
 +=======+===================================+==============+====================================+===========================+
-| DR-9  | A full least-squares gain refit   | PA overdrive | The loop gain takes its phase from | Not built. Planned test   |
+| DR-9  | A full least-squares gain refit   | PA overdrive | The loop gain takes its phase from |                           |
 |       | on every capture hides a slow     |              | the fit and its magnitude from a   | ``eng_gain_creep``        |
 |       | rise of the predistorter gain of  |              | per-path reference (``GAIN_REF``)  |                           |
 |       | about mu times the NMSE per       |              |                                    |                           |
 |       | refresh                           |              |                                    |                           |
 +-------+-----------------------------------+--------------+------------------------------------+---------------------------+
-| DR-10 | A candidate that saturates the    | Bad set on   | A capture or alignment fault with  | Not built. Planned test   |
+| DR-10 | A candidate that saturates the    | Bad set on   | A capture or alignment fault with  |                           |
 |       | feedback is never judged, so it   | air          | an unjudged candidate applied arms | ``eng_bad_candidate``     |
 |       | stays on air through quarantine   |              | the swap back to the last good     |                           |
 |       |                                   |              | bank. Quarantine leaves the last   |                           |
 |       |                                   |              | good set applied                   |                           |
 +-------+-----------------------------------+--------------+------------------------------------+---------------------------+
-| DR-11 | After low-traffic refreshes the   | Loop hang    | The solver fits the new set to the | Not built. Planned test   |
+| DR-11 | After low-traffic refreshes the   | Loop hang    | The solver fits the new set to the |                           |
 |       | stored polynomial disagrees with  |              | output of the set as loaded        | ``eng_low_then_full``     |
 |       | the filled LUT and every later    |              | (filled bins included) minus mu    |                           |
 |       | conversion faults                 |              | times the error                    |                           |
 +-------+-----------------------------------+--------------+------------------------------------+---------------------------+
-| DR-12 | Software could write a bank whose | Data         | Inactive-bank writes are refused   | ``swap_write_block``;     |
-|       | swap was already armed, so a      | corruption   | from the arming of a swap until 16 | mode part not built       |
+| DR-12 | Software could write a bank whose | Data         | Inactive-bank writes are refused   | ``swap_write_block``,     |
+|       | swap was already armed, so a      | corruption   | from the arming of a swap until 16 | ``eng_write_block``       |
 |       | mixed set went on air             |              | advances after it took effect. A   |                           |
 |       |                                   |              | mode change also waits for an      |                           |
 |       |                                   |              | armed swap                         |                           |
 +-------+-----------------------------------+--------------+------------------------------------+---------------------------+
-| DR-13 | A boundary period allowed as a    | Refresh      | The divisor option is removed. A   | Not built. Planned test   |
+| DR-13 | A boundary period allowed as a    | Refresh      | The divisor option is removed. A   |                           |
 |       | divisor of the refresh period     | target,      | job released while the previous    | ``eng_late_swap``         |
 |       | delayed a swap past its deadline  | isolation    | one of its path is unfinished is   |                           |
 |       | and moved another path's capture  |              | dropped as a miss and its slot     |                           |
 |       |                                   |              | stays idle                         |                           |
 +-------+-----------------------------------+--------------+------------------------------------+---------------------------+
-| DR-14 | A healthy path with no traffic is | Healthy path | Each segment's transmit power is   | Not built. Planned test   |
+| DR-14 | A healthy path with no traffic is | Healthy path | Each segment's transmit power is   |                           |
 |       | quarantined for feedback loss     | locked out   | checked too. Below                 | ``eng_no_signal``         |
 |       |                                   |              | ``ENG_TX_POWER_MIN`` the job ends  |                           |
 |       |                                   |              | with a no-signal outcome that is   |                           |

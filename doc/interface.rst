@@ -971,8 +971,12 @@ for which every ``|B[i] >> e_i| >> eb < 2^30``:
   and ``At[i][i] += ENG_LAMBDA << 14``;
 * ``Bt[i] = (B[i] >> e_i) >> eb``.
 
-Cholesky, column by column for ``j = 0 .. N-1``, all values at scale 2^30,
-products shifted right by 30 (arithmetic) as they are formed:
+Cholesky, column by column for ``j = 0 .. N-1``, all values at scale 2^30.
+Every real product in this section is shifted right by 30 (arithmetic) on
+its own as it is formed, before it is added to or subtracted from anything,
+so a complex product is ``((a.re*b.re) >>> 30) - ((a.im*b.im) >>> 30)`` and
+``((a.re*b.im) >>> 30) + ((a.im*b.re) >>> 30)``, with the conjugate taken by
+negating the shifted term:
 
 * ``dj = At[j][j] - sum over k < j of |L[j][k]|^2``; ``dj <= 0`` is a solver
   fault;
