@@ -751,13 +751,14 @@ gap, 4 feedback loss, 5 saturation, 6 alignment, 7 solver, 8 conversion,
 9 overrun, 10 no signal, 11 dropped. A MONITOR job without a fault and the
 job that loads the starting vector report committed. ``MIN_SLACK``,
 ``LAST_NMSE``, ``ENG_NMSE_CEILING`` and the vector windows are signed and
-read back sign-extended. The busy bits of ``ENG_STATUS`` show unit activity
-for diagnosis only.
+read back sign-extended. Bits [5:0] of ``ENG_STATUS`` show unit activity for
+diagnosis only. Bits [7:6] give the path of the last solve, where the
+conversion of a starting vector counts as a solve.
 
 The work of a dispatch slot takes about 16,000 clocks plus 4,020 clocks for
 each pass of the accumulator, where a job at ``N`` basis functions needs
-``max(N, ceil((N*(N+1)/2 + N) / 16))`` passes (52,000 clocks at 8 basis
-functions, 157,000 at 32). ``ENG_SLOT_LEN`` must cover it, or every job
+``max(N + 1, ceil((N*(N+1)/2 + N) / 16))`` passes (24,000 clocks at 1 basis
+function, 52,000 at 8, 157,000 at 32). ``ENG_SLOT_LEN`` must cover it, or every job
 ends as an overrun.
 
 5.7 Engine windows
