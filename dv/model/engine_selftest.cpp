@@ -503,25 +503,214 @@ void test_engine_reset_schedule() {
             dropped, late));
 }
 
+// ----------------------------------------------------------------------------
+// Swap hold
+// ----------------------------------------------------------------------------
+const uint32_t kCtrlBoundaryPeriod = 0x00C;
+const uint32_t kTxPowerMin         = 0x0130;
+const uint32_t kObsPowerMin        = 0x0124;
+const uint32_t kSwapObsOffset      = 40;
+
+// MONITOR path 0 with its capture in slot 3 and a boundary on every beat
+void setup_swap(Bench& bench) {
+  bench.write(kSlotLen, 8000);
+  bench.write(kSettle, 64);
+  bench.write(kObsOffset, kSwapObsOffset);
+  bench.write(path_reg(0, kJobPeriod), 3);
+  bench.write(path_reg(0, kJobDeadline), 3);
+  bench.write(path_reg(0, kMode), 1);
+  bench.path[0].reg_write(kCtrlBoundaryPeriod, 1);
+}
+
+bool request_swap(Bench& bench) { return bench.path[0].reg_write(kCtrlSwapReq, 1); }
+
+uint32_t swap_index(Bench& bench) {
+  uint32_t value = 0;
+  bench.path[0].reg_read(kSwapIndexReg, &value);
+  return value;
+}
+
+bool capture_busy(Bench& bench) { return (bench.read(kEngStatus) & (1u << 2)) != 0; }
+
+int job_outcome(Bench& bench) { return (int)(bench.read(path_reg(0, kJobStatus)) & 15); }
+
+// Steps to the clock whose engine step ends the capture, and returns the beat index at the tap then
+uint32_t step_to_capture_end(Bench& bench) {
+  while (!capture_busy(bench)) bench.step();
+  while (capture_busy(bench)) bench.step();
+  return bench.path[0].tap().index;
+}
+
 void test_swap_hold() {
-  // requests in the settle phase and inside the window both wait for the capture end
+  // A request held through a good capture is handed over two clocks after the last observed beat,
+  // ENG_OBS_OFFSET + 2047 clocks after the first transmit beat, and is armed from the clock after the
+  // hand-over. With one beat a clock and a boundary on every beat the swap beat is 2050 + ENG_OBS_OFFSET
+  // beats after CAPTURE_INDEX.
   const uint32_t request_clock[2] = {30, 1000};
   for (int k = 0; k < 2; k++) {
     Bench bench(0.25);
-    bench.write(kSlotLen, 8000);
-    bench.write(kSettle, 64);
-    bench.write(kObsOffset, 40);
-    bench.write(path_reg(0, kJobPeriod), 3);
-    bench.write(path_reg(0, kJobDeadline), 3);
-    bench.write(path_reg(0, kMode), 1);
+    setup_swap(bench);
     bench.run_to_slot(3);
     bench.run(request_clock[k]);
-    check(bench.path[0].reg_write(kCtrlSwapReq, 1), "SWAP_REQ in MONITOR accepted");
+    check(request_swap(bench), "SWAP_REQ in MONITOR accepted");
+    bench.run(2);
+    check(!request_swap(bench), "second SWAP_REQ refused while the first is held");
     bench.run_to_slot(4);
-    uint32_t capture = bench.read(path_reg(0, kCaptureIndex)), swap_at = 0;
-    bench.path[0].reg_read(kSwapIndexReg, &swap_at);
-    check(swap_at - capture == 40 + kHldEngBeats,
-          fmt("swap beat %.0f after the capture start, ENG_OBS_OFFSET plus 2048 expected", swap_at - capture));
+    uint32_t capture = bench.read(path_reg(0, kCaptureIndex));
+    check(job_outcome(bench) == kHldOutCommitted, "good MONITOR capture");
+    check(swap_index(bench) - capture == kSwapObsOffset + kHldEngBeats + 2,
+          fmt("swap beat %.0f after the capture start, ENG_OBS_OFFSET plus 2050 expected",
+              swap_index(bench) - capture));
+  }
+
+  // A failing check acts at the end of the first segment, beat 255 of its window
+  struct CheckEnd {
+    const char* name;
+    int outcome;
+    uint32_t beats;
+  };
+  const CheckEnd ends[3] = {
+      {"no signal", kHldOutNoSignal, 255 + 3},
+      {"feedback loss", kHldOutFeedback, kSwapObsOffset + 255 + 3},
+      {"saturation", kHldOutSaturation, kSwapObsOffset + 255 + 3},
+  };
+  for (const CheckEnd& end : ends) {
+    Bench bench(0.25);
+    setup_swap(bench);
+    if (end.outcome == kHldOutNoSignal) bench.write(kTxPowerMin, 0xFFFF);
+    if (end.outcome == kHldOutFeedback) bench.write(kObsPowerMin, 0xFFFF);
+    if (end.outcome == kHldOutSaturation) bench.receiver.feedback *= 20.0;
+    bench.run_to_slot(3);
+    bench.run(30);
+    check(request_swap(bench), std::string("SWAP_REQ accepted before the ") + end.name + " end");
+    bench.run_to_slot(4);
+    uint32_t capture = bench.read(path_reg(0, kCaptureIndex));
+    check(job_outcome(bench) == end.outcome, std::string(end.name) + fmt(" outcome (got %.0f)", job_outcome(bench)));
+    check(swap_index(bench) - capture == end.beats,
+          std::string(end.name) +
+              fmt(": swap beat %.0f after the capture start, %.0f expected", swap_index(bench) - capture, end.beats));
+  }
+
+  // Capture gap: the first empty beat at the tap ends the capture
+  {
+    Bench bench(0.25);
+    setup_swap(bench);
+    bench.run_to_slot(3);
+    bench.run(30);
+    check(request_swap(bench), "SWAP_REQ accepted before the capture gap");
+    while (!capture_busy(bench) || bench.engine->predicted_start() < 0) bench.step();
+    bench.run(500);
+    bench.feed[0] = false;
+    uint32_t gap = 0;
+    for (;;) {
+      bench.step();
+      const HldTap& tap = bench.path[0].tap();
+      if (tap.adv && !tap.real) {
+        gap = tap.index;
+        break;
+      }
+    }
+    bench.run_to_slot(4);
+    check(job_outcome(bench) == kHldOutCaptureGap, "capture gap outcome");
+    check(swap_index(bench) == gap + 3,
+          fmt("capture gap: swap beat %.0f after the gap beat, 3 expected", swap_index(bench) - gap));
+  }
+
+  // Nothing held at the end: a request performed in the next clock arms at once
+  {
+    Bench bench(0.25);
+    setup_swap(bench);
+    bench.run_to_slot(3);
+    uint32_t last = step_to_capture_end(bench);
+    check(request_swap(bench), "SWAP_REQ accepted after the capture end");
+    bench.run(10);
+    check(swap_index(bench) == last + 2, fmt("unheld request: swap beat %.0f after the last beat, 2 expected",
+                                             swap_index(bench) - last));
+  }
+
+  // Abort at the slot end: the settle count is never reached, and the abort takes the first clock of the
+  // next slot
+  {
+    Bench bench(0.25);
+    setup_swap(bench);
+    bench.write(kSlotLen, 2000);
+    bench.write(kSettle, 2048);
+    bench.run_to_slot(3);
+    bench.run(30);
+    check(request_swap(bench), "SWAP_REQ accepted while the capture settles");
+    bench.run_to_slot(4);
+    uint32_t last = bench.path[0].tap().index;
+    bench.run(10);
+    check(job_outcome(bench) == kHldOutOverrun, "capture that never starts is an overrun");
+    check(swap_index(bench) == last + 4, fmt("abort: swap beat %.0f after the last beat of the slot, 4 expected",
+                                             swap_index(bench) - last));
+  }
+
+  // Abort with the next capture of the path already waiting at the hand-over, which holds the request again
+  {
+    Bench bench(0.25);
+    setup_swap(bench);
+    bench.write(kSlotLen, 2000);
+    bench.write(kSettle, 2048);
+    bench.write(path_reg(0, kJobPeriod), 1);
+    bench.run_to_slot(3);
+    bench.run(30);
+    check(request_swap(bench), "SWAP_REQ accepted while the capture settles");
+    bench.write(kSlotLen, 8000);
+    bench.run_to_slot(4);
+    bench.write(kSettle, 64);
+    bench.run(10);
+    check(swap_index(bench) == 0 && bench.path[0].swap_held(), "request held again by the next capture");
+    bench.run_to_slot(5);
+    uint32_t capture = bench.read(path_reg(0, kCaptureIndex));
+    bool complete = false;
+    for (const auto& job : bench.engine->jobs()) complete |= job.slot == 4 && job.captured;
+    check(complete, "next capture complete");
+    check(swap_index(bench) - capture == kSwapObsOffset + kHldEngBeats + 2,
+          fmt("request held over two captures: swap beat %.0f after the second capture start",
+              swap_index(bench) - capture));
+  }
+
+  // Engine reset during the capture
+  {
+    Bench bench(0.25);
+    setup_swap(bench);
+    bench.run_to_slot(3);
+    bench.run(30);
+    check(request_swap(bench), "SWAP_REQ accepted before the engine reset");
+    bench.run(1000);
+    check(capture_busy(bench) && swap_index(bench) == 0, "capture running and the request held");
+    bench.engine->set_engine_reset(true);
+    bench.step();
+    uint32_t reset = bench.path[0].tap().index;
+    bench.run(20);
+    bench.engine->set_engine_reset(false);
+    bench.run(10);
+    check(swap_index(bench) == reset + 3, fmt("engine reset: swap beat %.0f after the reset clock, 3 expected",
+                                              swap_index(bench) - reset));
+  }
+
+  // The design's start 6 clocks after the model's own moves the hand-over with it
+  uint32_t own = 0;
+  {
+    Bench bench(0.25);
+    setup_swap(bench);
+    bench.run_to_slot(4);
+    own = bench.read(path_reg(0, kCaptureIndex));
+  }
+  {
+    Bench bench(0.25);
+    setup_swap(bench);
+    bench.run_to_slot(3);
+    bench.engine->capture_started(own + 6);
+    bench.run(30);
+    check(request_swap(bench), "SWAP_REQ accepted before the given start");
+    bench.run_to_slot(4);
+    check(bench.engine->model_error().empty(), "given start accepted: " + bench.engine->model_error());
+    check(bench.read(path_reg(0, kCaptureIndex)) == own + 6, "CAPTURE_INDEX follows the given start");
+    check(swap_index(bench) - own == 6 + kSwapObsOffset + kHldEngBeats + 2,
+          fmt("given start: swap beat %.0f after the own start, 2056 + ENG_OBS_OFFSET expected",
+              swap_index(bench) - own));
   }
 }
 

@@ -557,6 +557,7 @@ void HldEngineModel::rst() {
   error_.clear();
   clear_runtime();
   for (int p = 0; p < kHldEngPaths; p++) {
+    hand_over_[p] = -1;
     if (!paths_[p]) continue;
     paths_[p]->set_engine_owned(false);
     paths_[p]->set_swap_hold(false);
@@ -571,7 +572,7 @@ void HldEngineModel::clear_runtime() {
   slot_clock_ = 0;
   solve_path_ = -1;
   for (int p = 0; p < kHldEngPaths; p++) {
-    if (capture_.active && capture_.path == p && paths_[p]) paths_[p]->set_swap_hold(false);
+    if (capture_.active && capture_.path == p) release_hold(p, (int64_t)clock_);
     job_[p] = Job();
     arm_next_[p] = false;
     idle_[p] = false;
@@ -858,15 +859,36 @@ void HldEngineModel::set_hold(int path, bool hold) {
   if (paths_[path]) paths_[path]->set_swap_hold(hold);
 }
 
+// A request held by the capture reaches the path two clocks after the capture ends. The hold stays on
+// until then, so a second request in those two clocks is refused.
+void HldEngineModel::release_hold(int path, int64_t end_clock) {
+  if (paths_[path] && paths_[path]->swap_held())
+    hand_over_[path] = end_clock + 2;
+  else
+    set_hold(path, false);
+}
+
+// The hold is released at the end of the hand-over clock, so the swap is armed from the next clock, as
+// after a SWAP_REQ performed in that clock. A new capture of the path that is already waiting keeps the
+// request held.
+void HldEngineModel::hand_over(int64_t through) {
+  for (int p = 0; p < kHldEngPaths; p++) {
+    if (hand_over_[p] < 0 || hand_over_[p] > through) continue;
+    hand_over_[p] = -1;
+    if (capture_.active && capture_.path == p) continue;
+    set_hold(p, false);
+  }
+}
+
 // ----------------------------------------------------------------------------
 // Capture
 // ----------------------------------------------------------------------------
-void HldEngineModel::capture_end(int outcome) {
+void HldEngineModel::capture_end(int outcome, int64_t end_clock) {
   int p = capture_.path;
   Job& job = job_[p];
   capture_.active = false;
   capture_.phase = kDone;
-  set_hold(p, false);
+  release_hold(p, end_clock);
   if (outcome == kHldOutNone) return;
   job.ended = true;
   job.outcome = outcome;
@@ -902,6 +924,7 @@ void HldEngineModel::capture_step(const ClockRecord& record, uint32_t clock) {
   const TapRecord& tap = record.tap[p];
   uint32_t settle = std::min<uint32_t>(settle_, 2048);
   uint32_t offset = std::min<uint32_t>(obs_offset_, 2048);
+  const int64_t now = slot_start_clock() + clock;
 
   if (c.phase == kSettle) {
     if (settle > 0) {
@@ -929,7 +952,7 @@ void HldEngineModel::capture_step(const ClockRecord& record, uint32_t clock) {
   int64_t k = (int64_t)clock - c.first_clock;
   if (k < kHldEngBeats) {
     if (!tap.adv || !tap.real) {
-      capture_end(kHldOutCaptureGap);
+      capture_end(kHldOutCaptureGap, now);
       return;
     }
     for (int lane = 0; lane < 2; lane++) {
@@ -941,7 +964,7 @@ void HldEngineModel::capture_step(const ClockRecord& record, uint32_t clock) {
       bool quiet = (c.seg_power_u >> 25) < (int64_t)tx_power_min_;
       c.seg_power_u = 0;
       if (quiet) {
-        capture_end(kHldOutNoSignal);
+        capture_end(kHldOutNoSignal, now);
         return;
       }
     }
@@ -951,7 +974,7 @@ void HldEngineModel::capture_step(const ClockRecord& record, uint32_t clock) {
   int64_t ko = k - offset;
   if (ko >= 0 && ko < kHldEngBeats) {
     if (!record.obs_valid) {
-      capture_end(kHldOutFeedback);
+      capture_end(kHldOutFeedback, now);
       return;
     }
     for (int lane = 0; lane < 2; lane++) {
@@ -967,18 +990,18 @@ void HldEngineModel::capture_step(const ClockRecord& record, uint32_t clock) {
       c.seg_power_y = 0;
       c.seg_sat = 0;
       if (low) {
-        capture_end(kHldOutFeedback);
+        capture_end(kHldOutFeedback, now);
         return;
       }
       if (sat) {
-        capture_end(kHldOutSaturation);
+        capture_end(kHldOutSaturation, now);
         return;
       }
     }
   }
 
   if (k >= kHldEngBeats - 1 && ko >= kHldEngBeats - 1) {
-    capture_end(kHldOutNone);
+    capture_end(kHldOutNone, now);
     c.complete = true;
   }
 }
@@ -1022,6 +1045,9 @@ void HldEngineModel::capture_started(uint32_t capture_index) {
   start_pending_ = true;
   start_index_ = capture_index;
   resolve_start(0);
+
+  // A hand-over that fell due in a clock already run is done at once
+  hand_over((int64_t)clock_ - 1);
 }
 
 void HldEngineModel::resolve_start(size_t from) {
@@ -1074,6 +1100,7 @@ void HldEngineModel::restart_capture(uint32_t clock) {
   const int p = capture_slot_path_;
   Job& job = job_[p];
   bool holding = capture_.active;
+  hand_over_[p] = -1;
 
   job.ended = false;
   job.outcome = kHldOutNone;
@@ -1191,8 +1218,9 @@ void HldEngineModel::end_capture_slot(int path) {
     normal_ = job.normal;
   }
 
+  // An unfinished capture is aborted by the boundary steps, which take the first clock of the next slot
   if (!job.ended && !job.solve) {
-    if (capture_.active && capture_.path == path) capture_end(kHldOutNone);
+    if (capture_.active && capture_.path == path) capture_end(kHldOutNone, (int64_t)clock_);
     job.ended = true;
     job.outcome = kHldOutOverrun;
     if (job.kind == kAdapt && health_[path].applied == kAppliedCandidate) {
@@ -1416,6 +1444,7 @@ void HldEngineModel::clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1
   if (engine_reset_) {
     clear_runtime();
     restart_due_ = true;
+    hand_over((int64_t)clock_);
     clock_++;
     return;
   }
@@ -1440,6 +1469,7 @@ void HldEngineModel::clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1
   record_clock(obs_tvalid, obs0, obs1);
   capture_step(history_.back(), slot_clock_);
   if (start_pending_) resolve_start(history_.size() - 1);
+  hand_over((int64_t)clock_);
 
   clock_++;
   slot_clock_++;

@@ -295,7 +295,10 @@ class HldEngineModel {
   void count_miss(int path);
   void record_clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1);
   void capture_step(const ClockRecord& record, uint32_t clock);
-  void capture_end(int outcome);
+  void capture_end(int outcome, int64_t end_clock);
+  void release_hold(int path, int64_t end_clock);
+  void hand_over(int64_t through);
+  int64_t slot_start_clock() const { return (int64_t)clock_ - (int64_t)slot_clock_; }
   int64_t start_for_select(uint32_t select_clock) const;
   void resolve_start(size_t from);
   void restart_capture(uint32_t clock);
@@ -368,6 +371,9 @@ class HldEngineModel {
   bool ev_fault_[kHldEngPaths] = {};
   bool ev_miss_[kHldEngPaths] = {};
   bool ev_complete_[kHldEngPaths] = {};
+
+  // Clock at which a held software swap goes to the path, or -1
+  int64_t hand_over_[kHldEngPaths] = {-1, -1, -1, -1};
 
   std::vector<PendingWrite> pending_;
   std::vector<JobRecord> jobs_;
