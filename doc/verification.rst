@@ -62,9 +62,21 @@ The capture start may fall anywhere the switch window of section 6.2
 allows, so the model takes it from the design. In every slot with a
 capture, the harness reads ``CAPTURE_INDEX`` of that path 8,000 clocks into
 the slot and passes the value to the model, which checks it against the
-window and then captures from that beat. Until then the read of that
-``CAPTURE_INDEX`` is not compared. Any inconsistency the model finds fails
-the test. A second
+window and then captures from that beat. Any inconsistency the model finds
+fails the test.
+
+The engine status registers and counters (``JOB_STATUS``, ``LAST_NMSE``,
+``CAPTURE_INDEX``, ``ENG_STATUS``, ``MIN_SLACK``, ``GAIN_REF``,
+``FAULT_COUNT``, ``MISS_COUNT`` and ``COMPLETE_COUNT``) may change at any
+clock of the slot in which their work ends. A read of one of them is
+therefore compared after the model has processed the next slot boundary,
+and it passes when the design returns the model's value at the read or the
+model's value at the end of that slot. A read sampled in the first 8 clocks
+of a slot belongs to the slot that just ended, so the model's value in the
+last clock of that slot is accepted as well. A mismatch names the register
+and its address, and every engine register gets a failure line of its own.
+
+A second
 engine reference, written for the testbench from the specification alone,
 covers the engine registers, the slot counter and the observation port while
 every path is OFF, and withdraws at the first other MODE write. Where both
@@ -100,6 +112,9 @@ The checks made in every clock of every test are listed in the table below.
 |                                   | window data may be the value at the sampling  |
 |                                   | clock or at the clock in which ``rvalid``     |
 |                                   | rises                                         |
++-----------------------------------+-----------------------------------------------+
+| Engine status registers and       | Model value at the read or at the end of the  |
+| counters                          | slot, compared after the slot boundary        |
 +-----------------------------------+-----------------------------------------------+
 | ``irq``                           | OR of ``IRQ_RAW & IRQ_ENABLE``                |
 +-----------------------------------+-----------------------------------------------+
@@ -166,6 +181,14 @@ linear fit of the actuator input. Basis entry ``j`` is term ``j/4`` at
 power ``j mod 4``. Most engine tests use 4 basis functions (term 0, powers
 0 to 3), the linearization and solver tests use 8 (terms 0 and 1), the
 random test 1 to 8 and the refresh test 32.
+
+``ENG_LAMBDA`` is 0 in every engine test except two. The solver test runs
+its second seed at 200. The refresh test uses 64, which adds 2^-10 of the
+unit diagonal. At 32 basis functions the delayed high powers are nearly
+collinear and a Cholesky pivot can fall to the rounding level of the 2^30
+scale, which the solver reports as a fault. With the ridge every pivot stays
+at least 2^20 LSB above that level, while the coefficients shrink by about
+0.1 %, far below the linearization targets.
 
 Every engine test sets ``ENG_SLOT_LEN`` to the work of a dispatch slot at
 its basis count (section 5.6 of the interface specification) plus 10 % and
@@ -321,7 +344,8 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | engine reset                              |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_refresh``             | Four healthy paths in ADAPT, 32 basis     | Targets, 6.1     | 1      |
-|                             | functions, default slot. Every interval   |                  |        |
+|                             | functions, ``ENG_LAMBDA`` 64, default     |                  |        |
+|                             | slot. Every interval                      |                  |        |
 |                             | between consecutive swaps of a path       |                  |        |
 |                             | (``SWAP_INDEX``) at most 737,280 clocks   |                  |        |
 |                             | (2 ms), no miss, no fault                 |                  |        |
@@ -392,8 +416,11 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | for its boundary. The swap survives and   |                  |        |
 |                             | the job completes without a miss          |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
-| ``eng_boundary_period``     | Boundary five slots away from the arming  | 6.1, DR-7        | 1      |
-|                             | clock: miss counted and raised            |                  |        |
+| ``eng_boundary_period``     | Boundary moved five slots away in a       | 6.1, DR-7        | 1      |
+|                             | dispatch slot after its capture, so the   |                  |        |
+|                             | swap of a commit or of a rollback waits   |                  |        |
+|                             | past the deadline. Miss counted and       |                  |        |
+|                             | raised                                    |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_gain_creep``          | Seven refreshes with ``GAIN_REF`` fixed.  | 6.3, DR-9        | 1      |
 |                             | Linear gain of the PA output within       |                  |        |
@@ -432,7 +459,9 @@ covers. Tests marked "linear" also run the specification-only reference.
 | ``eng_random``              | Random basis count, level, modes,         | 6                | 1, 2   |
 |                             | periods, deadlines, phases and faults per |                  |        |
 |                             | slot. Counters never fall, no job in      |                  |        |
-|                             | quarantine                                |                  |        |
+|                             | quarantine. ``ENG_STATUS`` is polled      |                  |        |
+|                             | every 200 clocks and its busy stretches   |                  |        |
+|                             | are reported per slot                     |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
 
 Every test also compares all four paths with the model in every clock, as
@@ -544,9 +573,9 @@ choices in the table below.
 |                                   | starts ``ENG_SETTLE`` clocks after the clock  |
 |                                   | in which ``obs_path_sel`` shows the new path  |
 +-----------------------------------+-----------------------------------------------+
-| ``CAPTURE_INDEX`` update          | The design may publish the new index at the   |
-|                                   | capture start or at the end of the slot. Both |
-|                                   | are accepted                                  |
+| Engine status in the first clocks | A read sampled in the first 8 clocks of a     |
+| of a slot                         | slot belongs to the slot that just ended, as  |
+|                                   | the boundary steps take these clocks          |
 +-----------------------------------+-----------------------------------------------+
 | Coefficient store after ``rst_n`` | Not defined until written. Any value is       |
 |                                   | accepted                                      |

@@ -98,34 +98,40 @@ run_unit() {
     run_binary "unit/$name" "$build/run" "$build/tb" +verilator+rand+reset+2 "+verilator+seed+$SEED"
 }
 
+# run_model <program>: a self-test main in dv/model built with the other
+# model sources
 run_model() {
-    local build=build/model sources=() file
-    if [[ ! -f dv/model/model_selftest.cpp ]]; then
-        echo "  dv/model/model_selftest.cpp is missing" >&2
-        record model_selftest 0 1 "incomplete" model_selftest
+    local name=$1 build=build/model/$1 sources=() file
+    if [[ ! -f dv/model/$name.cpp ]]; then
+        echo "  dv/model/$name.cpp is missing" >&2
+        record "$name" 0 1 "incomplete" "$name"
         return
     fi
 
     # other mains belong to other programs
     for file in dv/model/*.cpp; do
-        if [[ $file == dv/model/model_selftest.cpp ]] || ! grep -Eq '\bint[[:space:]]+main[[:space:]]*\(' "$file"; then
+        if [[ $file == dv/model/$name.cpp ]] || ! grep -Eq '\bint[[:space:]]+main[[:space:]]*\(' "$file"; then
             sources+=("$file")
         fi
     done
 
     mkdir -p "$build"
-    if ! g++ -O2 -std=c++17 -Isw/include -Idv/model "${sources[@]}" -o "$build/model_selftest" \
+    if ! g++ -O2 -std=c++17 -Isw/include -Idv/model "${sources[@]}" -o "$build/$name" \
             > "$build/build.log" 2>&1; then
-        echo "  model_selftest does not build, see $build/build.log" >&2
-        record model_selftest 0 1 "build-error" model_selftest
+        echo "  $name does not build, see $build/build.log" >&2
+        record "$name" 0 1 "build-error" "$name"
         return
     fi
     if ! run_waves; then
-        record model_selftest 0 1 "no-waves" model_selftest
+        record "$name" 0 1 "no-waves" "$name"
         return
     fi
-    # shellcheck disable=SC2086
-    run_binary model_selftest "$build/run" "$build/model_selftest" $MODEL_ARGS
+    if [[ $name == model_selftest ]]; then
+        # shellcheck disable=SC2086
+        run_binary "$name" "$build/run" "$build/$name" $MODEL_ARGS
+    else
+        run_binary "$name" "$build/run" "$build/$name"
+    fi
 }
 
 # the waves are generated once per run
@@ -262,14 +268,15 @@ if [[ ${#runners[@]} -eq 0 ]]; then
         echo "  no unit testbench under dv/unit" >&2
         record unit 0 1 "incomplete" unit
     fi
-    runners+=(model_selftest hld_tb)
+    runners+=(model_selftest engine_selftest hld_tb)
 fi
 
 for runner in "${runners[@]}"; do
     read -r -a words <<< "$runner"
     case "${words[0]}" in
         unit/*)          run_unit "${words[0]#unit/}" ;;
-        model_selftest)  run_model ;;
+        model_selftest)  run_model model_selftest ;;
+        engine_selftest) run_model engine_selftest ;;
         hld_tb)          run_top "${words[@]:1}" ;;
         *)               echo "  unknown runner $runner" >&2
                          record "$runner" 0 1 "unknown" "$runner" ;;

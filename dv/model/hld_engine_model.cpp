@@ -318,13 +318,16 @@ struct Cx {
   i128 im = 0;
 };
 
-// a * conj(b) >>> 30
+// a * conj(b), every real product shifted right by 30 on its own and the
+// conjugate taken by negating the shifted term
 Cx mul_conj(const Cx& a, const Cx& b) {
-  return Cx{(a.re * b.re + a.im * b.im) >> 30, (a.im * b.re - a.re * b.im) >> 30};
+  return Cx{((a.re * b.re) >> 30) + ((a.im * b.im) >> 30), ((a.im * b.re) >> 30) - ((a.re * b.im) >> 30)};
 }
 
-// a * b >>> 30
-Cx mul(const Cx& a, const Cx& b) { return Cx{(a.re * b.re - a.im * b.im) >> 30, (a.re * b.im + a.im * b.re) >> 30}; }
+// a * b, every real product shifted right by 30 on its own
+Cx mul(const Cx& a, const Cx& b) {
+  return Cx{((a.re * b.re) >> 30) - ((a.im * b.im) >> 30), ((a.re * b.im) >> 30) + ((a.im * b.re) >> 30)};
+}
 
 uint64_t isqrt_wide(unsigned __int128 value) {
   uint64_t root = (uint64_t)std::sqrt((long double)value);
@@ -390,7 +393,7 @@ HldEngSolve hld_eng_solve(const HldEngNormal& normal, uint32_t lambda) {
     i128 d = at[j * count + j].re;
     for (int k = 0; k < j; k++) {
       const Cx& v = l[j * count + k];
-      d -= (v.re * v.re + v.im * v.im) >> 30;
+      d -= ((v.re * v.re) >> 30) + ((v.im * v.im) >> 30);
     }
     if (d <= 0) {
       out.fault = true;
@@ -435,8 +438,7 @@ HldEngSolve hld_eng_solve(const HldEngNormal& normal, uint32_t lambda) {
   for (int i = count - 1; i >= 0; i--) {
     Cx acc = w[i];
     for (int k = i + 1; k < count; k++) {
-      const Cx& lk = l[k * count + i];
-      Cx p = mul(Cx{lk.re, -lk.im}, x[k]);
+      Cx p = mul_conj(x[k], l[k * count + i]);
       acc.re -= p.re;
       acc.im -= p.im;
     }
@@ -1251,6 +1253,7 @@ void HldEngineModel::end_solve_slot(int path) {
   HldEngTables tables_out;
   std::vector<HldEngCoef> vector(kHldEngMaxBasis);
   int bin = 63;
+  last_solve_path_ = path;
 
   if (job.kind == kStart) {
     for (int j = 0; j < kHldEngMaxBasis; j++) vector[j] = store_[path][j];
@@ -1260,7 +1263,6 @@ void HldEngineModel::end_solve_slot(int path) {
     }
   } else {
     HldEngSolve solve = hld_eng_solve(job.normal, lambda_);
-    last_solve_path_ = path;
     if (job.record >= 0) jobs_[job.record].solved = true;
     if (solve.fault) {
       finish_job(path, kHldOutSolver, last);

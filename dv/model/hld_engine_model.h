@@ -202,7 +202,7 @@ class HldEngineModel {
   static constexpr uint32_t kBasisBase   = 0x0180;
 
   // ENG_STATUS capture busy and solve busy
-  static constexpr uint32_t kStatusBusyMask = (1u << 2) | (1u << 5);
+  static constexpr uint32_t kStatusBusyMask = 0x3Fu;
 
   // Capture start window
   static constexpr uint32_t kSelectWindow   = 8;

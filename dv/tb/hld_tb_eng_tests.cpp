@@ -44,11 +44,15 @@ std::string path_name(int p) { return "path " + num(p); }
 // Slot that covers the work of a dispatch slot at n basis functions, plus
 // 10 % and 2,000 clocks because the work figures are approximate.
 // HLD_TB_ENG_SLOT replaces it, to find the slot the design needs.
+uint32_t work_clocks(int n) {
+  int passes = std::max(n, (n * (n + 1) / 2 + n + 15) / 16);
+  return 16000 + 4020 * uint32_t(passes);
+}
+
 uint32_t work_slot(int n) {
   const char* text = std::getenv("HLD_TB_ENG_SLOT");
   if (text) return uint32_t(std::strtoul(text, nullptr, 0));
-  int passes = std::max(n, (n * (n + 1) / 2 + n + 15) / 16);
-  uint32_t work = 16000 + 4020 * uint32_t(passes);
+  uint32_t work = work_clocks(n);
   return (work + work / 10 + 2000 + 999) / 1000 * 1000;
 }
 
@@ -275,6 +279,41 @@ void busy_profile(Eng& e, int slots) {
              " clocks, slot " + num(e.cfg.slot_len));
 }
 
+// ENG_STATUS polled through one slot, with the mid-slot view of every path
+std::string busy_slot(Eng& e, int slot, Trace* trace) {
+  HldEnv& env = e.env;
+  int64_t first = -1, last = -1;
+  int64_t solve_first = -1, solve_last = -1;
+  uint32_t capture_path = 0, solve_path = 0;
+  bool viewed = false;
+  run_to(e, slot, 0);
+  while (env.now() < e.slot_start(slot + 1) - 100) {
+    if (!viewed && env.now() >= e.slot_start(slot) + e.cfg.slot_len / 2) {
+      std::array<JobView, kPaths> row;
+      for (int p = 0; p < kPaths; p++) row[size_t(p)] = view(e, p);
+      trace->push_back(row);
+      viewed = true;
+    }
+    int64_t offset = env.now() - e.slot_start(slot);
+    uint32_t status = env.rd(HLD_ENG_STATUS);
+    if ((status >> 2) & 1) {
+      if (first < 0) first = offset;
+      last = offset;
+      capture_path = status & 3;
+    }
+    if ((status >> 5) & 1) {
+      if (solve_first < 0) solve_first = offset;
+      solve_last = offset;
+      solve_path = (status >> 3) & 3;
+    }
+    env.run(200);
+  }
+  std::string line = "slot " + num(slot) + ":";
+  line += first < 0 ? " no capture" : " capture path " + num(capture_path) + " " + num(first) + "-" + num(last);
+  line += solve_first < 0 ? ", no solve" : ", solve path " + num(solve_path) + " " + num(solve_first) + "-" + num(solve_last);
+  return line + " clocks";
+}
+
 void stop_traffic(HldEnv& env) {
   for (int p = 0; p < kPaths; p++) {
     env.tx[p].enabled = false;
@@ -291,6 +330,10 @@ void test_eng_refresh(HldEnv& env) {
   Eng e(env);
   e.cfg.slot_len = 180000;
   e.cfg.num_basis = 32;
+  // The delayed high powers are nearly collinear, so a pivot of the Cholesky
+  // can fall to its rounding level. A ridge of 2^-10 of the unit diagonal keeps
+  // every pivot 2^20 LSB clear of it and shrinks the coefficients by about 0.1 %.
+  e.cfg.lambda = 64;
   for (int p = 0; p < kPaths; p++) e.cfg.mode[p] = HLD_MODE_ADAPT;
   start(e);
 
@@ -1049,10 +1092,12 @@ void test_eng_boundary_period(HldEnv& env) {
   trace_slots(e, 1, 9, &trace, 1);
   env.check(trace.back()[0].misses == 0, "misses with a boundary period of 1");
 
-  // the next solve slot arms a swap that waits five slots
+  // Set in the dispatch slot, after the capture, so the swap of either outcome
+  // waits five slots: a commit arms at the end of the solve slot, a rollback
+  // at the end of this one.
   int next = 0;
   for (int s = 10; s < 20 && !next; s++)
-    if ((s - 1) % 4 == 0) next = s;
+    if (s % 4 == 0) next = s;
   run_to(e, next, 5000);
   env.wr_ok(HLD_BOUNDARY_PERIOD(0), 5 * e.cfg.slot_len);
   env.wr_ok(HLD_BOUNDARY_OFFSET(0), 5 * e.cfg.slot_len - 1);
@@ -1249,8 +1294,12 @@ void test_eng_random(HldEnv& env) {
     env.obs.valid = kind == 3 ? 0.999 : 1.0;
   };
   Trace trace;
-  trace_slots(e, 1, 13, &trace);
+  std::vector<std::string> history;
+  for (int slot = 1; slot <= 13; slot++) history.push_back(busy_slot(e, slot, &trace));
   env.obs.on_clock = nullptr;
+  env.note("basis functions " + num(e.cfg.num_basis) + ", slot " + num(e.cfg.slot_len) + " clocks, work " +
+           num(work_clocks(e.cfg.num_basis)) + " clocks");
+  for (auto& line : history) env.note(line);
   for (int p = 0; p < kPaths; p++) {
     for (size_t k = 1; k < trace.size(); k++) {
       const JobView &a = trace[k - 1][size_t(p)], &b = trace[k][size_t(p)];

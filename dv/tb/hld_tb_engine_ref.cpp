@@ -219,24 +219,14 @@ class HldEngineModelRef : public HldEngineRef {
  public:
   explicit HldEngineModelRef(HldTxPathModel* paths[4]) : model_(paths) {}
   const char* name() const override { return "engine model"; }
-  void rst() override {
-    model_.rst();
-    for (bool& h : have_start_) h = false;
-  }
+  void rst() override { model_.rst(); }
   bool obs_tready() const override { return model_.obs_tready(); }
   uint32_t obs_path_sel() const override { return model_.obs_path_sel(); }
   bool reg_write(uint32_t addr, uint32_t data) override { return model_.reg_write(addr, data); }
   HldEngineRead reg_read(uint32_t addr) const override {
     HldEngineRead r;
     r.ok = model_.reg_read(addr, &r.data);
-    // The design may publish CAPTURE_INDEX at the capture start. Until the
-    // start is known the value is checked through capture_started instead.
     if (r.ok && !window_defined(addr)) r.any = true;
-    for (int p = 0; p < 4; p++) {
-      if (addr != HLD_CAPTURE_INDEX(p)) continue;
-      if (model_.capture_path_waiting() == p) r.any = true;
-      else if (have_start_[p] && start_[p] != r.data) r.have_alternative = true, r.alternative = start_[p];
-    }
     return r;
   }
   void set_engine_reset(bool held) override { model_.set_engine_reset(held); }
@@ -247,11 +237,7 @@ class HldEngineModelRef : public HldEngineRef {
   }
   bool obs_path_sel_settled() const override { return model_.obs_path_sel_settled(); }
   int capture_path_waiting() const override { return model_.capture_path_waiting(); }
-  void capture_started(uint32_t capture_index) override {
-    int p = model_.capture_path_waiting();
-    if (p >= 0) start_[p] = capture_index, have_start_[p] = true;
-    model_.capture_started(capture_index);
-  }
+  void capture_started(uint32_t capture_index) override { model_.capture_started(capture_index); }
   int64_t clock_in_slot() const override { return model_.clock_in_slot(); }
   std::string reference_error() const override { return model_.model_error(); }
 
@@ -272,8 +258,6 @@ class HldEngineModelRef : public HldEngineRef {
   }
 
   HldEngineModel model_;
-  uint32_t start_[4] = {};
-  bool have_start_[4] = {};
 };
 
 }  // namespace

@@ -8,6 +8,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <string>
 
 #include "Vhld_dfe_top.h"
 #include "hld_tb_engine_ref.h"
@@ -108,18 +109,36 @@ HldEnv::~HldEnv() {
 // ============================================================================
 // Checks
 // ============================================================================
-void HldEnv::fail(const std::string& message) {
-  // one line per distinct message, with its first clock and its count
+namespace {
+
+// message with its numbers blanked, one key for every value
+std::string failure_key(const std::string& message) {
   std::string key;
   for (size_t k = 0; k < message.size(); k++) {
     char c = message[k];
     if (c == 'x' && !key.empty() && key.back() == '#') {
-      // hexadecimal value, one key for every value
       while (k + 1 < message.size() && std::isxdigit(static_cast<unsigned char>(message[k + 1]))) k++;
       continue;
     }
-    key += c >= '0' && c <= '9' ? '#' : c;
+    if (c == '-' && k + 1 < message.size() && std::isdigit(static_cast<unsigned char>(message[k + 1]))) continue;
+    bool digit = c >= '0' && c <= '9';
+    if (!digit) key += c;
+    else if (key.empty() || key.back() != '#') key += '#';
   }
+  return key;
+}
+
+}  // namespace
+
+// one line per distinct message, with its first clock and its count
+void HldEnv::fail(const std::string& message) { record_failure(failure_key(message), message); }
+
+// the subject keeps its numbers, so every register gets a line of its own
+void HldEnv::fail_on(const std::string& subject, const std::string& message) {
+  record_failure(subject + ": " + failure_key(message), subject + ": " + message);
+}
+
+void HldEnv::record_failure(const std::string& key, const std::string& message) {
   for (size_t k = 0; k < failure_keys_.size(); k++)
     if (failure_keys_[k] == key) {
       failure_counts_[k]++;
@@ -215,6 +234,151 @@ int engine_signed_bits(uint32_t addr) {
   bool solve = addr >= HLD_SOLVE_WINDOW(0) && addr < HLD_SOLVE_WINDOW(31) + 8;
   bool good = addr >= HLD_GOOD_WINDOW(0, 0) && addr < HLD_GOOD_WINDOW(3, 31) + 8;
   return store || solve || good ? 24 : 0;
+}
+
+// ============================================================================
+// Engine register names
+// ============================================================================
+namespace {
+
+std::string indexed(const char* name, uint32_t index) { return std::string(name) + "[" + std::to_string(index) + "]"; }
+
+std::string part(uint32_t addr) { return (addr & 4) ? ".im" : ".re"; }
+
+}  // namespace
+
+std::string hld_engine_register(uint32_t addr) {
+  static const char* const kGlobal[] = {"ENG_SLOT_LEN",     "ENG_SETTLE",       "ENG_OBS_OFFSET", "ENG_NUM_BASIS",
+                                        "ENG_MU",           "ENG_LAMBDA",       "ENG_FAULT_LIMIT", "ENG_NMSE_MARGIN",
+                                        "ENG_NMSE_CEILING", "ENG_OBS_POWER_MIN", "ENG_SAT_LIMIT",  "ENG_CORR_MIN",
+                                        "ENG_TX_POWER_MIN", "ENG_STATUS",       "ENG_SLOT_INDEX"};
+  static const char* const kPath[] = {"MODE",      "JOB_PERIOD", "JOB_DEADLINE",     "JOB_PHASE", "JOB_STATUS",
+                                      "FAULT_COUNT", "MISS_COUNT", "MIN_SLACK",       "LAST_NMSE", "CAPTURE_INDEX",
+                                      "QUARANTINE_CLEAR", "GAIN_REF", "COMPLETE_COUNT"};
+  std::string name;
+  addr &= 0xFFFCu;
+  if (addr >= HLD_ENG_SLOT_LEN && addr <= HLD_ENG_SLOT_INDEX) name = kGlobal[(addr - HLD_ENG_SLOT_LEN) / 4];
+  else if (addr >= HLD_ENG_TERM_CFG(0) && addr <= HLD_ENG_TERM_CFG(7)) name = indexed("ENG_TERM_CFG", (addr - HLD_ENG_TERM_CFG(0)) / 4);
+  else if (addr >= HLD_ENG_BASIS(0) && addr <= HLD_ENG_BASIS(31)) name = indexed("ENG_BASIS", (addr - HLD_ENG_BASIS(0)) / 4);
+  else if (addr >= HLD_ENG_PATH_BASE(0) && addr < HLD_ENG_PATH_BASE(4) && (addr & 0x3F) <= 0x30)
+    name = indexed(kPath[(addr & 0x3F) / 4], (addr - HLD_ENG_PATH_BASE(0)) / 0x40);
+  else if (addr >= HLD_COEF_STORE(0, 0) && addr < HLD_COEF_STORE(4, 0))
+    name = indexed("COEF_STORE", (addr - HLD_COEF_STORE(0, 0)) >> 8) + "[" + std::to_string((addr & 0xFF) >> 3) + "]" + part(addr);
+  else if (addr >= HLD_NE_WINDOW(0) && addr < HLD_NE_WINDOW(HLD_NE_ENTRIES))
+    name = indexed("NE", (addr - HLD_NE_WINDOW(0)) >> 4) + ((addr & 0xC) == 8 ? ".exp" : part(addr));
+  else if (addr >= HLD_SOLVE_WINDOW(0) && addr < HLD_SOLVE_WINDOW(32)) name = indexed("CN", (addr - HLD_SOLVE_WINDOW(0)) >> 3) + part(addr);
+  else if (addr >= HLD_GOOD_WINDOW(0, 0) && addr < HLD_GOOD_WINDOW(4, 0))
+    name = indexed("GOOD", (addr - HLD_GOOD_WINDOW(0, 0)) >> 8) + "[" + std::to_string((addr & 0xFF) >> 3) + "]" + part(addr);
+  else name = "unmapped";
+  return name + " at " + hld_hex(addr);
+}
+
+// ============================================================================
+// Engine status registers
+// ============================================================================
+// JOB_STATUS, LAST_NMSE, CAPTURE_INDEX, ENG_STATUS, MIN_SLACK, GAIN_REF and
+// the counters may change at any clock of the slot in which their work ends.
+// A read of one of them passes with the model's value at the read or at the
+// end of that slot, so it is compared after the model's next slot boundary.
+namespace {
+
+const std::vector<uint32_t>& slot_final_list() {
+  static const std::vector<uint32_t> list = [] {
+    std::vector<uint32_t> l{HLD_ENG_STATUS};
+    for (uint32_t p = 0; p < 4; p++)
+      for (uint32_t a : {HLD_JOB_STATUS(p), HLD_FAULT_COUNT(p), HLD_MISS_COUNT(p), HLD_MIN_SLACK(p), HLD_LAST_NMSE(p),
+                         HLD_CAPTURE_INDEX(p), HLD_GAIN_REF(p), HLD_COMPLETE_COUNT(p)})
+        l.push_back(a);
+    return l;
+  }();
+  return list;
+}
+
+int slot_final_index(uint32_t addr) {
+  const auto& list = slot_final_list();
+  for (size_t k = 0; k < list.size(); k++)
+    if (list[k] == addr) return int(k);
+  return -1;
+}
+
+// model value and, for a signed field, its other read-back form
+void add_forms(std::vector<uint32_t>* list, uint32_t addr, uint32_t value) {
+  list->push_back(value);
+  int bits = engine_signed_bits(addr);
+  if (!bits) return;
+  uint32_t field = value & ((1u << bits) - 1);
+  list->push_back(field);
+  list->push_back(uint32_t(int32_t(field << (32 - bits)) >> (32 - bits)));
+}
+
+}  // namespace
+
+bool HldEnv::slot_final(uint32_t addr) const { return engine_model_ && slot_final_index(addr) >= 0; }
+
+std::vector<uint32_t> HldEnv::slot_final_values() const {
+  const auto& list = slot_final_list();
+  std::vector<uint32_t> values(list.size(), 0);
+  for (size_t k = 0; k < list.size(); k++) values[k] = engine_refs_[0]->reg_read(list[k]).data;
+  return values;
+}
+
+void HldEnv::slot_check_start(const HldAxiOpPtr& op, uint32_t addr) {
+  HldEngineRef* model = engine_refs_[0].get();
+  SlotCheck check;
+  check.op = op;
+  check.addr = addr;
+  check.sampled = clock_;
+  check.mask = op->exp_mask;
+  check.at_read = model->reg_read(addr).data;
+  add_forms(&check.accepted, addr, check.at_read);
+  check.slot = slot_serial_;
+
+  // the first clocks of a slot still belong to the slot that just ended
+  int index = slot_final_index(addr);
+  if (model->clock_in_slot() < kBoundaryClocks && slot_serial_ > 0 && !slot_end_values_.empty()) {
+    check.slot = slot_serial_ - 1;
+    add_forms(&check.accepted, addr, slot_last_values_[size_t(index)]);
+    check.at_end = slot_end_values_[size_t(index)];
+    add_forms(&check.accepted, addr, check.at_end);
+    check.end_known = true;
+  }
+  op->deferred = true;
+  slot_checks_.push_back(check);
+}
+
+// before: the values in the last clock of the slot that ends
+void HldEnv::slot_checks_close(const std::vector<uint32_t>& before) {
+  bool engine_reset = (ctrl_ & HLD_CTRL_ENGINE_RESET) != 0;
+  slot_last_values_ = before;
+  slot_end_values_ = engine_reset ? before : slot_final_values();
+  for (auto& check : slot_checks_) {
+    if (check.end_known || check.slot != slot_serial_) continue;
+    check.at_end = slot_end_values_[size_t(slot_final_index(check.addr))];
+    add_forms(&check.accepted, check.addr, check.at_end);
+    check.end_known = true;
+  }
+  slot_serial_++;
+}
+
+void HldEnv::slot_checks_settle() {
+  size_t kept = 0;
+  for (size_t k = 0; k < slot_checks_.size(); k++) {
+    SlotCheck& check = slot_checks_[k];
+    const HldAxiOp& op = *check.op;
+    if (op.state == HldAxiOp::ABORTED) continue;
+    if (op.state != HldAxiOp::DONE || !check.end_known) {
+      slot_checks_[kept++] = check;
+      continue;
+    }
+    if (op.resp != HLD_RESP_OKAY) continue;
+    bool pass = false;
+    for (uint32_t v : check.accepted) pass = pass || ((op.rdata ^ v) & check.mask) == 0;
+    if (!pass)
+      fail_on(hld_engine_register(check.addr), "read sampled in clock " + std::to_string(check.sampled) + " answered " +
+                                                   hld_hex(op.rdata) + ", expected " + hld_hex(check.at_read) +
+                                                   " at the read or " + hld_hex(check.at_end) + " at the end of its slot");
+  }
+  slot_checks_.resize(kept);
 }
 
 bool HldEnv::engine_read(uint32_t addr, HldAxiOp* op) {
@@ -615,6 +779,7 @@ void HldEnv::tick() {
       ok = engine_read(a, &op);
       v = op.exp_data;
       alternative = op.exp_alt;
+      if (ok && slot_final(a) && engine_refs_[0]->exact()) slot_check_start(rch_.op, a);
     } else if (a < 0x100) ok = global_read(a, &v, &alternative);
     else if (a >= 0x1000 && a < 0x5000) ok = path_read(int(a >> 12) - 1, a & 0xFFF, &v, "read of " + hld_hex(a));
     else ok = false;
@@ -696,6 +861,9 @@ void HldEnv::tick() {
     for (auto& ref : engine_refs_) ref->rst();
     ctrl_ = irq_enable_ = irq_raw_ = irq_raw_lagged_ = events_previous_ = 0;
     sel_settled_ = 0;
+    slot_checks_.clear();
+    slot_last_values_.clear();
+    slot_end_values_.clear();
   } else {
     uint32_t events = 0;
     for (int p = 0; p < 4; p++) {
@@ -735,6 +903,8 @@ void HldEnv::tick() {
     HldObsPortsIn engine_in = obs_in;
     engine_in.tvalid = obs_in.tvalid && !(ctrl_ & HLD_CTRL_ENGINE_RESET);
     bool engine_events_taken = false;
+    std::vector<uint32_t> before;
+    if (engine_model_) before = slot_final_values();
     for (auto& ref : engine_refs_) {
       bool was_exact = ref->exact();
       ref->clock(engine_in);
@@ -743,6 +913,7 @@ void HldEnv::tick() {
         engine_events_taken = true;
       }
     }
+    if (engine_model_ && engine_refs_[0]->clock_in_slot() == 0) slot_checks_close(before);
     engine_capture_start();
     if (irq_clear & events) cover("interrupt flag clear meeting its event");
     irq_raw_ = (irq_raw_ & ~irq_clear) | events;
@@ -757,10 +928,14 @@ void HldEnv::tick() {
 
   // completions
   if (wdone) {
-    if (wdone->expected)
-      check(wdone->resp == wdone->exp_resp, "write of " + hld_hex(wdone->data) + " to " + hld_hex(wdone->addr) +
-                                                " answered " + std::to_string(wdone->resp) + ", expected " +
-                                                std::to_string(wdone->exp_resp));
+    if (wdone->expected && wdone->resp != wdone->exp_resp) {
+      std::string message = "write of " + hld_hex(wdone->data) + " answered " + std::to_string(wdone->resp) +
+                            ", expected " + std::to_string(wdone->exp_resp);
+      uint32_t a = wdone->addr & 0xFFFCu;
+      if (engine_address(a)) fail_on(hld_engine_register(a), message);
+      else fail("write of " + hld_hex(wdone->data) + " to " + hld_hex(wdone->addr) + " answered " +
+                std::to_string(wdone->resp) + ", expected " + std::to_string(wdone->exp_resp));
+    }
     wdone->state = HldAxiOp::DONE;
     wch_ = WriteChannel();
   } else if (wch_.op) {
@@ -769,12 +944,16 @@ void HldEnv::tick() {
   }
   if (rdone) {
     auto same = [&](uint32_t expected) { return ((rdone->rdata ^ expected) & rdone->exp_mask) == 0; };
-    if (rdone->expected)
-      check(rdone->resp == rdone->exp_resp &&
-                (rdone->resp != HLD_RESP_OKAY || rdone->exp_any || same(rdone->exp_data) || same(rdone->exp_alt) ||
-                 (rdone->have_late && same(rdone->exp_late))),
-            "read of " + hld_hex(rdone->addr) + " answered " + std::to_string(rdone->resp) + " " + hld_hex(rdone->rdata) +
+    bool data_ok = rdone->resp != HLD_RESP_OKAY || rdone->deferred || rdone->exp_any || same(rdone->exp_data) ||
+                   same(rdone->exp_alt) || (rdone->have_late && same(rdone->exp_late));
+    if (rdone->expected && (rdone->resp != rdone->exp_resp || !data_ok)) {
+      std::string message = "read answered " + std::to_string(rdone->resp) + " " + hld_hex(rdone->rdata) + ", expected " +
+                             std::to_string(rdone->exp_resp) + " " + hld_hex(rdone->exp_data);
+      uint32_t a = rdone->addr & 0xFFFCu;
+      if (engine_address(a)) fail_on(hld_engine_register(a), message);
+      else fail("read of " + hld_hex(rdone->addr) + " answered " + std::to_string(rdone->resp) + " " + hld_hex(rdone->rdata) +
                 ", expected " + std::to_string(rdone->exp_resp) + " " + hld_hex(rdone->exp_data));
+    }
     if ((rdone->addr & 0xFFFCu) == HLD_IRQ_STATUS && rdone->resp == HLD_RESP_OKAY)
       check(rdone->irq_at_sample == (rdone->rdata != 0), "irq differs from the OR of IRQ_STATUS");
     rdone->state = HldAxiOp::DONE;
@@ -790,6 +969,7 @@ void HldEnv::tick() {
     wch_ = WriteChannel();
     rch_ = ReadChannel();
   }
+  slot_checks_settle();
 
   // clock edge
   dut_->rst_n = rst_n_;

@@ -67,6 +67,9 @@ struct HldAxiOp {
   bool exp_any = false;
   bool have_late = false;
   uint32_t exp_late = 0;
+
+  // engine status read, compared once its slot has ended
+  bool deferred = false;
 };
 using HldAxiOpPtr = std::shared_ptr<HldAxiOp>;
 
@@ -135,6 +138,7 @@ class HldEnv {
 
   // checks
   void fail(const std::string& message);
+  void fail_on(const std::string& subject, const std::string& message);
   bool check(bool condition, const std::string& message);
   bool failed() const { return !failure_keys_.empty(); }
   std::vector<std::string> failures() const;
@@ -174,6 +178,17 @@ class HldEnv {
     bool r_seen = false;
     bool rvalid_risen = false;
   };
+  struct SlotCheck {
+    HldAxiOpPtr op;
+    uint32_t addr = 0;
+    uint64_t slot = 0;
+    int64_t sampled = 0;
+    uint32_t mask = 0xFFFFFFFFu;
+    uint32_t at_read = 0;
+    std::vector<uint32_t> accepted;
+    bool end_known = false;
+    uint32_t at_end = 0;
+  };
 
   void drive_axi();
   void engine_capture_start();
@@ -183,6 +198,14 @@ class HldEnv {
   bool engine_write(uint32_t addr, uint32_t data);
   bool engine_address(uint32_t addr) const { return (addr >= 0x0100 && addr < 0x1000) || (addr >= 0x8000 && addr < 0xC000); }
   uint32_t probe(int path, uint32_t offset) const;
+  void record_failure(const std::string& key, const std::string& message);
+
+  // engine status registers, final at the slot end
+  bool slot_final(uint32_t addr) const;
+  std::vector<uint32_t> slot_final_values() const;
+  void slot_check_start(const HldAxiOpPtr& op, uint32_t addr);
+  void slot_checks_close(const std::vector<uint32_t>& before);
+  void slot_checks_settle();
 
   VerilatedContext* context_;
   Vhld_dfe_top* dut_;
@@ -203,6 +226,13 @@ class HldEnv {
   HldAxiOpPtr capture_read_;
   int capture_read_path_ = -1;
   uint32_t sel_settled_ = 0;
+
+  // reads sampled in this many clocks of a slot belong to the slot before
+  static constexpr int64_t kBoundaryClocks = 8;
+  std::vector<SlotCheck> slot_checks_;
+  uint64_t slot_serial_ = 0;
+  std::vector<uint32_t> slot_last_values_;
+  std::vector<uint32_t> slot_end_values_;
 
   // global registers
   uint32_t ctrl_ = 0;
@@ -231,6 +261,9 @@ class HldEnv {
 };
 
 std::string hld_hex(uint32_t v);
+
+// name and address of an engine register or window entry
+std::string hld_engine_register(uint32_t addr);
 
 struct HldWatchdog {
   int64_t clock;
