@@ -853,10 +853,12 @@ first 8 clocks of the dispatch slot ``obs_path_sel`` becomes ``p``, and the
 next ``ENG_SETTLE`` valid observed beats are discarded. The transmit
 capture then starts at the first advance of path ``p`` at which no swap is
 armed on ``p``. A software swap request of ``p`` made while the capture is
-waiting or running is held. It is handed to the path two clocks after the
-clock that ends the capture (the clock of its last observed beat, or the
-clock of the beat or check that ends it with a fault or outcome), and then
-acts as a ``SWAP_REQ`` performed in that clock.
+waiting or running is held. It is handed to the path seven clocks after
+the clock that ends the capture (the clock of its last observed beat, or
+the clock of the beat or check that ends it with a fault or outcome), or in
+the clock after an abort or an engine reset, and then acts as a
+``SWAP_REQ`` performed in that clock. A second request while one is held is
+accepted and merges with it into one swap.
 ``CAPTURE_INDEX`` reports the sample index of the first captured beat.
 
 The transmit window is the 2,048 beats at the actuator input of ``p`` on

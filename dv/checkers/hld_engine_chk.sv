@@ -94,8 +94,8 @@ module hld_engine_chk (
 
     a_holding_path :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (holding & ~(cap_busy ? (`HLD_NUM_PATHS'(1) << obs_path_sel) : '0)) == '0)
-    else $error("hld_engine_chk: holding outside the capture path or while idle");
+        holding == (cap_busy ? (`HLD_NUM_PATHS'(1) << obs_path_sel) : '0))
+    else $error("hld_engine_chk: holding is not the capture path while busy");
 
     a_no_swap_in_window :
     assert property (@(posedge clk) disable iff (!rst_n) cap_window |-> !cap_window_armed)

@@ -66,14 +66,6 @@ module hld_eng_capture (
     localparam COUNT_W = 12;
     localparam SEG_ADDR_W = 8;
     localparam CHECK_LAT = 5;
-    localparam SAMPLE_W = `HLD_SAMPLE_W;
-    localparam NUM_COMP = 4;
-    localparam PROD_W = 2 * SAMPLE_W;
-    localparam SQUARE_W = PROD_W - 1;
-    localparam POWER_W = SQUARE_W + 2;
-    localparam SUM_W = POWER_W + 8;
-    localparam POWER_SHIFT = 25;
-    localparam SAT_W = 10;
 
     localparam [ADDR_W-1:0] LAST_BEAT = {ADDR_W{1'b1}};
     localparam [SEG_ADDR_W-1:0] SEG_FIRST = {SEG_ADDR_W{1'b0}};
@@ -260,20 +252,12 @@ module hld_eng_capture (
     wire                 obs_low;
     wire                 obs_saturated;
     wire                 tx_unused_sat;
-    wire                 tx_seg_first;
-    wire                 tx_seg_last;
-    wire                 obs_seg_first;
-    wire                 obs_seg_last;
 
     reg  [CHECK_LAT-1:0] tx_gap_pipe_reg;
     reg  [CHECK_LAT-1:0] obs_gap_pipe_reg;
     reg  [CHECK_LAT-1:0] final_pipe_reg;
 
-    assign pipe_clear    = clear | start | (state_reg == STATE_IDLE);
-    assign tx_seg_first  = (tx_addr_reg[SEG_ADDR_W-1:0] == SEG_FIRST);
-    assign tx_seg_last   = (tx_addr_reg[SEG_ADDR_W-1:0] == SEG_LAST);
-    assign obs_seg_first = (obs_addr_reg[SEG_ADDR_W-1:0] == SEG_FIRST);
-    assign obs_seg_last  = (obs_addr_reg[SEG_ADDR_W-1:0] == SEG_LAST);
+    assign pipe_clear = clear | start | (state_reg == STATE_IDLE);
 
     hld_eng_capture_seg #(
         .CHECK_SAT(0)
@@ -282,8 +266,8 @@ module hld_eng_capture (
         .rst_n    (rst_n),
         .clear    (pipe_clear),
         .beat_en  (tx_write),
-        .seg_first(tx_seg_first),
-        .seg_last (tx_seg_last),
+        .seg_first(tx_addr_reg[SEG_ADDR_W-1:0] == SEG_FIRST),
+        .seg_last (tx_addr_reg[SEG_ADDR_W-1:0] == SEG_LAST),
         .beat_data(tap_data_reg),
         .power_min(tx_power_min_reg),
         .sat_limit(sat_limit_reg),
@@ -298,8 +282,8 @@ module hld_eng_capture (
         .rst_n    (rst_n),
         .clear    (pipe_clear),
         .beat_en  (obs_write),
-        .seg_first(obs_seg_first),
-        .seg_last (obs_seg_last),
+        .seg_first(obs_addr_reg[SEG_ADDR_W-1:0] == SEG_FIRST),
+        .seg_last (obs_addr_reg[SEG_ADDR_W-1:0] == SEG_LAST),
         .beat_data(obs_data_reg),
         .power_min(obs_power_min_reg),
         .sat_limit(sat_limit_reg),
@@ -318,117 +302,6 @@ module hld_eng_capture (
             final_pipe_reg   <= {final_pipe_reg[CHECK_LAT-2:0], final_beat};
         end
     end
-
-    // ------------------------------------------------------------------------
-    // Early segment checks
-    // ------------------------------------------------------------------------
-    // The segment sums are formed a second time on a short path, because the
-    // swap hold ends two clocks after the deciding beat, well before the
-    // pipelined verdict. The squares are taken from the port values.
-    localparam signed [SAMPLE_W-1:0] FULL_POS = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
-    localparam signed [SAMPLE_W-1:0] FULL_NEG = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
-
-    wire [           BEAT_W-1:0] tx_port_beat;
-    wire [NUM_COMP*SQUARE_W-1:0] tx_square_next;
-    wire [NUM_COMP*SQUARE_W-1:0] obs_square_next;
-    wire [         NUM_COMP-1:0] obs_full_scale;
-    reg  [NUM_COMP*SQUARE_W-1:0] tx_square_reg;
-    reg  [NUM_COMP*SQUARE_W-1:0] obs_square_reg;
-    reg  [                  1:0] obs_full_reg;
-
-    assign tx_port_beat = tap_data[path_reg*BEAT_W+:BEAT_W];
-
-    genvar comp;
-    generate
-        for (comp = 0; comp < NUM_COMP; comp = comp + 1) begin : g_square
-            wire signed [SAMPLE_W-1:0] tx_value;
-            wire signed [SAMPLE_W-1:0] obs_value;
-            // The squares are never negative, so their sign bits are dropped
-            /* verilator lint_off UNUSEDSIGNAL */
-            wire signed [  PROD_W-1:0] tx_product;
-            wire signed [  PROD_W-1:0] obs_product;
-            /* verilator lint_on UNUSEDSIGNAL */
-
-            assign tx_value = tx_port_beat[comp*SAMPLE_W+:SAMPLE_W];
-            assign obs_value = s_axis_obs_tdata[comp*SAMPLE_W+:SAMPLE_W];
-            assign tx_product = tx_value * tx_value;
-            assign obs_product = obs_value * obs_value;
-            assign tx_square_next[comp*SQUARE_W+:SQUARE_W] = tx_product[SQUARE_W-1:0];
-            assign obs_square_next[comp*SQUARE_W+:SQUARE_W] = obs_product[SQUARE_W-1:0];
-            assign obs_full_scale[comp] = (obs_value == FULL_POS) || (obs_value == FULL_NEG);
-        end
-    endgenerate
-
-    always @(posedge clk) begin
-        tx_square_reg <= tx_square_next;
-        obs_square_reg <= obs_square_next;
-        obs_full_reg <= {
-            obs_full_scale[3] | obs_full_scale[2], obs_full_scale[1] | obs_full_scale[0]
-        };
-    end
-
-    // Beat powers and running segment sums
-    wire [POWER_W-1:0] tx_beat_power;
-    wire [POWER_W-1:0] obs_beat_power;
-    wire [  SAT_W-1:0] obs_beat_sat;
-    reg  [  SUM_W-1:0] tx_sum_reg;
-    reg  [  SUM_W-1:0] tx_sum_next;
-    reg  [  SUM_W-1:0] obs_sum_reg;
-    reg  [  SUM_W-1:0] obs_sum_next;
-    reg  [  SAT_W-1:0] obs_sat_reg;
-    reg  [  SAT_W-1:0] obs_sat_next;
-
-    assign tx_beat_power = {2'b00, tx_square_reg[0+:SQUARE_W]} +
-        {2'b00, tx_square_reg[SQUARE_W+:SQUARE_W]} +
-        {2'b00, tx_square_reg[2*SQUARE_W+:SQUARE_W]} +
-        {2'b00, tx_square_reg[3*SQUARE_W+:SQUARE_W]};
-    assign obs_beat_power = {2'b00, obs_square_reg[0+:SQUARE_W]} +
-        {2'b00, obs_square_reg[SQUARE_W+:SQUARE_W]} +
-        {2'b00, obs_square_reg[2*SQUARE_W+:SQUARE_W]} +
-        {2'b00, obs_square_reg[3*SQUARE_W+:SQUARE_W]};
-    assign obs_beat_sat = {{(SAT_W - 1) {1'b0}}, obs_full_reg[0]} +
-        {{(SAT_W - 1) {1'b0}}, obs_full_reg[1]};
-
-    always @* begin
-        tx_sum_next  = tx_sum_reg;
-        obs_sum_next = obs_sum_reg;
-        obs_sat_next = obs_sat_reg;
-
-        if (tx_write) begin
-            if (tx_seg_first) begin
-                tx_sum_next = {{(SUM_W - POWER_W) {1'b0}}, tx_beat_power};
-            end else begin
-                tx_sum_next = tx_sum_reg + {{(SUM_W - POWER_W) {1'b0}}, tx_beat_power};
-            end
-        end
-
-        if (obs_write) begin
-            if (obs_seg_first) begin
-                obs_sum_next = {{(SUM_W - POWER_W) {1'b0}}, obs_beat_power};
-                obs_sat_next = obs_beat_sat;
-            end else begin
-                obs_sum_next = obs_sum_reg + {{(SUM_W - POWER_W) {1'b0}}, obs_beat_power};
-                obs_sat_next = obs_sat_reg + obs_beat_sat;
-            end
-        end
-    end
-
-    always @(posedge clk) begin
-        tx_sum_reg  <= tx_sum_next;
-        obs_sum_reg <= obs_sum_next;
-        obs_sat_reg <= obs_sat_next;
-    end
-
-    // Segment verdicts in the clock after the last beat
-    wire tx_low_early;
-    wire obs_low_early;
-    wire obs_saturated_early;
-
-    assign tx_low_early = tx_write & tx_seg_last &
-        (tx_sum_next[SUM_W-1:POWER_SHIFT] < tx_power_min_reg);
-    assign obs_low_early = obs_write & obs_seg_last &
-        (obs_sum_next[SUM_W-1:POWER_SHIFT] < obs_power_min_reg);
-    assign obs_saturated_early = obs_write & obs_seg_last & (obs_sat_next > sat_limit_reg);
 
     // ------------------------------------------------------------------------
     // Verdict
@@ -482,12 +355,9 @@ module hld_eng_capture (
     // ------------------------------------------------------------------------
     // Capture index and swap hold
     // ------------------------------------------------------------------------
-    reg  [  INDEX_W-1:0] capture_index_reg;
-    reg  [NUM_PATHS-1:0] holding_reg;
-    reg  [NUM_PATHS-1:0] holding_next;
-    reg                  hold_over_reg;
-    wire                 hold_over_next;
-    wire                 hold_event;
+    reg [  INDEX_W-1:0] capture_index_reg;
+    reg [NUM_PATHS-1:0] holding_reg;
+    reg [NUM_PATHS-1:0] holding_next;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -497,28 +367,19 @@ module hld_eng_capture (
         end
     end
 
-    // The hold ends with the first event that ends the capture, so holding
-    // falls two clocks after the port clock of that beat. Busy and done still
-    // wait for the pipelined verdict.
-    assign hold_event = tx_gap | obs_gap | final_beat | tx_low_early | obs_low_early |
-        obs_saturated_early;
-    assign hold_over_next = ~start & (hold_over_reg | hold_event);
-
     integer holding_path;
     always @* begin
         for (holding_path = 0; holding_path < NUM_PATHS; holding_path = holding_path + 1) begin
-            holding_next[holding_path] = (state_next != STATE_IDLE) && !hold_over_next &&
+            holding_next[holding_path] = (state_next != STATE_IDLE) &&
                 (path_next == holding_path[PATH_SEL_W-1:0]);
         end
     end
 
     always @(posedge clk) begin
         if (!rst_n || clear) begin
-            holding_reg   <= {NUM_PATHS{1'b0}};
-            hold_over_reg <= 1'b0;
+            holding_reg <= {NUM_PATHS{1'b0}};
         end else begin
-            holding_reg   <= holding_next;
-            hold_over_reg <= hold_over_next;
+            holding_reg <= holding_next;
         end
     end
 

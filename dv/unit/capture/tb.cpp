@@ -30,9 +30,6 @@ constexpr int kSegments = kBeats / kSegBeats;
 constexpr int kPowerShift = 25;
 // Clocks from the port clock of the deciding event to the done pulse
 constexpr long kDoneLatency = 7;
-// Clocks from the port clock of the deciding event to the fall of holding,
-// which releases a held swap request in that clock
-constexpr long kHoldLatency = 2;
 constexpr uint64_t kUnwritten = uint64_t(0x7F) << 32;
 
 constexpr int kOutNone = 0;
@@ -423,22 +420,16 @@ void check_capture(Book &book, const std::string &name, const Stimulus &s, const
     book.check(t.capture_index[done_clock] == e.capture_index, name + ".capture_index",
                fmt("got 0x%lx expected 0x%lx", t.capture_index[done_clock], e.capture_index));
 
-    long expected_release = e.event_clock + kHoldLatency;
-    long release = -1;
     bool sel_ok = true, hold_ok = true, busy_ok = true;
     for (long c = start_clock + 1; c < s.clocks; ++c) {
         if (t.sel[c] != p) sel_ok = false;
         bool running = c < done_clock;
         if (t.busy[c] != running) busy_ok = false;
-        bool held = c < expected_release;
-        if (t.holding[c] != (held ? (1u << p) : 0u)) hold_ok = false;
-        if (release < 0 && t.holding[c] == 0) release = c;
+        if (t.holding[c] != (running ? (1u << p) : 0u)) hold_ok = false;
     }
     book.check(sel_ok, name + ".obs_path_sel", "not the capture path from the clock after start");
     book.check(busy_ok, name + ".busy", "busy is not high from start to done");
-    book.check(hold_ok, name + ".holding", "holding is not the capture path until the release");
-    book.check(release == expected_release, name + ".release",
-               fmt("holding falls at clock %ld, expected %ld", release, expected_release));
+    book.check(hold_ok, name + ".holding", "holding is not the capture path while busy");
     book.check(t.stray_writes == 0 && t.read_accesses == 0, name + ".writes",
                fmt("%ld writes outside busy, %ld reads", t.stray_writes, t.read_accesses));
 
@@ -681,8 +672,6 @@ void test_abort_and_clear(Book &book, Bench &bench, std::mt19937_64 &rng) {
         book.check(dones == 0, "abort.no_done", fmt("%ld done pulses before the restart at %ld", dones, restart));
         book.check(!t.busy[abort_clock + 1] && t.holding[abort_clock + 1] == 0, "abort.busy",
                    "busy or holding still high in the clock after the abort");
-        book.check(t.holding[abort_clock] == (1u << 2), "abort.release",
-                   "holding does not last to the abort clock");
         std::printf("  abort at clock %ld, restart on path 1 at %ld\n", abort_clock, restart);
         check_capture(book, "abort_restart", s, t, restart, 1, cfg, second);
     }
@@ -715,8 +704,6 @@ void test_abort_and_clear(Book &book, Bench &bench, std::mt19937_64 &rng) {
             if (t.busy[c] || t.holding[c] != 0 || t.sel[c] != 0) quiet = false;
         }
         book.check(quiet, "clear.state", "busy, holding or obs_path_sel not cleared");
-        book.check(t.holding[100] == (1u << 3) && t.holding[clear_clock] == (1u << 2),
-                   "clear.release", "holding does not last to the reset clock");
         check_capture(book, "clear_restart", s, t, restart, 3, cfg, second);
     }
 }
