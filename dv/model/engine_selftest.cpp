@@ -542,10 +542,11 @@ uint32_t step_to_capture_end(Bench& bench) {
 }
 
 void test_swap_hold() {
-  // A request held through a good capture is handed over two clocks after the last observed beat,
-  // ENG_OBS_OFFSET + 2047 clocks after the first transmit beat, and is armed from the clock after the
-  // hand-over. With one beat a clock and a boundary on every beat the swap beat is 2050 + ENG_OBS_OFFSET
-  // beats after CAPTURE_INDEX.
+  // A request held through a good capture is handed over kHandOverDelay clocks after the last observed
+  // beat, ENG_OBS_OFFSET + 2047 clocks after the first transmit beat, and is armed from the clock after the
+  // hand-over. With one beat a clock and a boundary on every beat the swap beat is
+  // 2048 + ENG_OBS_OFFSET + kHandOverDelay beats after CAPTURE_INDEX.
+  const uint32_t hand_over = HldEngineModel::kHandOverDelay;
   const uint32_t request_clock[2] = {30, 1000};
   for (int k = 0; k < 2; k++) {
     Bench bench(0.25);
@@ -554,13 +555,14 @@ void test_swap_hold() {
     bench.run(request_clock[k]);
     check(request_swap(bench), "SWAP_REQ in MONITOR accepted");
     bench.run(2);
-    check(!request_swap(bench), "second SWAP_REQ refused while the first is held");
+    check(request_swap(bench), "second SWAP_REQ accepted while the first is held");
     bench.run_to_slot(4);
     uint32_t capture = bench.read(path_reg(0, kCaptureIndex));
     check(job_outcome(bench) == kHldOutCommitted, "good MONITOR capture");
-    check(swap_index(bench) - capture == kSwapObsOffset + kHldEngBeats + 2,
-          fmt("swap beat %.0f after the capture start, ENG_OBS_OFFSET plus 2050 expected",
-              swap_index(bench) - capture));
+    check(swap_index(bench) - capture == kSwapObsOffset + kHldEngBeats + hand_over,
+          fmt("swap beat %.0f after the capture start, ENG_OBS_OFFSET plus %.0f expected",
+              swap_index(bench) - capture, kHldEngBeats + hand_over));
+    check(!bench.path[0].swap_armed() && !bench.path[0].swap_held(), "both requests merged into one swap");
   }
 
   // A failing check acts at the end of the first segment, beat 255 of its window
@@ -570,9 +572,9 @@ void test_swap_hold() {
     uint32_t beats;
   };
   const CheckEnd ends[3] = {
-      {"no signal", kHldOutNoSignal, 255 + 3},
-      {"feedback loss", kHldOutFeedback, kSwapObsOffset + 255 + 3},
-      {"saturation", kHldOutSaturation, kSwapObsOffset + 255 + 3},
+      {"no signal", kHldOutNoSignal, 255 + hand_over + 1},
+      {"feedback loss", kHldOutFeedback, kSwapObsOffset + 255 + hand_over + 1},
+      {"saturation", kHldOutSaturation, kSwapObsOffset + 255 + hand_over + 1},
   };
   for (const CheckEnd& end : ends) {
     Bench bench(0.25);
@@ -612,8 +614,9 @@ void test_swap_hold() {
     }
     bench.run_to_slot(4);
     check(job_outcome(bench) == kHldOutCaptureGap, "capture gap outcome");
-    check(swap_index(bench) == gap + 3,
-          fmt("capture gap: swap beat %.0f after the gap beat, 3 expected", swap_index(bench) - gap));
+    check(swap_index(bench) == gap + hand_over + 1,
+          fmt("capture gap: swap beat %.0f after the gap beat, %.0f expected", swap_index(bench) - gap,
+              hand_over + 1));
   }
 
   // Nothing held at the end: a request performed in the next clock arms at once
@@ -628,8 +631,8 @@ void test_swap_hold() {
                                              swap_index(bench) - last));
   }
 
-  // Abort at the slot end: the settle count is never reached, and the abort takes the first clock of the
-  // next slot
+  // Abort at the slot end: the settle count is never reached, the abort takes the first clock of the next
+  // slot and the hand-over the clock after it
   {
     Bench bench(0.25);
     setup_swap(bench);
@@ -642,7 +645,7 @@ void test_swap_hold() {
     uint32_t last = bench.path[0].tap().index;
     bench.run(10);
     check(job_outcome(bench) == kHldOutOverrun, "capture that never starts is an overrun");
-    check(swap_index(bench) == last + 4, fmt("abort: swap beat %.0f after the last beat of the slot, 4 expected",
+    check(swap_index(bench) == last + 3, fmt("abort: swap beat %.0f after the last beat of the slot, 3 expected",
                                              swap_index(bench) - last));
   }
 
@@ -666,7 +669,7 @@ void test_swap_hold() {
     bool complete = false;
     for (const auto& job : bench.engine->jobs()) complete |= job.slot == 4 && job.captured;
     check(complete, "next capture complete");
-    check(swap_index(bench) - capture == kSwapObsOffset + kHldEngBeats + 2,
+    check(swap_index(bench) - capture == kSwapObsOffset + kHldEngBeats + hand_over,
           fmt("request held over two captures: swap beat %.0f after the second capture start",
               swap_index(bench) - capture));
   }
@@ -686,7 +689,7 @@ void test_swap_hold() {
     bench.run(20);
     bench.engine->set_engine_reset(false);
     bench.run(10);
-    check(swap_index(bench) == reset + 3, fmt("engine reset: swap beat %.0f after the reset clock, 3 expected",
+    check(swap_index(bench) == reset + 2, fmt("engine reset: swap beat %.0f after the reset clock, 2 expected",
                                               swap_index(bench) - reset));
   }
 
@@ -708,9 +711,9 @@ void test_swap_hold() {
     bench.run_to_slot(4);
     check(bench.engine->model_error().empty(), "given start accepted: " + bench.engine->model_error());
     check(bench.read(path_reg(0, kCaptureIndex)) == own + 6, "CAPTURE_INDEX follows the given start");
-    check(swap_index(bench) - own == 6 + kSwapObsOffset + kHldEngBeats + 2,
-          fmt("given start: swap beat %.0f after the own start, 2056 + ENG_OBS_OFFSET expected",
-              swap_index(bench) - own));
+    check(swap_index(bench) - own == 6 + kSwapObsOffset + kHldEngBeats + hand_over,
+          fmt("given start: swap beat %.0f after the own start, ENG_OBS_OFFSET plus %.0f expected",
+              swap_index(bench) - own, 6 + kHldEngBeats + hand_over));
   }
 }
 

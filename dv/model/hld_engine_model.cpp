@@ -574,7 +574,7 @@ void HldEngineModel::clear_runtime() {
   slot_clock_ = 0;
   solve_path_ = -1;
   for (int p = 0; p < kHldEngPaths; p++) {
-    if (capture_.active && capture_.path == p) release_hold(p, (int64_t)clock_);
+    release_hold(p, (int64_t)clock_ + 1);
     job_[p] = Job();
     arm_next_[p] = false;
     idle_[p] = false;
@@ -861,13 +861,14 @@ void HldEngineModel::set_hold(int path, bool hold) {
   if (paths_[path]) paths_[path]->set_swap_hold(hold);
 }
 
-// A request held by the capture reaches the path two clocks after the capture ends. The hold stays on
-// until then, so a second request in those two clocks is refused.
-void HldEngineModel::release_hold(int path, int64_t end_clock) {
-  if (paths_[path] && paths_[path]->swap_held())
-    hand_over_[path] = end_clock + 2;
-  else
+// The hold stays on until the hand-over clock, so a second request before then merges with the held one.
+// An engine reset held over several clocks calls this in each of them and must not push the hand-over back.
+void HldEngineModel::release_hold(int path, int64_t hand_over_clock) {
+  if (!paths_[path] || !paths_[path]->swap_held()) {
     set_hold(path, false);
+    return;
+  }
+  if (hand_over_[path] < 0 || hand_over_clock < hand_over_[path]) hand_over_[path] = hand_over_clock;
 }
 
 // The hold is released at the end of the hand-over clock, so the swap is armed from the next clock, as
@@ -885,12 +886,12 @@ void HldEngineModel::hand_over(int64_t through) {
 // ----------------------------------------------------------------------------
 // Capture
 // ----------------------------------------------------------------------------
-void HldEngineModel::capture_end(int outcome, int64_t end_clock) {
+void HldEngineModel::capture_end(int outcome, int64_t hand_over_clock) {
   int p = capture_.path;
   Job& job = job_[p];
   capture_.active = false;
   capture_.phase = kDone;
-  release_hold(p, end_clock);
+  release_hold(p, hand_over_clock);
   if (outcome == kHldOutNone) return;
   job.ended = true;
   job.outcome = outcome;
@@ -926,7 +927,7 @@ void HldEngineModel::capture_step(const ClockRecord& record, uint32_t clock) {
   const TapRecord& tap = record.tap[p];
   uint32_t settle = std::min<uint32_t>(settle_, 2048);
   uint32_t offset = std::min<uint32_t>(obs_offset_, 2048);
-  const int64_t now = slot_start_clock() + clock;
+  const int64_t hand_over_clock = slot_start_clock() + clock + kHandOverDelay;
 
   if (c.phase == kSettle) {
     if (settle > 0) {
@@ -954,7 +955,7 @@ void HldEngineModel::capture_step(const ClockRecord& record, uint32_t clock) {
   int64_t k = (int64_t)clock - c.first_clock;
   if (k < kHldEngBeats) {
     if (!tap.adv || !tap.real) {
-      capture_end(kHldOutCaptureGap, now);
+      capture_end(kHldOutCaptureGap, hand_over_clock);
       return;
     }
     for (int lane = 0; lane < 2; lane++) {
@@ -966,7 +967,7 @@ void HldEngineModel::capture_step(const ClockRecord& record, uint32_t clock) {
       bool quiet = (c.seg_power_u >> 25) < (int64_t)tx_power_min_;
       c.seg_power_u = 0;
       if (quiet) {
-        capture_end(kHldOutNoSignal, now);
+        capture_end(kHldOutNoSignal, hand_over_clock);
         return;
       }
     }
@@ -976,7 +977,7 @@ void HldEngineModel::capture_step(const ClockRecord& record, uint32_t clock) {
   int64_t ko = k - offset;
   if (ko >= 0 && ko < kHldEngBeats) {
     if (!record.obs_valid) {
-      capture_end(kHldOutFeedback, now);
+      capture_end(kHldOutFeedback, hand_over_clock);
       return;
     }
     for (int lane = 0; lane < 2; lane++) {
@@ -992,18 +993,18 @@ void HldEngineModel::capture_step(const ClockRecord& record, uint32_t clock) {
       c.seg_power_y = 0;
       c.seg_sat = 0;
       if (low) {
-        capture_end(kHldOutFeedback, now);
+        capture_end(kHldOutFeedback, hand_over_clock);
         return;
       }
       if (sat) {
-        capture_end(kHldOutSaturation, now);
+        capture_end(kHldOutSaturation, hand_over_clock);
         return;
       }
     }
   }
 
   if (k >= kHldEngBeats - 1 && ko >= kHldEngBeats - 1) {
-    capture_end(kHldOutNone, now);
+    capture_end(kHldOutNone, hand_over_clock);
     c.complete = true;
   }
 }
@@ -1222,7 +1223,7 @@ void HldEngineModel::end_capture_slot(int path) {
 
   // An unfinished capture is aborted by the boundary steps, which take the first clock of the next slot
   if (!job.ended && !job.solve) {
-    if (capture_.active && capture_.path == path) capture_end(kHldOutNone, (int64_t)clock_);
+    if (capture_.active && capture_.path == path) capture_end(kHldOutNone, (int64_t)clock_ + 1);
     job.ended = true;
     job.outcome = kHldOutOverrun;
     if (job.kind == kAdapt && health_[path].applied == kAppliedCandidate) {

@@ -208,6 +208,9 @@ class HldEngineModel {
   static constexpr uint32_t kSelectWindow   = 8;
   static constexpr uint32_t kStartTolerance = 16;
 
+  // Clocks from a capture end to the hand-over of a held swap
+  static constexpr int kHandOverDelay = 7;
+
  private:
   enum JobState { kIdle = 0, kPending, kCapture, kSolve, kWaitSwap };
   enum Applied { kAppliedOther = 0, kAppliedGood, kAppliedCandidate };
@@ -295,8 +298,8 @@ class HldEngineModel {
   void count_miss(int path);
   void record_clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1);
   void capture_step(const ClockRecord& record, uint32_t clock);
-  void capture_end(int outcome, int64_t end_clock);
-  void release_hold(int path, int64_t end_clock);
+  void capture_end(int outcome, int64_t hand_over_clock);
+  void release_hold(int path, int64_t hand_over_clock);
   void hand_over(int64_t through);
   int64_t slot_start_clock() const { return (int64_t)clock_ - (int64_t)slot_clock_; }
   int64_t start_for_select(uint32_t select_clock) const;

@@ -592,7 +592,7 @@ bool HldTxPathModel::reg_write(uint32_t offset, uint32_t data) {
     case 0x01C:
       return false;
     case 0x008:
-      if ((data & 1) && (swap_armed_ || engine_owned_ || swap_held_)) return false;
+      if ((data & 1) && (swap_armed_ || engine_owned_)) return false;
       break;
     case 0x048:
       if ((data & 1) && commit_pending_) return false;
