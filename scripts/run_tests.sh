@@ -86,6 +86,8 @@ run_unit() {
         fi
     done
 
+    # a clean build each run, so no stale object survives a change
+    rm -rf "$build"
     mkdir -p "$build"
     if ! verilator --cc --exe --build -j "$JOBS" --assert --x-assign unique --x-initial unique \
             -Wno-fatal -f "$dir/files.f" --top-module "$(tr -d '[:space:]' < "$dir/top.txt")" \
@@ -101,7 +103,7 @@ run_unit() {
 # run_model <program>: a self-test main in dv/model built with the other
 # model sources
 run_model() {
-    local name=$1 build=build/model/$1 sources=() file
+    local name=$1 build=build/selftest/$1 sources=() file
     if [[ ! -f dv/model/$name.cpp ]]; then
         echo "  dv/model/$name.cpp is missing" >&2
         record "$name" 0 1 "incomplete" "$name"

@@ -26,6 +26,8 @@ done
 [[ -f dv/model/hld_engine_double.cpp ]] && defines+=" -DHLD_TB_HAVE_ENGINE_DOUBLE=1"
 [[ -f dv/model/hld_pa_model.cpp ]] && defines+=" -DHLD_TB_HAVE_PA=1"
 
+# Always a clean build: an incremental one was seen to keep stale RTL
+rm -rf "$build/obj"
 mkdir -p "$build"
 verilator --cc --exe --build -j "${JOBS:-2}" --assert --x-assign unique --x-initial unique -Wno-fatal \
   -f rtl/hld_dfe.f "${checkers[@]}" --top-module hld_dfe_top \

@@ -45,7 +45,7 @@ std::string path_name(int p) { return "path " + num(p); }
 // 10 % and 2,000 clocks because the work figures are approximate.
 // HLD_TB_ENG_SLOT replaces it, to find the slot the design needs.
 uint32_t work_clocks(int n) {
-  int passes = std::max(n, (n * (n + 1) / 2 + n + 15) / 16);
+  int passes = std::max(n + 1, (n * (n + 1) / 2 + n + 15) / 16);
   return 16000 + 4020 * uint32_t(passes);
 }
 
