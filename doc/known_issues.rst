@@ -10,30 +10,69 @@ Known issues
 =======
 
 Every failing test, missed target, unbuilt feature and known weakness of the
-current release is listed in the table below with its reason.
+current release is listed in the table below with its reason. The failing
+tests are also named in ``dv/known_failing.txt``, so ``make test`` reports
+them without failing.
 
 +------------------------------------+----------------+------------------------------------------+
 | Item                               | Kind           | Reason                                   |
 +====================================+================+==========================================+
-| Adaptation engine (capture,        | Unbuilt        | Specified in the interface specification,|
-| alignment, correlation             | feature        | section 6, but not implemented. Its      |
-| accumulator, solver, scheduler,    |                | registers and windows answer SLVERR,     |
-| health monitor)                    |                | ``obs_path_sel`` stays 0 and observed    |
-|                                    |                | beats are discarded                      |
+| ACLR improvement of at least 15 dB | Missed target  | ``eng_linearization`` measures 21.7,     |
+| on every path                      |                | 9.7, 11.6 and 12.6 dB on paths 0 to 3.   |
+|                                    |                | Converged candidates are rolled back     |
+|                                    |                | when the 1/32-sample delay estimate      |
+|                                    |                | flips by one step between captures       |
 +------------------------------------+----------------+------------------------------------------+
-| Linearization, sharing and refresh | Unmeasured     | They need the adaptation engine          |
-| targets                            | targets        |                                          |
+| Fixed-point NMSE within 1 dB of    | Missed target  | ``eng_linearization`` measures -53.4 dB  |
+| double precision                   |                | against -62.1 dB on path 0 (best path),  |
+|                                    |                | and the model's own closed loop          |
+|                                    |                | (``closed_loop_nmse`` in                 |
+|                                    |                | ``engine_selftest``) -47.4 dB against    |
+|                                    |                | -50.8 dB, for the same cause             |
 +------------------------------------+----------------+------------------------------------------+
-| Synthesis, timing and layout       | Not run        | ``make synth`` and the layout flow have  |
-|                                    |                | not been run on the full design, so the  |
-|                                    |                | 368.64 MHz clock is not yet confirmed    |
+| ``eng_miss_overrun``,              | Failing test   | With a period of one slot the design     |
+| ``eng_random`` (seed 2)            |                | drops and counts fewer jobs than the     |
+|                                    |                | model for a path whose previous job is   |
+|                                    |                | still completing. Not yet decided which  |
+|                                    |                | side breaks section 6.1                  |
 +------------------------------------+----------------+------------------------------------------+
-| Coverage and formal targets        | Unbuilt        | They join CI once every unit runs at the |
-|                                    | feature        | top level, which needs the engine        |
+| ``eng_late_swap``                  | Failing test   | A path whose swap waits past its         |
+|                                    |                | deadline moves the capture instants of   |
+|                                    |                | another path, which the isolation        |
+|                                    |                | requirement forbids                      |
 +------------------------------------+----------------+------------------------------------------+
-| Pulse generator table select       | Weakness       | Each of the 64 generators selects one of |
-|                                    |                | 96 table entries of 36 bits every clock. |
-|                                    |                | The area cost has not been measured      |
+| ``eng_reset_engine``               | Failing test   | Design and model disagree on the         |
+|                                    |                | observation select and the job state     |
+|                                    |                | after an engine reset                    |
++------------------------------------+----------------+------------------------------------------+
+| ``eng_swap_capture``               | Failing test,  | The model learns the design's capture    |
+|                                    | testbench      | start from ``CAPTURE_INDEX`` only after  |
+|                                    | weakness       | the held swap has been handed over, so   |
+|                                    |                | its swap beat is early by the difference |
+|                                    |                | between its own and the design's start   |
++------------------------------------+----------------+------------------------------------------+
+| Whole-design synthesis and layout  | Not run        | ``make synth`` was run per unit (one     |
+|                                    |                | transmit path, the register file, the    |
+|                                    |                | engine). The whole design would take     |
+|                                    |                | over two hours. No layout was run        |
++------------------------------------+----------------+------------------------------------------+
+| Coverage and formal targets        | Unbuilt        | The coverage and formal make targets     |
+|                                    | feature        | are not written yet                      |
++------------------------------------+----------------+------------------------------------------+
+| Surviving mutants m09, m11, m14,   | Weakness       | Reset values of datapath registers and   |
+| m15, m25                           |                | redundant sign bits in the crest         |
+|                                    |                | reduction stage and the actuator. They   |
+|                                    |                | have neither a killing test nor a proof, |
+|                                    |                | so the cfr and dpd mutants are not in CI |
++------------------------------------+----------------+------------------------------------------+
+| Mutants of the register file and   | Weakness       | Their tests run the whole top-level      |
+| the common units not in CI         |                | testbench, which is too slow to run once |
+|                                    |                | per mutant in CI. m27 has not been run   |
+|                                    |                | since its first run failed to build      |
++------------------------------------+----------------+------------------------------------------+
+| Area of the pulse generators and   | Weakness       | One transmit path is 504,666 cells, 37 % |
+| of the engine multipliers          |                | of it in the 16 pulse generators, and    |
+|                                    |                | the engine is 757,624 cells              |
 +------------------------------------+----------------+------------------------------------------+
 | PAPR at the 0.01 % point           | Weakness       | The measured point rests on about 20     |
 |                                    |                | samples of each 60,000-sample run, about |

@@ -177,7 +177,42 @@ Before clock tree synthesis the hold check fails by 10 ps at the write
 pins of the table macros, which are driven straight from the input ports in
 a unit run (40 ps minimum input delay against a 50 ps macro hold time).
 
-4. What was not run
+4. Adaptation engine
+====================
+
+The engine was synthesized as a unit with the same configuration and
+constraints (``make synth HLD_TOP=hld_engine``). It has 757,624 cells and
+116,000 um^2, including its five ``fakeram7_2048x39`` macros (four capture
+buffers and the normal-equation memory). The largest parts are the 16 lag
+multipliers of the alignment (138,371 cells) and the 16 multiply-accumulators
+of the correlation accumulator with their 32 basis generators.
+
+No setup path fails at the WC corner before placement. The worst slack of
+each engine unit is given in the table below, from the same report as in
+section 3.
+
++----------------------------------+-----------------+
+| Unit                             | Worst slack (ps)|
++==================================+=================+
+| Engine outputs (40 % budget)     | 26.6            |
++----------------------------------+-----------------+
+| Alignment                        | 948.8           |
++----------------------------------+-----------------+
+| Capture                          | 1020.9          |
++----------------------------------+-----------------+
+| Correlation accumulator          | 1087.5          |
++----------------------------------+-----------------+
+| Scheduler and health monitor     | 908.3           |
++----------------------------------+-----------------+
+| Engine registers                 | 953.0           |
++----------------------------------+-----------------+
+| Solver                           | 828.5           |
++----------------------------------+-----------------+
+
+The worst hold slack before clock tree synthesis is 13.0 ps at the write
+data pins of the normal-equation macro.
+
+5. What was not run
 ===================
 
 The following steps have not been run:
@@ -188,4 +223,4 @@ The following steps have not been run:
   above includes wires, and the advance enable and reset trees are not yet
   buffered;
 * timing at the BC corner, and hold repair;
-* the adaptation engine, which is not built.
+* synthesis of the engine as part of the whole design.

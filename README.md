@@ -30,7 +30,7 @@ runs on one 368.64 MHz clock and targets the ASAP7 PDK.
 | 23-tap half-band 2x interpolator | Built and tested |
 | 8-term GMP actuator, exact magnitude index, double-buffered LUTs, hitless swap at a boundary beat | Built and tested |
 | AXI4-Lite register file, counters, interrupt, C register header | Built and tested |
-| Adaptation engine: capture, alignment, accumulator, Cholesky solver, EDF scheduler, health monitor | Built, unit-tested; most top-level engine tests still fail (see the known issues) |
+| Adaptation engine: capture, alignment, accumulator, Cholesky solver, EDF scheduler, health monitor | Built and tested; five top-level engine tests still fail (see the known issues) |
 
 ## Measured results
 
@@ -44,12 +44,13 @@ the unit testbenches) and `make synth`.
 | EVM, same signal | 3.5 % and 17.5 % budgets | 2.34 % and 9.47 % | `hld_tb --test papr_evm_narrow` |
 | PAPR at 0.01 % CCDF, 100 MHz 256-QAM + 40 MHz QPSK | at most 7.5 dB | 6.85 dB (input 9.31 dB) | `hld_tb --test papr_evm_wide` |
 | EVM, same signal | 3.5 % and 17.5 % budgets | 3.00 % and 12.90 % | `hld_tb --test papr_evm_wide` |
-| ACLR improvement over no predistortion | at least 15 dB per path | not met, see the known issues | `hld_tb --test eng_linearization` |
-| Fixed-point NMSE against double precision | within 1 dB | not met, see the known issues | `hld_tb --test eng_linearization` |
-| Refresh interval, four healthy paths, 32 basis functions | at most 2 ms | not met, see the known issues | `hld_tb --test eng_refresh` |
-| Solver against `numpy.linalg.lstsq` | agreement | relative error 1e-4 on well-conditioned systems | unit test `solver` (`make test`) |
+| ACLR improvement over no predistortion | at least 15 dB per path | 21.7, 9.7, 11.6 and 12.6 dB on paths 0 to 3 (not met on three paths) | `hld_tb --test eng_linearization` |
+| Fixed-point NMSE against double precision | within 1 dB | -53.4 against -62.1 dB on path 0 (not met) | `hld_tb --test eng_linearization` |
+| Refresh interval, four healthy paths, 32 basis functions | at most 2 ms | 1.953 ms on every path | `hld_tb --test eng_refresh` |
+| Solver against `numpy.linalg.lstsq` | agreement | relative error 1e-4 on well-conditioned systems; -99.5 dB extra fit error at the top level | unit test `solver`, `hld_tb --test eng_lstsq` |
 | Worst setup slack before placement, slow corner | no negative slack | 1.1 ps (path alone, reset port budget), no failing path | `make synth HLD_TOP=hld_tx_path` |
 | Cells of one transmit path | | 504,666 | `make synth HLD_TOP=hld_tx_path` |
+| Cells of the adaptation engine, worst setup slack | no negative slack | 757,624 cells, 26.6 ps | `make synth HLD_TOP=hld_engine` |
 
 The full design has not been synthesized as one block, and no layout has
 been run. `doc/synthesis.rst` gives the figures per unit.
