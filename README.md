@@ -30,7 +30,7 @@ runs on one 368.64 MHz clock and targets the ASAP7 PDK.
 | 23-tap half-band 2x interpolator | Built and tested |
 | 8-term GMP actuator, exact magnitude index, double-buffered LUTs, hitless swap at a boundary beat | Built and tested |
 | AXI4-Lite register file, counters, interrupt, C register header | Built and tested |
-| Adaptation engine: capture, alignment, accumulator, Cholesky solver, EDF scheduler, health monitor | Built and tested; five top-level engine tests still fail (see the known issues) |
+| Adaptation engine: capture, alignment, accumulator, Cholesky solver, EDF scheduler, health monitor | Built and tested; six top-level engine tests still fail (see the known issues) |
 
 ## Measured results
 
