@@ -104,3 +104,7 @@ Each held for the plan and changed the specification.
 |       |                                   |              | with a no-signal outcome that is   |                           |
 |       |                                   |              | not a fault                        |                           |
 +-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+
+Every covering test of both tables passes in the current release except
+``eng_late_swap`` (DR-13), which shows that a late swap of one path still
+moves the capture instants of another. It is listed in the known issues.
