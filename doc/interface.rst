@@ -156,6 +156,56 @@ predistortion bank select and an armed swap. A load into the inactive
 predistortion bank that is in progress completes. An engine reset keeps the
 coefficient store, the configuration and every path's banks.
 
+An engine reset alone acts on the engine outputs, registers and work in
+flight as the table below gives. It begins in the clock after the write
+of 1 to ``CTRL.ENGINE_RESET`` is performed and ends in the clock after the
+write of 0. The transmit paths never see it.
+
++----------------------------------+----------------------------------------------+
+| Item                             | Outcome of an engine reset                   |
++==================================+==============================================+
+| ``s_axis_obs_tready``            | 0 while the reset is held                    |
++----------------------------------+----------------------------------------------+
+| ``obs_path_sel``                 | 0 from the first clock of the reset until    |
+|                                  | the first capture after it selects a path    |
++----------------------------------+----------------------------------------------+
+| Slot counter, ``ENG_SLOT_INDEX`` | 0. Slot 0 starts in the first clock after    |
+|                                  | the reset ends                               |
++----------------------------------+----------------------------------------------+
+| Settling, capture, alignment or  | Abandoned. No outcome is written and no      |
+| accumulation in flight           | fault, miss or completion is counted         |
++----------------------------------+----------------------------------------------+
+| Solve, conversion or LUT load in | Abandoned. The inactive bank of the path may |
+| flight                           | hold part of a set, is not armed, and stays  |
+|                                  | engine-owned while the path is in ADAPT      |
++----------------------------------+----------------------------------------------+
+| Swap armed on a path             | Stays armed and takes effect at the path's   |
+|                                  | next boundary beat. The engine does not      |
+|                                  | count it as a completion                     |
++----------------------------------+----------------------------------------------+
+| Software swap request held by a  | Handed to the path at the clock that section |
+| capture                          | 6.2 gives for an engine reset                |
++----------------------------------+----------------------------------------------+
+| Effective ``MODE``               | OFF. ``MODE_REQ`` is kept and takes effect   |
+|                                  | by the rule of section 6.8, so an ADAPT path |
+|                                  | starts again with its starting vector        |
++----------------------------------+----------------------------------------------+
+| ``JOB_STATUS``, ``MIN_SLACK``,   | Reset values. Quarantine and the             |
+| ``LAST_NMSE``, ``CAPTURE_INDEX``,| consecutive-fault count are cleared          |
+| ``ENG_STATUS``, ``ENG_DELAY``    |                                              |
++----------------------------------+----------------------------------------------+
+| ``FAULT_COUNT``, ``MISS_COUNT``, | Kept. Only a write clears them               |
+| ``COMPLETE_COUNT``, interrupt    |                                              |
+| flags                            |                                              |
++----------------------------------+----------------------------------------------+
+| Configuration registers,         | Kept                                         |
+| ``GAIN_REF``, coefficient store, |                                              |
+| predistortion banks              |                                              |
++----------------------------------+----------------------------------------------+
+| Register reads and writes        | Served. Windows read during the reset return |
+|                                  | their stored contents                        |
++----------------------------------+----------------------------------------------+
+
 No port accepts a transfer while the logic behind it is in reset:
 
 * from the first clock edge at which ``rst_n`` is sampled low until it is
@@ -745,6 +795,9 @@ registers sit at ``0x0200 + 0x40*p`` plus the offset.
 +------------------+-----------------------+------+--------+----------------------------------+
 | +0x30            | ``COMPLETE_COUNT``    | RC   | 0      | Jobs completed                   |
 +------------------+-----------------------+------+--------+----------------------------------+
+| +0x34            | ``ENG_DELAY``         | RO   | 0      | [10:0] held loop delay ``DH``,   |
+|                  |                       |      |        | 1/32 sample, [16] ``HELD``       |
++------------------+-----------------------+------+--------+----------------------------------+
 
 The job outcome codes are 0 none, 1 committed, 2 rolled back, 3 capture
 gap, 4 feedback loss, 5 saturation, 6 alignment, 7 solver, 8 conversion,
@@ -815,15 +868,22 @@ order:
 
 1. Jobs end. Work of the previous slot that is unfinished is aborted as an
    overrun (section 6.7).
-2. Jobs are released. A job released while the previous job of the same
-   path has not completed is dropped, a deadline miss is counted and the
-   slot stays idle for that path.
+2. Jobs are released. The release sees the previous job of the same path
+   as it stood after step 1 of this boundary: a job that completed in an
+   earlier slot, or in step 1 of this boundary, has completed, and a swap
+   that takes effect in a later clock of this slot completes its job after
+   the release. A job released while the previous job of the same path has
+   not completed is dropped, a deadline miss is counted and the slot stays
+   idle for that path.
 3. Each pending job gets the slack ``d - t - 2``. A job with negative slack
    is dropped and counted as a deadline miss. ``MIN_SLACK`` keeps the
    smallest slack seen for the path (reset value 127, signed 8 bits).
-4. The pending job with the earliest ``d`` is dispatched, the lowest path
-   number on a tie, unless that path's previous job is still in its solve
-   slot or waiting for its swap. At most one job is dispatched per slot.
+4. At most one job is dispatched per slot. When one or more jobs were
+   released in step 2 of this boundary, the one of them with the earliest
+   ``d`` is dispatched, the lowest path number on a tie. When no job was
+   released at this boundary, the pending job with the earliest ``d`` is
+   dispatched, the lowest path number on a tie. A pending job is therefore
+   never dispatched in a slot in which another path released a job.
 
 A dispatched job captures, aligns and accumulates in its dispatch slot, and
 solves, converts and loads in the next slot, in parallel with the next
@@ -831,15 +891,46 @@ job's capture. The engine arms a swap only at a slot boundary, in step 1
 above: the swap of a loaded set at the end of its solve slot, and a swap
 back to the last good bank at the end of the slot in which it was decided.
 The arming clock is therefore known from the slot count alone. A job
-completes when the swap that it armed takes effect, or at
-the end of its last slot when it arms no swap. A completion in a slot later
-than ``d`` counts a deadline miss. ``COMPLETE_COUNT`` counts completions.
+completes when the swap that it armed takes effect, or at the end of its
+last slot when it arms no swap. A completion in a slot later than ``d``
+counts a deadline miss. ``COMPLETE_COUNT`` counts completions.
 
-With the default period of 4 slots and phases 0 to 3, each path is
-dispatched in every fourth slot, so a path's capture instants do not depend
-on the other paths. The refresh interval of a path is then 4 slots plus
-the wait of its swap for the boundary beat, so the boundary period of a
-path in ADAPT must be at most 17,280 beats at the default slot length.
+The outcome for a path whose previous job is still completing at a release
+is given in the table below for each order of events, with the previous job
+dispatched in slot ``t0``.
+
++-------------------------------------------------+-----------------------------------------+
+| State of the previous job at the release        | Outcome of the released job             |
++=================================================+=========================================+
+| Ended in its dispatch slot without a swap       | Completed in step 1 of ``t0 + 1``, so a |
+| (fault, no signal, MONITOR)                     | release at ``t0 + 1`` is pending        |
++-------------------------------------------------+-----------------------------------------+
+| In its solve slot (release at ``t0 + 1``)       | Dropped, one miss                       |
++-------------------------------------------------+-----------------------------------------+
+| Ended in its solve slot without a swap          | Completed in step 1 of ``t0 + 2``, so a |
+| (solver or conversion fault)                    | release at ``t0 + 2`` is pending        |
++-------------------------------------------------+-----------------------------------------+
+| Swap armed in step 1 of this boundary           | Dropped, one miss, even when the swap   |
+|                                                 | takes effect in the same slot           |
++-------------------------------------------------+-----------------------------------------+
+| Swap armed at an earlier boundary, not yet      | Dropped, one miss                       |
+| taken                                           |                                         |
++-------------------------------------------------+-----------------------------------------+
+| Swap taken in an earlier slot                   | Pending                                 |
++-------------------------------------------------+-----------------------------------------+
+
+When every slot has at most one release, which holds for the default
+periods and phases and for every configuration that section 6.9
+recommends, each job is dispatched in its release slot or dropped there,
+so a path's capture instants, and hence its outputs, depend only on its own
+jobs. A faulted or late path then delays no other path. When two paths
+release in one slot, the later deadline waits for a slot in which no job is
+released, so a path can be delayed by at most one capture slot for each
+job released with it, and a job that cannot be dispatched within its slack
+is dropped with a counted miss. With the default period of 4 slots the
+refresh interval of a path is 4 slots plus the wait of its swap for the
+boundary beat, so the boundary period of a path in ADAPT must be at most
+17,280 beats at the default slot length.
 
 6.2 Capture
 -----------
@@ -899,6 +990,23 @@ Fractional delay. With ``a = cm(Lp-1)``, ``m = cm(Lp)``, ``b = cm(Lp+1)`` and
 the sequential divider and ``f32 = sign(b - a) * min(q, 16)`` (0 when
 ``den = 0``). The delay in 1/32 sample is ``dl = 32*Lp + f32``, split into
 ``Li = dl >> 5`` and ``f = dl & 31``.
+
+Held delay. The loop delay of a path is fixed by its hardware, so each
+path holds a delay ``DH`` in 1/32 sample with a flag ``HELD``. ``rst_n``,
+an engine reset, a change of the path's effective mode and
+``QUARANTINE_CLEAR`` clear the flag. In a capture that passes the lag and
+correlation checks above:
+
+* without ``HELD``, the estimate ``dl`` is taken as ``DH`` and ``HELD`` is
+  set (acquisition);
+* with ``HELD`` and ``|Lp - ((DH + 16) >> 5)| <= 1``, the capture uses
+  ``dl = DH``, and the estimate of this capture is discarded;
+* with ``HELD`` and the peak outside that window of one sample on either
+  side of the held lag, the estimate ``dl`` is taken as the new ``DH``
+  (re-acquisition).
+
+``ENG_DELAY`` reads ``DH`` and ``HELD`` of each path. ``Li`` and ``f``
+below come from the ``dl`` that the capture uses.
 
 Filter. The aligned observation for ``n = 0 .. 3967`` is
 

@@ -108,6 +108,32 @@
 `define HLD_CORR_LAGS        65
 `define HLD_CORR_LEN         1024
 
+// Engine configuration and status fields
+`define HLD_SLOT_LEN_W       20
+`define HLD_SLOT_INDEX_W     32
+`define HLD_SETTLE_W         12
+`define HLD_NUM_BASIS_W      6
+`define HLD_BASIS_INDEX_W    5
+`define HLD_MU_W             16
+`define HLD_LAMBDA_W         16
+`define HLD_FAULT_LIMIT_W    8
+`define HLD_CONSEC_W         8
+`define HLD_NMSE_LIMIT_W     16
+`define HLD_POWER_MIN_W      16
+`define HLD_SAT_LIMIT_W      10
+`define HLD_CORR_MIN_W       16
+`define HLD_GAIN_W           16
+`define HLD_JOB_SLOTS_W      8
+`define HLD_SLACK_W          8
+`define HLD_JOB_STATUS_W     16
+`define HLD_ENG_STATUS_W     16
+`define HLD_STORE_ADDR_W     11
+`define HLD_REG_DATA_W       32
+`define HLD_COUNTER_W        32
+`define HLD_DELAY_W          11
+`define HLD_RAM_WORD_W       39
+`define HLD_RAM_ADDR_W       11
+
 // Job outcome codes
 `define HLD_OUT_NONE         4'd0
 `define HLD_OUT_COMMITTED    4'd1

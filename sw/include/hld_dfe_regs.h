@@ -120,6 +120,9 @@
 #define HLD_QUARANTINE_CLEAR(p)     (HLD_ENG_PATH_BASE(p) + 0x28u)
 #define HLD_GAIN_REF(p)             (HLD_ENG_PATH_BASE(p) + 0x2Cu)
 #define HLD_COMPLETE_COUNT(p)       (HLD_ENG_PATH_BASE(p) + 0x30u)
+#define HLD_ENG_DELAY(p)            (HLD_ENG_PATH_BASE(p) + 0x34u)
+#define HLD_ENG_DELAY_VALUE_MASK    0x000007FFu
+#define HLD_ENG_DELAY_HELD          (1u << 16)
 
 #define HLD_MODE_OFF                0u
 #define HLD_MODE_MONITOR            1u
