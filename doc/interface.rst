@@ -882,8 +882,11 @@ order:
    released in step 2 of this boundary, the one of them with the earliest
    ``d`` is dispatched, the lowest path number on a tie. When no job was
    released at this boundary, the pending job with the earliest ``d`` is
-   dispatched, the lowest path number on a tie. A pending job is therefore
-   never dispatched in a slot in which another path released a job.
+   dispatched, the lowest path number on a tie. A release that is dropped
+   in step 2 or 3 still counts as a release at this boundary, so the slots
+   open to an older pending job depend only on the periods, phases, modes
+   and quarantine of the paths. A pending job is therefore never dispatched
+   in a slot in which another path released a job.
 
 A dispatched job captures, aligns and accumulates in its dispatch slot, and
 solves, converts and loads in the next slot, in parallel with the next
@@ -939,18 +942,60 @@ The engine status registers and counters (``JOB_STATUS``, ``LAST_NMSE``,
 ``CAPTURE_INDEX``, ``ENG_STATUS``, ``MIN_SLACK``, ``GAIN_REF`` and the
 counters) change in the slot in which the work that sets them ends, at any
 clock of it, and hold their final value from the next slot boundary on.
-The steps of a slot boundary take the first clocks of the slot. Within the
-first 8 clocks of the dispatch slot ``obs_path_sel`` becomes ``p``, and the
-next ``ENG_SETTLE`` valid observed beats are discarded. The transmit
-capture then starts at the first advance of path ``p`` at which no swap is
-armed on ``p``. A software swap request of ``p`` made while the capture is
-waiting or running is held. It is handed to the path seven clocks after
-the clock that ends the capture (the clock of its last observed beat, or
-the clock of the beat or check that ends it with a fault or outcome), or in
-the clock after an abort or an engine reset, and then acts as a
-``SWAP_REQ`` performed in that clock. A second request while one is held is
-accepted and merges with it into one swap.
-``CAPTURE_INDEX`` reports the sample index of the first captured beat.
+
+The clocks of a slot are numbered from 0 at its first clock. The boundary
+steps of section 6.1 take clocks 0 to 4: step 1 in clock 0, the mode change
+of section 6.8 in clock 1, and steps 2, 3 and 4 in clocks 2, 3 and 4. A
+swap is armed on a path from the clock after the request reaches the path
+up to and including the clock of the boundary beat that takes it, so the
+swap beat itself is never captured. A ``SWAP_REQ`` write performed in
+clock ``w`` reaches the path in clock ``w`` unless it is held. The capture
+of a job of path ``p`` dispatched in slot ``t`` follows the clocks in the
+table below.
+
++---------------------------------------+---------------------------------------------+
+| Event                                 | Clock                                       |
++=======================================+=============================================+
+| Capture start. ``ENG_SETTLE``,        | Clock 5 of slot ``t``                       |
+| ``ENG_OBS_OFFSET`` and the segment    |                                             |
+| limits are taken for the job          |                                             |
++---------------------------------------+---------------------------------------------+
+| ``obs_path_sel`` becomes ``p``        | Clock 6 of slot ``t``                       |
++---------------------------------------+---------------------------------------------+
+| Observed beats discarded for settling | The first ``ENG_SETTLE`` valid observed     |
+|                                       | beats in clock 6 of slot ``t`` or later     |
++---------------------------------------+---------------------------------------------+
+| First transmit clock ``a``            | The first clock, not before clock 6 of slot |
+|                                       | ``t`` and later than the last discarded     |
+|                                       | beat, in which ``p`` advances with no swap  |
+|                                       | armed on ``p``                              |
++---------------------------------------+---------------------------------------------+
+| ``SWAP_REQ`` of ``p`` performed in    | Reaches the path in clock ``w``, so the     |
+| clock ``w`` of slot ``t``, ``w <= 5`` | swap is armed from ``w + 1`` and the        |
+|                                       | capture waits for its swap beat             |
++---------------------------------------+---------------------------------------------+
+| ``SWAP_REQ`` of ``p`` performed from  | Held                                        |
+| clock 6 of slot ``t`` up to the clock |                                             |
+| before the handover                   |                                             |
++---------------------------------------+---------------------------------------------+
+| Handover of a held request when the   | ``e + 7``, or clock 2 of slot ``t + 1`` if  |
+| capture ends or is aborted            | that is earlier or the capture has not      |
+|                                       | ended (the overrun abort)                   |
++---------------------------------------+---------------------------------------------+
+| Handover of a held request at an      | The second clock of the reset               |
+| engine reset                          |                                             |
++---------------------------------------+---------------------------------------------+
+
+``e`` is the clock that ends the capture: the clock of its last observed
+beat, or the clock of the beat or segment end whose check ends it with a
+fault or outcome. A held request is handed to the path in the handover
+clock and then acts as a ``SWAP_REQ`` performed in that clock. A request
+performed in the handover clock itself reaches the path directly and makes
+one swap with the held one. A second request while one is held is accepted
+and merges with it into one swap. ``CAPTURE_INDEX`` reports the sample
+index of the beat at the actuator input of ``p`` in clock ``a``. A job that
+converts a starting vector does not capture, holds no request and leaves
+``obs_path_sel`` unchanged.
 
 The transmit window is the 2,048 beats at the actuator input of ``p`` on
 2,048 consecutive clocks, starting with the first. Every one of these
