@@ -871,10 +871,10 @@ order:
 2. Jobs are released. The release sees the previous job of the same path
    as it stood after step 1 of this boundary: a job that completed in an
    earlier slot, or in step 1 of this boundary, has completed, and a swap
-   that takes effect in a later clock of this slot completes its job after
-   the release. A job released while the previous job of the same path has
-   not completed is dropped, a deadline miss is counted and the slot stays
-   idle for that path.
+   whose beat falls in any clock of this slot, clock 0 included, completes
+   its job after the release. A job released while the previous job of the
+   same path has not completed is dropped, a deadline miss is counted and
+   the slot stays idle for that path.
 3. Each pending job gets the slack ``d - t - 2``. A job with negative slack
    is dropped and counted as a deadline miss. ``MIN_SLACK`` keeps the
    smallest slack seen for the path (reset value 127, signed 8 bits).
