@@ -23,49 +23,49 @@ module hld_eng_regs (
     output wire                        reg_rd_error,
 
     // configuration
-    output wire [                                      19:0] slot_len,
-    output wire [                                      11:0] settle,
-    output wire [                                      11:0] obs_offset,
-    output wire [                                       5:0] num_basis,
-    output wire [                                      15:0] mu,
-    output wire [                                      15:0] lambda,
-    output wire [                                       7:0] fault_limit,
-    output wire [                                      15:0] nmse_margin,
-    output wire [                                      15:0] nmse_ceiling,
-    output wire [                                      15:0] obs_power_min,
-    output wire [                                       9:0] sat_limit,
-    output wire [                                      15:0] corr_min,
-    output wire [                                      15:0] tx_power_min,
+    output wire [                       `HLD_SLOT_LEN_W-1:0] slot_len,
+    output wire [                         `HLD_SETTLE_W-1:0] settle,
+    output wire [                     `HLD_OBS_OFFSET_W-1:0] obs_offset,
+    output wire [                      `HLD_NUM_BASIS_W-1:0] num_basis,
+    output wire [                             `HLD_MU_W-1:0] mu,
+    output wire [                         `HLD_LAMBDA_W-1:0] lambda,
+    output wire [                    `HLD_FAULT_LIMIT_W-1:0] fault_limit,
+    output wire [                     `HLD_NMSE_LIMIT_W-1:0] nmse_margin,
+    output wire [                     `HLD_NMSE_LIMIT_W-1:0] nmse_ceiling,
+    output wire [                      `HLD_POWER_MIN_W-1:0] obs_power_min,
+    output wire [                      `HLD_SAT_LIMIT_W-1:0] sat_limit,
+    output wire [                       `HLD_CORR_MIN_W-1:0] corr_min,
+    output wire [                      `HLD_POWER_MIN_W-1:0] tx_power_min,
     output wire [       `HLD_MAX_BASIS*`HLD_BASIS_CFG_W-1:0] basis,
     output wire [`HLD_DPD_NUM_TERMS*`HLD_ENG_TERM_CFG_W-1:0] term_cfg,
-    output wire [                      `HLD_NUM_PATHS*2-1:0] mode_req,
-    output wire [                      `HLD_NUM_PATHS*8-1:0] period,
-    output wire [                      `HLD_NUM_PATHS*8-1:0] deadline,
-    output wire [                      `HLD_NUM_PATHS*8-1:0] phase,
-    output wire [                     `HLD_NUM_PATHS*16-1:0] gain_ref,
+    output wire [            `HLD_NUM_PATHS*`HLD_MODE_W-1:0] mode_req,
+    output wire [       `HLD_NUM_PATHS*`HLD_JOB_SLOTS_W-1:0] period,
+    output wire [       `HLD_NUM_PATHS*`HLD_JOB_SLOTS_W-1:0] deadline,
+    output wire [       `HLD_NUM_PATHS*`HLD_JOB_SLOTS_W-1:0] phase,
+    output wire [            `HLD_NUM_PATHS*`HLD_GAIN_W-1:0] gain_ref,
     output wire [                        `HLD_NUM_PATHS-1:0] quarantine_clear,
     input  wire [                        `HLD_NUM_PATHS-1:0] gain_ref_wr,
-    input  wire [                                      15:0] gain_ref_wdata,
+    input  wire [                           `HLD_GAIN_W-1:0] gain_ref_wdata,
 
     // status and events from the scheduler
-    input wire [           `HLD_NUM_PATHS*2-1:0] mode,
-    input wire [          `HLD_NUM_PATHS*16-1:0] job_status,
-    input wire [           `HLD_NUM_PATHS*8-1:0] min_slack,
-    input wire [ `HLD_NUM_PATHS*`HLD_NMSE_W-1:0] last_nmse,
-    input wire [`HLD_NUM_PATHS*`HLD_INDEX_W-1:0] capture_index,
-    input wire [                           15:0] eng_status,
-    input wire [                           31:0] slot_index,
-    input wire [             `HLD_NUM_PATHS-1:0] ev_fault,
-    input wire [             `HLD_NUM_PATHS-1:0] ev_miss,
-    input wire [             `HLD_NUM_PATHS-1:0] ev_complete,
+    input wire [      `HLD_NUM_PATHS*`HLD_MODE_W-1:0] mode,
+    input wire [`HLD_NUM_PATHS*`HLD_JOB_STATUS_W-1:0] job_status,
+    input wire [     `HLD_NUM_PATHS*`HLD_SLACK_W-1:0] min_slack,
+    input wire [      `HLD_NUM_PATHS*`HLD_NMSE_W-1:0] last_nmse,
+    input wire [     `HLD_NUM_PATHS*`HLD_INDEX_W-1:0] capture_index,
+    input wire [               `HLD_ENG_STATUS_W-1:0] eng_status,
+    input wire [               `HLD_SLOT_INDEX_W-1:0] slot_index,
+    input wire [                  `HLD_NUM_PATHS-1:0] ev_fault,
+    input wire [                  `HLD_NUM_PATHS-1:0] ev_miss,
+    input wire [                  `HLD_NUM_PATHS-1:0] ev_complete,
 
     // coefficient store, held until ack
-    output wire        store_req,
-    output wire        store_wr,
-    output wire [10:0] store_addr,
-    output wire [31:0] store_wdata,
-    input  wire        store_ack,
-    input  wire [31:0] store_rdata,
+    output wire                         store_req,
+    output wire                         store_wr,
+    output wire [`HLD_STORE_ADDR_W-1:0] store_addr,
+    output wire [  `HLD_REG_DATA_W-1:0] store_wdata,
+    input  wire                         store_ack,
+    input  wire [  `HLD_REG_DATA_W-1:0] store_rdata,
 
     // normal equation window, held until ack
     output wire                      ne_req,
@@ -88,7 +88,25 @@ module hld_eng_regs (
     localparam NMSE_W = `HLD_NMSE_W;
     localparam NE_ADDR_W = `HLD_NE_ADDR_W;
     localparam NE_DATA_W = `HLD_NE_DATA_W;
-    localparam STORE_W = 11;
+    localparam PATH_SEL_W = `HLD_PATH_SEL_W;
+    localparam STORE_W = `HLD_STORE_ADDR_W;
+    localparam SLOT_LEN_W = `HLD_SLOT_LEN_W;
+    localparam SETTLE_W = `HLD_SETTLE_W;
+    localparam OFFSET_W = `HLD_OBS_OFFSET_W;
+    localparam NUM_BASIS_W = `HLD_NUM_BASIS_W;
+    localparam MU_W = `HLD_MU_W;
+    localparam LAMBDA_W = `HLD_LAMBDA_W;
+    localparam LIMIT_W = `HLD_FAULT_LIMIT_W;
+    localparam NMSE_LIMIT_W = `HLD_NMSE_LIMIT_W;
+    localparam POWER_W = `HLD_POWER_MIN_W;
+    localparam SAT_W = `HLD_SAT_LIMIT_W;
+    localparam CORR_W = `HLD_CORR_MIN_W;
+    localparam MODE_W = `HLD_MODE_W;
+    localparam SLOTS_W = `HLD_JOB_SLOTS_W;
+    localparam GAIN_W = `HLD_GAIN_W;
+    localparam STATUS_W = `HLD_JOB_STATUS_W;
+    localparam SLACK_W = `HLD_SLACK_W;
+    localparam ENG_STATUS_W = `HLD_ENG_STATUS_W;
     localparam NUM_COUNT = 3 * NUM_PATHS;
 
     localparam KIND_W = 5;
@@ -160,7 +178,7 @@ module hld_eng_regs (
     localparam [2:0] REGION_SOLVE = 3'd3;
     localparam [2:0] REGION_GOOD = 3'd4;
 
-    localparam [1:0] MODE_ADAPT = 2'd2;
+    localparam [MODE_W-1:0] MODE_ADAPT = 2'd2;
     localparam [1:0] PART_EXP = 2'd2;
 
     // Window reads answer within 64 clocks of the request
@@ -244,12 +262,12 @@ module hld_eng_regs (
         end
     endfunction
 
-    wire [KIND_W-1:0] wr_kind;
-    wire [KIND_W-1:0] rd_kind;
-    wire [       1:0] wr_path;
-    wire [       1:0] rd_path;
-    wire [       3:0] wr_word;
-    wire [       3:0] rd_word;
+    wire [    KIND_W-1:0] wr_kind;
+    wire [    KIND_W-1:0] rd_kind;
+    wire [PATH_SEL_W-1:0] wr_path;
+    wire [PATH_SEL_W-1:0] rd_path;
+    wire [           3:0] wr_word;
+    wire [           3:0] rd_word;
 
     assign wr_kind = decode_kind(reg_wr_addr[ADDR_W-1:2]);
     assign rd_kind = decode_kind(reg_rd_addr[ADDR_W-1:2]);
@@ -283,7 +301,7 @@ module hld_eng_regs (
             KIND_QUARANTINE_CLEAR: wr_refused = 1'b0;
             KIND_GAIN_REF:         wr_refused = 1'b0;
             KIND_START: begin
-                wr_refused = (mode[2*wr_path+:2] == MODE_ADAPT);
+                wr_refused = (mode[MODE_W*wr_path+:MODE_W] == MODE_ADAPT);
             end
             default:               wr_refused = 1'b1;
         endcase
@@ -295,19 +313,19 @@ module hld_eng_regs (
     // ------------------------------------------------------------------------
     // Engine configuration
     // ------------------------------------------------------------------------
-    reg  [                 19:0] slot_len_reg;
-    reg  [                 11:0] settle_reg;
-    reg  [                 11:0] obs_offset_reg;
-    reg  [                  5:0] num_basis_reg;
-    reg  [                 15:0] mu_reg;
-    reg  [                 15:0] lambda_reg;
-    reg  [                  7:0] fault_limit_reg;
-    reg  [                 15:0] nmse_margin_reg;
-    reg  [                 15:0] nmse_ceiling_reg;
-    reg  [                 15:0] obs_power_min_reg;
-    reg  [                  9:0] sat_limit_reg;
-    reg  [                 15:0] corr_min_reg;
-    reg  [                 15:0] tx_power_min_reg;
+    reg  [       SLOT_LEN_W-1:0] slot_len_reg;
+    reg  [         SETTLE_W-1:0] settle_reg;
+    reg  [         OFFSET_W-1:0] obs_offset_reg;
+    reg  [      NUM_BASIS_W-1:0] num_basis_reg;
+    reg  [             MU_W-1:0] mu_reg;
+    reg  [         LAMBDA_W-1:0] lambda_reg;
+    reg  [          LIMIT_W-1:0] fault_limit_reg;
+    reg  [     NMSE_LIMIT_W-1:0] nmse_margin_reg;
+    reg  [     NMSE_LIMIT_W-1:0] nmse_ceiling_reg;
+    reg  [          POWER_W-1:0] obs_power_min_reg;
+    reg  [            SAT_W-1:0] sat_limit_reg;
+    reg  [           CORR_W-1:0] corr_min_reg;
+    reg  [          POWER_W-1:0] tx_power_min_reg;
     reg  [NUM_BASIS*BASIS_W-1:0] basis_reg;
     reg  [ NUM_TERMS*TERM_W-1:0] term_reg;
 
@@ -335,19 +353,19 @@ module hld_eng_regs (
         end else begin
             if (config_wr) begin
                 case (wr_word)
-                    WORD_SLOT_LEN:      slot_len_reg <= reg_wr_data[19:0];
-                    WORD_SETTLE:        settle_reg <= reg_wr_data[11:0];
-                    WORD_OBS_OFFSET:    obs_offset_reg <= reg_wr_data[11:0];
-                    WORD_NUM_BASIS:     num_basis_reg <= reg_wr_data[5:0];
-                    WORD_MU:            mu_reg <= reg_wr_data[15:0];
-                    WORD_LAMBDA:        lambda_reg <= reg_wr_data[15:0];
-                    WORD_FAULT_LIMIT:   fault_limit_reg <= reg_wr_data[7:0];
-                    WORD_NMSE_MARGIN:   nmse_margin_reg <= reg_wr_data[15:0];
-                    WORD_NMSE_CEILING:  nmse_ceiling_reg <= reg_wr_data[15:0];
-                    WORD_OBS_POWER_MIN: obs_power_min_reg <= reg_wr_data[15:0];
-                    WORD_SAT_LIMIT:     sat_limit_reg <= reg_wr_data[9:0];
-                    WORD_CORR_MIN:      corr_min_reg <= reg_wr_data[15:0];
-                    WORD_TX_POWER_MIN:  tx_power_min_reg <= reg_wr_data[15:0];
+                    WORD_SLOT_LEN:      slot_len_reg <= reg_wr_data[SLOT_LEN_W-1:0];
+                    WORD_SETTLE:        settle_reg <= reg_wr_data[SETTLE_W-1:0];
+                    WORD_OBS_OFFSET:    obs_offset_reg <= reg_wr_data[OFFSET_W-1:0];
+                    WORD_NUM_BASIS:     num_basis_reg <= reg_wr_data[NUM_BASIS_W-1:0];
+                    WORD_MU:            mu_reg <= reg_wr_data[MU_W-1:0];
+                    WORD_LAMBDA:        lambda_reg <= reg_wr_data[LAMBDA_W-1:0];
+                    WORD_FAULT_LIMIT:   fault_limit_reg <= reg_wr_data[LIMIT_W-1:0];
+                    WORD_NMSE_MARGIN:   nmse_margin_reg <= reg_wr_data[NMSE_LIMIT_W-1:0];
+                    WORD_NMSE_CEILING:  nmse_ceiling_reg <= reg_wr_data[NMSE_LIMIT_W-1:0];
+                    WORD_OBS_POWER_MIN: obs_power_min_reg <= reg_wr_data[POWER_W-1:0];
+                    WORD_SAT_LIMIT:     sat_limit_reg <= reg_wr_data[SAT_W-1:0];
+                    WORD_CORR_MIN:      corr_min_reg <= reg_wr_data[CORR_W-1:0];
+                    WORD_TX_POWER_MIN:  tx_power_min_reg <= reg_wr_data[POWER_W-1:0];
                     default:            ;
                 endcase
             end
@@ -363,19 +381,19 @@ module hld_eng_regs (
     // ------------------------------------------------------------------------
     // Path registers
     // ------------------------------------------------------------------------
-    reg     [ NUM_PATHS*2-1:0] mode_req_reg;
-    reg     [ NUM_PATHS*8-1:0] period_reg;
-    reg     [ NUM_PATHS*8-1:0] deadline_reg;
-    reg     [ NUM_PATHS*8-1:0] phase_reg;
-    reg     [NUM_PATHS*16-1:0] gain_ref_reg;
-    reg     [   NUM_PATHS-1:0] quarantine_clear_reg;
+    reg     [ NUM_PATHS*MODE_W-1:0] mode_req_reg;
+    reg     [NUM_PATHS*SLOTS_W-1:0] period_reg;
+    reg     [NUM_PATHS*SLOTS_W-1:0] deadline_reg;
+    reg     [NUM_PATHS*SLOTS_W-1:0] phase_reg;
+    reg     [ NUM_PATHS*GAIN_W-1:0] gain_ref_reg;
+    reg     [        NUM_PATHS-1:0] quarantine_clear_reg;
 
-    integer                    p;
+    integer                         p;
 
     // A software GAIN_REF write wins over the latch of the same clock
     always @(posedge clk) begin
         if (!rst_n) begin
-            mode_req_reg         <= {(NUM_PATHS * 2) {1'b0}};
+            mode_req_reg         <= {(NUM_PATHS * MODE_W) {1'b0}};
             period_reg           <= {NUM_PATHS{8'd4}};
             deadline_reg         <= {NUM_PATHS{8'd4}};
             phase_reg            <= {8'd3, 8'd2, 8'd1, 8'd0};
@@ -386,16 +404,16 @@ module hld_eng_regs (
                 quarantine_clear_reg[p] <= wr_accept && (wr_path == p[1:0]) &&
                     (wr_kind == KIND_QUARANTINE_CLEAR) && reg_wr_data[0];
                 if (gain_ref_wr[p]) begin
-                    gain_ref_reg[16*p+:16] <= gain_ref_wdata;
+                    gain_ref_reg[GAIN_W*p+:GAIN_W] <= gain_ref_wdata;
                 end
                 if (wr_accept && (wr_path == p[1:0])) begin
                     case (wr_kind)
-                        KIND_MODE:     mode_req_reg[2*p+:2] <= reg_wr_data[1:0];
-                        KIND_PERIOD:   period_reg[8*p+:8] <= reg_wr_data[7:0];
-                        KIND_DEADLINE: deadline_reg[8*p+:8] <= reg_wr_data[7:0];
-                        KIND_PHASE:    phase_reg[8*p+:8] <= reg_wr_data[7:0];
-                        KIND_GAIN_REF: gain_ref_reg[16*p+:16] <= reg_wr_data[15:0];
-                        default:       ;
+                        KIND_MODE: mode_req_reg[MODE_W*p+:MODE_W] <= reg_wr_data[MODE_W-1:0];
+                        KIND_PERIOD: period_reg[SLOTS_W*p+:SLOTS_W] <= reg_wr_data[SLOTS_W-1:0];
+                        KIND_DEADLINE: deadline_reg[SLOTS_W*p+:SLOTS_W] <= reg_wr_data[SLOTS_W-1:0];
+                        KIND_PHASE: phase_reg[SLOTS_W*p+:SLOTS_W] <= reg_wr_data[SLOTS_W-1:0];
+                        KIND_GAIN_REF: gain_ref_reg[GAIN_W*p+:GAIN_W] <= reg_wr_data[GAIN_W-1:0];
+                        default: ;
                     endcase
                 end
             end
@@ -439,16 +457,16 @@ module hld_eng_regs (
     // ------------------------------------------------------------------------
     // Register reads
     // ------------------------------------------------------------------------
-    reg         [DATA_W-1:0] read_word;
-    reg                      read_error;
-    wire                     rd_window;
-    wire signed [       7:0] rd_slack;
-    wire signed [NMSE_W-1:0] rd_nmse;
-    wire        [       4:0] rd_count_sel;
+    reg         [ DATA_W-1:0] read_word;
+    reg                       read_error;
+    wire                      rd_window;
+    wire signed [SLACK_W-1:0] rd_slack;
+    wire signed [ NMSE_W-1:0] rd_nmse;
+    wire        [        4:0] rd_count_sel;
 
     assign rd_window    = (rd_kind == KIND_START) || (rd_kind == KIND_NE) ||
         (rd_kind == KIND_SOLVE) || (rd_kind == KIND_GOOD);
-    assign rd_slack = min_slack[8*rd_path+:8];
+    assign rd_slack = min_slack[SLACK_W*rd_path+:SLACK_W];
     assign rd_nmse = last_nmse[NMSE_W*rd_path+:NMSE_W];
     assign rd_count_sel = {1'b0, count_kind(rd_word), rd_path};
 
@@ -458,36 +476,36 @@ module hld_eng_regs (
         case (rd_kind)
             KIND_CONFIG: begin
                 case (rd_word)
-                    WORD_SLOT_LEN:      read_word[19:0] = slot_len_reg;
-                    WORD_SETTLE:        read_word[11:0] = settle_reg;
-                    WORD_OBS_OFFSET:    read_word[11:0] = obs_offset_reg;
-                    WORD_NUM_BASIS:     read_word[5:0] = num_basis_reg;
-                    WORD_MU:            read_word[15:0] = mu_reg;
-                    WORD_LAMBDA:        read_word[15:0] = lambda_reg;
-                    WORD_FAULT_LIMIT:   read_word[7:0] = fault_limit_reg;
-                    WORD_NMSE_MARGIN:   read_word[15:0] = nmse_margin_reg;
-                    WORD_NMSE_CEILING:  read_word[15:0] = nmse_ceiling_reg;
-                    WORD_OBS_POWER_MIN: read_word[15:0] = obs_power_min_reg;
-                    WORD_SAT_LIMIT:     read_word[9:0] = sat_limit_reg;
-                    WORD_CORR_MIN:      read_word[15:0] = corr_min_reg;
-                    WORD_TX_POWER_MIN:  read_word[15:0] = tx_power_min_reg;
+                    WORD_SLOT_LEN:      read_word[SLOT_LEN_W-1:0] = slot_len_reg;
+                    WORD_SETTLE:        read_word[SETTLE_W-1:0] = settle_reg;
+                    WORD_OBS_OFFSET:    read_word[OFFSET_W-1:0] = obs_offset_reg;
+                    WORD_NUM_BASIS:     read_word[NUM_BASIS_W-1:0] = num_basis_reg;
+                    WORD_MU:            read_word[MU_W-1:0] = mu_reg;
+                    WORD_LAMBDA:        read_word[LAMBDA_W-1:0] = lambda_reg;
+                    WORD_FAULT_LIMIT:   read_word[LIMIT_W-1:0] = fault_limit_reg;
+                    WORD_NMSE_MARGIN:   read_word[NMSE_LIMIT_W-1:0] = nmse_margin_reg;
+                    WORD_NMSE_CEILING:  read_word[NMSE_LIMIT_W-1:0] = nmse_ceiling_reg;
+                    WORD_OBS_POWER_MIN: read_word[POWER_W-1:0] = obs_power_min_reg;
+                    WORD_SAT_LIMIT:     read_word[SAT_W-1:0] = sat_limit_reg;
+                    WORD_CORR_MIN:      read_word[CORR_W-1:0] = corr_min_reg;
+                    WORD_TX_POWER_MIN:  read_word[POWER_W-1:0] = tx_power_min_reg;
                     default:            read_word = {DATA_W{1'b0}};
                 endcase
             end
-            KIND_STATUS: read_word[15:0] = eng_status;
+            KIND_STATUS: read_word[ENG_STATUS_W-1:0] = eng_status;
             KIND_SLOT_INDEX: read_word = slot_index;
             KIND_BASIS: read_word[BASIS_W-1:0] = basis_reg[reg_rd_addr[6:2]*BASIS_W+:BASIS_W];
             KIND_TERM: read_word[TERM_W:1] = term_reg[reg_rd_addr[4:2]*TERM_W+:TERM_W];
-            KIND_MODE: read_word[1:0] = mode_req_reg[2*rd_path+:2];
-            KIND_PERIOD: read_word[7:0] = period_reg[8*rd_path+:8];
-            KIND_DEADLINE: read_word[7:0] = deadline_reg[8*rd_path+:8];
-            KIND_PHASE: read_word[7:0] = phase_reg[8*rd_path+:8];
-            KIND_JOB_STATUS: read_word[15:0] = job_status[16*rd_path+:16];
+            KIND_MODE: read_word[MODE_W-1:0] = mode_req_reg[MODE_W*rd_path+:MODE_W];
+            KIND_PERIOD: read_word[SLOTS_W-1:0] = period_reg[SLOTS_W*rd_path+:SLOTS_W];
+            KIND_DEADLINE: read_word[SLOTS_W-1:0] = deadline_reg[SLOTS_W*rd_path+:SLOTS_W];
+            KIND_PHASE: read_word[SLOTS_W-1:0] = phase_reg[SLOTS_W*rd_path+:SLOTS_W];
+            KIND_JOB_STATUS: read_word[STATUS_W-1:0] = job_status[STATUS_W*rd_path+:STATUS_W];
             KIND_COUNT: read_word = count_value[rd_count_sel*DATA_W+:DATA_W];
-            KIND_MIN_SLACK: read_word = {{24{rd_slack[7]}}, rd_slack};
+            KIND_MIN_SLACK: read_word = {{(DATA_W - SLACK_W) {rd_slack[SLACK_W-1]}}, rd_slack};
             KIND_LAST_NMSE: read_word = {{(DATA_W - NMSE_W) {rd_nmse[NMSE_W-1]}}, rd_nmse};
             KIND_CAPTURE_INDEX: read_word = capture_index[`HLD_INDEX_W*rd_path+:`HLD_INDEX_W];
-            KIND_GAIN_REF: read_word[15:0] = gain_ref_reg[16*rd_path+:16];
+            KIND_GAIN_REF: read_word[GAIN_W-1:0] = gain_ref_reg[GAIN_W*rd_path+:GAIN_W];
             KIND_QUARANTINE_CLEAR: read_word = {DATA_W{1'b0}};
             KIND_NONE: read_error = 1'b1;
             default: read_word = {DATA_W{1'b0}};

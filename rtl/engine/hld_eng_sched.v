@@ -11,25 +11,25 @@ module hld_eng_sched (
     input wire clear,
 
     // configuration
-    input wire [                 19:0] slot_len,
-    input wire [                  5:0] num_basis,
-    input wire [                  7:0] fault_limit,
-    input wire [                 15:0] nmse_margin,
-    input wire [                 15:0] nmse_ceiling,
-    input wire [ `HLD_NUM_PATHS*2-1:0] mode_req,
-    input wire [ `HLD_NUM_PATHS*8-1:0] period,
-    input wire [ `HLD_NUM_PATHS*8-1:0] deadline,
-    input wire [ `HLD_NUM_PATHS*8-1:0] phase,
-    input wire [`HLD_NUM_PATHS*16-1:0] gain_ref,
-    input wire [   `HLD_NUM_PATHS-1:0] quarantine_clear,
+    input wire [                `HLD_SLOT_LEN_W-1:0] slot_len,
+    input wire [               `HLD_NUM_BASIS_W-1:0] num_basis,
+    input wire [             `HLD_FAULT_LIMIT_W-1:0] fault_limit,
+    input wire [              `HLD_NMSE_LIMIT_W-1:0] nmse_margin,
+    input wire [              `HLD_NMSE_LIMIT_W-1:0] nmse_ceiling,
+    input wire [     `HLD_NUM_PATHS*`HLD_MODE_W-1:0] mode_req,
+    input wire [`HLD_NUM_PATHS*`HLD_JOB_SLOTS_W-1:0] period,
+    input wire [`HLD_NUM_PATHS*`HLD_JOB_SLOTS_W-1:0] deadline,
+    input wire [`HLD_NUM_PATHS*`HLD_JOB_SLOTS_W-1:0] phase,
+    input wire [     `HLD_NUM_PATHS*`HLD_GAIN_W-1:0] gain_ref,
+    input wire [                 `HLD_NUM_PATHS-1:0] quarantine_clear,
 
     // software access to the coefficient store, held until ack
-    input  wire        store_req,
-    input  wire        store_wr,
-    input  wire [10:0] store_addr,
-    input  wire [31:0] store_wdata,
-    output wire        store_ack,
-    output wire [31:0] store_rdata,
+    input  wire                         store_req,
+    input  wire                         store_wr,
+    input  wire [`HLD_STORE_ADDR_W-1:0] store_addr,
+    input  wire [  `HLD_REG_DATA_W-1:0] store_wdata,
+    output wire                         store_ack,
+    output wire [  `HLD_REG_DATA_W-1:0] store_rdata,
 
     // capture
     output wire                       cap_start,
@@ -43,12 +43,12 @@ module hld_eng_sched (
     // alignment
     output wire                      align_start,
     output wire                      align_abort,
-    output wire [              15:0] align_gain_ref,
+    output wire [   `HLD_GAIN_W-1:0] align_gain_ref,
     output wire                      align_gain_latch,
     input  wire                      align_busy,
     input  wire                      align_done,
     input  wire [`HLD_OUTCOME_W-1:0] align_result,
-    input  wire [              15:0] align_gain_out,
+    input  wire [   `HLD_GAIN_W-1:0] align_gain_out,
     input  wire [   `HLD_NMSE_W-1:0] align_nmse,
 
     // accumulation
@@ -61,19 +61,19 @@ module hld_eng_sched (
     input  wire [`HLD_LUT_ADDR_W-1:0] acc_highest_bin,
 
     // solve
-    output wire                       sol_start,
-    output wire                       sol_mode,
-    output wire [`HLD_PATH_SEL_W-1:0] sol_path,
-    output wire [`HLD_LUT_ADDR_W-1:0] sol_bin,
-    output wire                       sol_abort,
-    output wire [     `HLD_VEC_W-1:0] sol_vec,
-    input  wire                       sol_busy,
-    input  wire                       sol_done,
-    input  wire [ `HLD_OUTCOME_W-1:0] sol_result,
-    input  wire [`HLD_LUT_ADDR_W-1:0] sol_result_bin,
-    input  wire                       sol_vector_valid,
-    input  wire [                4:0] sol_vector_index,
-    input  wire [  2*`HLD_COEF_W-1:0] sol_vector_data,
+    output wire                          sol_start,
+    output wire                          sol_mode,
+    output wire [   `HLD_PATH_SEL_W-1:0] sol_path,
+    output wire [   `HLD_LUT_ADDR_W-1:0] sol_bin,
+    output wire                          sol_abort,
+    output wire [        `HLD_VEC_W-1:0] sol_vec,
+    input  wire                          sol_busy,
+    input  wire                          sol_done,
+    input  wire [    `HLD_OUTCOME_W-1:0] sol_result,
+    input  wire [   `HLD_LUT_ADDR_W-1:0] sol_result_bin,
+    input  wire                          sol_vector_valid,
+    input  wire [`HLD_BASIS_INDEX_W-1:0] sol_vector_index,
+    input  wire [     2*`HLD_COEF_W-1:0] sol_vector_data,
 
     // paths
     input  wire [`HLD_NUM_PATHS-1:0] ev_swap_done,
@@ -82,15 +82,15 @@ module hld_eng_sched (
     output wire [`HLD_NUM_PATHS-1:0] engine_owns,
 
     // status
-    output wire [           `HLD_NUM_PATHS*2-1:0] mode,
-    output wire [          `HLD_NUM_PATHS*16-1:0] job_status,
-    output wire [           `HLD_NUM_PATHS*8-1:0] min_slack,
-    output wire [ `HLD_NUM_PATHS*`HLD_NMSE_W-1:0] last_nmse,
-    output wire [`HLD_NUM_PATHS*`HLD_INDEX_W-1:0] capture_index,
-    output wire [             `HLD_NUM_PATHS-1:0] gain_ref_wr,
-    output wire [                           15:0] gain_ref_wdata,
-    output wire [                           15:0] eng_status,
-    output wire [                           31:0] slot_index,
+    output wire [      `HLD_NUM_PATHS*`HLD_MODE_W-1:0] mode,
+    output wire [`HLD_NUM_PATHS*`HLD_JOB_STATUS_W-1:0] job_status,
+    output wire [     `HLD_NUM_PATHS*`HLD_SLACK_W-1:0] min_slack,
+    output wire [      `HLD_NUM_PATHS*`HLD_NMSE_W-1:0] last_nmse,
+    output wire [     `HLD_NUM_PATHS*`HLD_INDEX_W-1:0] capture_index,
+    output wire [                  `HLD_NUM_PATHS-1:0] gain_ref_wr,
+    output wire [                     `HLD_GAIN_W-1:0] gain_ref_wdata,
+    output wire [               `HLD_ENG_STATUS_W-1:0] eng_status,
+    output wire [               `HLD_SLOT_INDEX_W-1:0] slot_index,
 
     // events, one clock each
     output wire [`HLD_NUM_PATHS-1:0] ev_fault,
@@ -109,12 +109,27 @@ module hld_eng_sched (
     localparam BIN_W = `HLD_LUT_ADDR_W;
     localparam NMSE_W = `HLD_NMSE_W;
     localparam INDEX_W = `HLD_INDEX_W;
-    localparam COUNT_W = 20;
-    localparam LEFT_W = 10;
+    localparam COUNT_W = `HLD_SLOT_LEN_W;
+    localparam SLOT_W = `HLD_SLOT_INDEX_W;
+    localparam LEFT_W = `HLD_SLOT_LEFT_W;
+    localparam MODE_W = `HLD_MODE_W;
+    localparam KIND_W = `HLD_JOB_KIND_W;
+    localparam SLOTS_W = `HLD_JOB_SLOTS_W;
+    localparam GAIN_W = `HLD_GAIN_W;
+    localparam STATUS_W = `HLD_JOB_STATUS_W;
+    localparam SLACK_W = `HLD_SLACK_W;
+    localparam ENG_STATUS_W = `HLD_ENG_STATUS_W;
+    localparam ENG_PAD_W = ENG_STATUS_W - BIN_W - 3 * PATH_W - 2;
 
-    localparam [1:0] KIND_MONITOR = 2'd0;
-    localparam [1:0] KIND_ADAPT = 2'd1;
-    localparam [1:0] KIND_CONVERT = 2'd2;
+    localparam [COUNT_W-1:0] CLOCK_END = 0;
+    localparam [COUNT_W-1:0] CLOCK_MODE = 1;
+    localparam [COUNT_W-1:0] CLOCK_RELEASE = 2;
+    localparam [COUNT_W-1:0] CLOCK_SLACK = 3;
+    localparam [COUNT_W-1:0] CLOCK_DISPATCH = 4;
+
+    localparam [KIND_W-1:0] KIND_MONITOR = 2'd0;
+    localparam [KIND_W-1:0] KIND_ADAPT = 2'd1;
+    localparam [KIND_W-1:0] KIND_CONVERT = 2'd2;
 
     localparam FRONT_W = 4;
     localparam [FRONT_W-1:0] FRONT_IDLE = 4'd0;
@@ -152,7 +167,7 @@ module hld_eng_sched (
     // ------------------------------------------------------------------------
     reg  [COUNT_W-1:0] count_reg;
     reg  [COUNT_W-1:0] slot_last_reg;
-    reg  [       31:0] slot_index_reg;
+    reg  [ SLOT_W-1:0] slot_index_reg;
     wire               slot_wrap;
     wire               stage_end;
     wire               stage_mode;
@@ -167,7 +182,7 @@ module hld_eng_sched (
         if (!rst_n || clear) begin
             count_reg      <= {COUNT_W{1'b0}};
             slot_last_reg  <= (slot_len == {COUNT_W{1'b0}}) ? {COUNT_W{1'b0}} : slot_len - 1'b1;
-            slot_index_reg <= 32'd0;
+            slot_index_reg <= {SLOT_W{1'b0}};
         end else if (slot_wrap) begin
             count_reg      <= {COUNT_W{1'b0}};
             slot_last_reg  <= (slot_len == {COUNT_W{1'b0}}) ? {COUNT_W{1'b0}} : slot_len - 1'b1;
@@ -178,11 +193,11 @@ module hld_eng_sched (
     end
 
     // Boundary steps run on the first five clocks of a slot
-    assign stage_end      = !clear && (count_reg == 20'd0);
-    assign stage_mode     = !clear && (count_reg == 20'd1);
-    assign stage_release  = !clear && (count_reg == 20'd2);
-    assign stage_slack    = !clear && (count_reg == 20'd3);
-    assign stage_dispatch = !clear && (count_reg == 20'd4);
+    assign stage_end      = !clear && (count_reg == CLOCK_END);
+    assign stage_mode     = !clear && (count_reg == CLOCK_MODE);
+    assign stage_release  = !clear && (count_reg == CLOCK_RELEASE);
+    assign stage_slack    = !clear && (count_reg == CLOCK_SLACK);
+    assign stage_dispatch = !clear && (count_reg == CLOCK_DISPATCH);
 
     // ------------------------------------------------------------------------
     // Job registers
@@ -207,6 +222,7 @@ module hld_eng_sched (
     reg  [           BIN_W-1:0] back_bin_next;
     reg  [          PATH_W-1:0] last_solve_reg;
     reg  [          PATH_W-1:0] last_solve_next;
+    reg  [          PATH_W-1:0] solve_path_reg;
     reg                         cap_abort_reg;
     reg                         cap_abort_next;
     reg                         align_abort_reg;
@@ -217,15 +233,17 @@ module hld_eng_sched (
     reg                         sol_abort_next;
     reg  [       NUM_PATHS-1:0] gain_wr_reg;
     reg  [       NUM_PATHS-1:0] gain_wr_next;
-    reg  [                15:0] gain_data_reg;
-    reg  [                15:0] gain_data_next;
+    reg  [          GAIN_W-1:0] gain_data_reg;
+    reg  [          GAIN_W-1:0] gain_data_next;
 
     // ------------------------------------------------------------------------
     // Per-path state
     // ------------------------------------------------------------------------
+    wire [       NUM_PATHS-1:0] pending;
+    wire [       NUM_PATHS-1:0] released;
     wire [       NUM_PATHS-1:0] eligible;
     wire [NUM_PATHS*LEFT_W-1:0] time_left;
-    wire [     NUM_PATHS*2-1:0] job_kind;
+    wire [NUM_PATHS*KIND_W-1:0] job_kind;
     wire [       NUM_PATHS-1:0] solve_decision;
     wire [       NUM_PATHS-1:0] in_front;
     wire [       NUM_PATHS-1:0] in_back;
@@ -246,7 +264,7 @@ module hld_eng_sched (
     wire                        nmse_event;
     wire                        acc_event;
     wire                        sol_event;
-    wire [                31:0] next_slot;
+    wire [          SLOT_W-1:0] next_slot;
 
     assign cap_ok = result_ok(cap_result);
     assign align_ok = result_ok(align_result);
@@ -274,10 +292,10 @@ module hld_eng_sched (
                 .stage_release   (stage_release),
                 .stage_slack     (stage_slack),
                 .next_slot       (next_slot),
-                .mode_req        (mode_req[2*path+:2]),
-                .period          (period[8*path+:8]),
-                .deadline        (deadline[8*path+:8]),
-                .phase           (phase[8*path+:8]),
+                .mode_req        (mode_req[MODE_W*path+:MODE_W]),
+                .period          (period[SLOTS_W*path+:SLOTS_W]),
+                .deadline        (deadline[SLOTS_W*path+:SLOTS_W]),
+                .phase           (phase[SLOTS_W*path+:SLOTS_W]),
                 .fault_limit     (fault_limit),
                 .nmse_margin     (nmse_margin),
                 .nmse_ceiling    (nmse_ceiling),
@@ -295,9 +313,10 @@ module hld_eng_sched (
                 .back_done       (sol_event && back_sel[path]),
                 .back_code       (sol_result),
                 .back_bin        (sol_result_bin),
-                .eligible        (eligible[path]),
+                .pending         (pending[path]),
+                .released        (released[path]),
                 .time_left       (time_left[LEFT_W*path+:LEFT_W]),
-                .job_kind        (job_kind[2*path+:2]),
+                .job_kind        (job_kind[KIND_W*path+:KIND_W]),
                 .solve_decision  (solve_decision[path]),
                 .in_front        (in_front[path]),
                 .in_back         (in_back[path]),
@@ -306,11 +325,11 @@ module hld_eng_sched (
                 .applied_slot    (applied_slot[path]),
                 .applied_bin     (applied_bin[BIN_W*path+:BIN_W]),
                 .arm_req         (arm_req[path]),
-                .mode            (mode[2*path+:2]),
+                .mode            (mode[MODE_W*path+:MODE_W]),
                 .engine_owns     (engine_owns[path]),
                 .quarantined     (quarantined[path]),
-                .job_status      (job_status[16*path+:16]),
-                .min_slack       (min_slack[8*path+:8]),
+                .job_status      (job_status[STATUS_W*path+:STATUS_W]),
+                .min_slack       (min_slack[SLACK_W*path+:SLACK_W]),
                 .last_nmse       (last_nmse[NMSE_W*path+:NMSE_W]),
                 .capture_index   (capture_index[INDEX_W*path+:INDEX_W]),
                 .ev_fault        (ev_fault[path]),
@@ -324,6 +343,13 @@ module hld_eng_sched (
     // ------------------------------------------------------------------------
     // Earliest deadline first
     // ------------------------------------------------------------------------
+    // Jobs released at this boundary take the slot. An older pending job is
+    // only served in a slot where no path has a release.
+    wire any_released;
+
+    assign any_released = |released;
+    assign eligible     = pending & (released | {NUM_PATHS{!any_released}});
+
     // Pairs (0, 1) and (2, 3) first, the lower path wins a tie
     wire signed [LEFT_W-1:0] left0 = time_left[0+:LEFT_W];
     wire signed [LEFT_W-1:0] left1 = time_left[LEFT_W+:LEFT_W];
@@ -352,13 +378,13 @@ module hld_eng_sched (
     // ------------------------------------------------------------------------
     // Coefficient store
     // ------------------------------------------------------------------------
-    wire [1:0] front_kind;
-    wire       acc_ready;
-    wire       sol_ready;
-    wire       load_start;
-    wire       save_start;
+    wire [KIND_W-1:0] front_kind;
+    wire              acc_ready;
+    wire              sol_ready;
+    wire              load_start;
+    wire              save_start;
 
-    assign front_kind = job_kind[2*front_path_reg+:2];
+    assign front_kind = job_kind[KIND_W*front_path_reg+:KIND_W];
     assign load_start = (front_reg == FRONT_DISPATCHED) && (front_kind != KIND_MONITOR);
     assign save_start = sol_event && !back_convert_reg;
 
@@ -436,7 +462,7 @@ module hld_eng_sched (
                     acc_bin_next    = (front_kind == KIND_CONVERT) ? BIN_TOP :
                         applied_bin[BIN_W*front_path_reg+:BIN_W];
                     gain_latch_next = (front_kind == KIND_ADAPT) &&
-                        (gain_ref[16*front_path_reg+:16] == 16'd0);
+                        (gain_ref[GAIN_W*front_path_reg+:GAIN_W] == {GAIN_W{1'b0}});
                 end
                 FRONT_CAP: begin
                     if (cap_done) begin
@@ -530,7 +556,7 @@ module hld_eng_sched (
             acc_abort_reg    <= 1'b0;
             sol_abort_reg    <= 1'b0;
             gain_wr_reg      <= {NUM_PATHS{1'b0}};
-            gain_data_reg    <= 16'd0;
+            gain_data_reg    <= {GAIN_W{1'b0}};
         end else begin
             front_reg        <= front_next;
             front_path_reg   <= front_path_next;
@@ -551,6 +577,17 @@ module hld_eng_sched (
         end
     end
 
+    // The next job takes the back path at the boundary, while an overrun solve
+    // is aborted one clock later, so the path of the load strobes is held while
+    // the solver is busy.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            solve_path_reg <= {PATH_W{1'b0}};
+        end else if (sol_start) begin
+            solve_path_reg <= back_path_reg;
+        end
+    end
+
     // ------------------------------------------------------------------------
     // Unit controls
     // ------------------------------------------------------------------------
@@ -562,7 +599,7 @@ module hld_eng_sched (
 
     assign align_start = (front_reg == FRONT_ALIGN_GO) && !stage_end;
     assign align_abort = align_abort_reg;
-    assign align_gain_ref = gain_ref[16*front_path_reg+:16];
+    assign align_gain_ref = gain_ref[GAIN_W*front_path_reg+:GAIN_W];
     assign align_gain_latch = gain_latch_reg;
 
     assign acc_start = (front_reg == FRONT_ACC_GO) && !stage_end;
@@ -571,7 +608,7 @@ module hld_eng_sched (
 
     assign sol_start = (back_reg == BACK_GO) && !stage_end && !sol_busy && !sol_abort_reg;
     assign sol_mode = back_convert_reg;
-    assign sol_path = back_path_reg;
+    assign sol_path = sol_busy ? solve_path_reg : back_path_reg;
     assign sol_bin = back_bin_reg;
     assign sol_abort = sol_abort_reg;
 
@@ -587,7 +624,7 @@ module hld_eng_sched (
         (back_reg == BACK_SOLVE);
 
     assign eng_status = {
-        2'b00,
+        {ENG_PAD_W{1'b0}},
         capture_bin_reg,
         last_solve_reg,
         back_active,

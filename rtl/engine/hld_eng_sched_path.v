@@ -10,21 +10,21 @@ module hld_eng_sched_path (
     input wire clear,
 
     // boundary steps, one clock each in slot order
-    input wire        stage_end,
-    input wire        stage_mode,
-    input wire        stage_release,
-    input wire        stage_slack,
-    input wire [31:0] next_slot,
+    input wire                         stage_end,
+    input wire                         stage_mode,
+    input wire                         stage_release,
+    input wire                         stage_slack,
+    input wire [`HLD_SLOT_INDEX_W-1:0] next_slot,
 
     // configuration
-    input wire [ 1:0] mode_req,
-    input wire [ 7:0] period,
-    input wire [ 7:0] deadline,
-    input wire [ 7:0] phase,
-    input wire [ 7:0] fault_limit,
-    input wire [15:0] nmse_margin,
-    input wire [15:0] nmse_ceiling,
-    input wire        quarantine_clear,
+    input wire [       `HLD_MODE_W-1:0] mode_req,
+    input wire [  `HLD_JOB_SLOTS_W-1:0] period,
+    input wire [  `HLD_JOB_SLOTS_W-1:0] deadline,
+    input wire [  `HLD_JOB_SLOTS_W-1:0] phase,
+    input wire [`HLD_FAULT_LIMIT_W-1:0] fault_limit,
+    input wire [ `HLD_NMSE_LIMIT_W-1:0] nmse_margin,
+    input wire [ `HLD_NMSE_LIMIT_W-1:0] nmse_ceiling,
+    input wire                          quarantine_clear,
 
     // path state
     input wire dpd_bank,
@@ -44,12 +44,13 @@ module hld_eng_sched_path (
     input wire [`HLD_LUT_ADDR_W-1:0] back_bin,
 
     // scheduling
-    output wire       eligible,
-    output wire [9:0] time_left,
-    output wire [1:0] job_kind,
-    output wire       solve_decision,
-    output wire       in_front,
-    output wire       in_back,
+    output wire                        pending,
+    output wire                        released,
+    output wire [`HLD_SLOT_LEFT_W-1:0] time_left,
+    output wire [ `HLD_JOB_KIND_W-1:0] job_kind,
+    output wire                        solve_decision,
+    output wire                        in_front,
+    output wire                        in_back,
 
     // sets
     output wire                       good_slot,
@@ -58,16 +59,16 @@ module hld_eng_sched_path (
     output wire [`HLD_LUT_ADDR_W-1:0] applied_bin,
 
     // swaps and ownership
-    output wire       arm_req,
-    output wire [1:0] mode,
-    output wire       engine_owns,
-    output wire       quarantined,
+    output wire                   arm_req,
+    output wire [`HLD_MODE_W-1:0] mode,
+    output wire                   engine_owns,
+    output wire                   quarantined,
 
     // status
-    output wire [            15:0] job_status,
-    output wire [             7:0] min_slack,
-    output wire [ `HLD_NMSE_W-1:0] last_nmse,
-    output wire [`HLD_INDEX_W-1:0] capture_index,
+    output wire [`HLD_JOB_STATUS_W-1:0] job_status,
+    output wire [     `HLD_SLACK_W-1:0] min_slack,
+    output wire [      `HLD_NMSE_W-1:0] last_nmse,
+    output wire [     `HLD_INDEX_W-1:0] capture_index,
 
     // events
     output wire ev_fault,
@@ -83,18 +84,28 @@ module hld_eng_sched_path (
     localparam NMSE_W = `HLD_NMSE_W;
     localparam BIN_W = `HLD_LUT_ADDR_W;
     localparam INDEX_W = `HLD_INDEX_W;
-    localparam LEFT_W = 10;
+    localparam LEFT_W = `HLD_SLOT_LEFT_W;
+    localparam MODE_W = `HLD_MODE_W;
+    localparam KIND_W = `HLD_JOB_KIND_W;
+    localparam SLOTS_W = `HLD_JOB_SLOTS_W;
+    localparam SLACK_W = `HLD_SLACK_W;
+    localparam CONSEC_W = `HLD_CONSEC_W;
+    localparam LIMIT_W = `HLD_FAULT_LIMIT_W;
+    localparam STATUS_W = `HLD_JOB_STATUS_W;
+    localparam STATUS_PAD_W = STATUS_W - CONSEC_W - 1 - OUT_W;
+    localparam ARM_W = 2;
 
-    localparam [1:0] MODE_OFF = 2'd0;
-    localparam [1:0] MODE_ADAPT = 2'd2;
+    localparam [MODE_W-1:0] MODE_OFF = 2'd0;
+    localparam [MODE_W-1:0] MODE_ADAPT = 2'd2;
+    localparam [MODE_W-1:0] MODE_RESERVED = 2'd3;
 
-    localparam [1:0] KIND_MONITOR = 2'd0;
-    localparam [1:0] KIND_ADAPT = 2'd1;
-    localparam [1:0] KIND_CONVERT = 2'd2;
+    localparam [KIND_W-1:0] KIND_MONITOR = 2'd0;
+    localparam [KIND_W-1:0] KIND_ADAPT = 2'd1;
+    localparam [KIND_W-1:0] KIND_CONVERT = 2'd2;
 
-    localparam [1:0] ARM_SET = 2'd0;
-    localparam [1:0] ARM_START = 2'd1;
-    localparam [1:0] ARM_BACK = 2'd2;
+    localparam [ARM_W-1:0] ARM_SET = 2'd0;
+    localparam [ARM_W-1:0] ARM_START = 2'd1;
+    localparam [ARM_W-1:0] ARM_BACK = 2'd2;
 
     localparam STATE_W = 3;
     localparam [STATE_W-1:0] ST_IDLE = 3'd0;
@@ -117,8 +128,13 @@ module hld_eng_sched_path (
 
     localparam [BIN_W-1:0] BIN_TOP = {BIN_W{1'b1}};
     localparam [LEFT_W-1:0] LEFT_FLOOR = 10'h300;
-    localparam [7:0] SLACK_RESET = 8'h7F;
-    localparam [7:0] COUNT_TOP = 8'hFF;
+    localparam signed [LEFT_W-1:0] SLACK_MARGIN = 10'sd2;
+    localparam signed [LEFT_W-1:0] SLACK_TOP = 10'sd127;
+    localparam signed [LEFT_W-1:0] SLACK_BOTTOM = -10'sd128;
+    localparam [SLACK_W-1:0] SLACK_RESET = 8'h7F;
+    localparam [CONSEC_W-1:0] COUNT_TOP = 8'hFF;
+    localparam [CONSEC_W-1:0] COUNT_ZERO = {CONSEC_W{1'b0}};
+    localparam [LIMIT_W-1:0] LIMIT_OFF = {LIMIT_W{1'b0}};
 
     // ------------------------------------------------------------------------
     // Release slots
@@ -139,80 +155,84 @@ module hld_eng_sched_path (
     // ------------------------------------------------------------------------
     // State
     // ------------------------------------------------------------------------
-    reg         [STATE_W-1:0] state_reg;
-    reg         [STATE_W-1:0] state_next;
-    reg         [        1:0] kind_reg;
-    reg         [        1:0] kind_next;
-    reg         [ LEFT_W-1:0] left_reg;
-    reg         [ LEFT_W-1:0] left_next;
-    reg                       idle_slot_reg;
-    reg                       idle_slot_next;
-    reg         [        1:0] mode_reg;
-    reg         [        1:0] mode_next;
-    reg                       arm_pending_reg;
-    reg                       arm_pending_next;
-    reg                       armed_reg;
-    reg                       armed_next;
-    reg         [        1:0] arm_kind_reg;
-    reg         [        1:0] arm_kind_next;
+    reg         [ STATE_W-1:0] state_reg;
+    reg         [ STATE_W-1:0] state_next;
+    reg         [  KIND_W-1:0] kind_reg;
+    reg         [  KIND_W-1:0] kind_next;
+    reg         [  LEFT_W-1:0] left_reg;
+    reg         [  LEFT_W-1:0] left_next;
+    reg                        prev_done_reg;
+    reg                        prev_done_next;
+    reg                        released_reg;
+    reg                        released_next;
+    reg         [  MODE_W-1:0] mode_reg;
+    reg         [  MODE_W-1:0] mode_next;
+    reg                        arm_pending_reg;
+    reg                        arm_pending_next;
+    reg                        armed_reg;
+    reg                        armed_next;
+    reg         [   ARM_W-1:0] arm_kind_reg;
+    reg         [   ARM_W-1:0] arm_kind_next;
 
-    reg                       has_good_reg;
-    reg                       has_good_next;
-    reg                       good_bank_reg;
-    reg                       good_bank_next;
-    reg         [  BIN_W-1:0] good_bin_reg;
-    reg         [  BIN_W-1:0] good_bin_next;
-    reg         [  BIN_W-1:0] cand_bin_reg;
-    reg         [  BIN_W-1:0] cand_bin_next;
-    reg         [ NMSE_W-1:0] ref_nmse_reg;
-    reg         [ NMSE_W-1:0] ref_nmse_next;
+    reg                        has_good_reg;
+    reg                        has_good_next;
+    reg                        good_bank_reg;
+    reg                        good_bank_next;
+    reg         [   BIN_W-1:0] good_bin_reg;
+    reg         [   BIN_W-1:0] good_bin_next;
+    reg         [   BIN_W-1:0] cand_bin_reg;
+    reg         [   BIN_W-1:0] cand_bin_next;
+    reg         [  NMSE_W-1:0] ref_nmse_reg;
+    reg         [  NMSE_W-1:0] ref_nmse_next;
 
-    reg         [  OUT_W-1:0] outcome_reg;
-    reg         [  OUT_W-1:0] outcome_next;
-    reg         [        7:0] consec_reg;
-    reg         [        7:0] consec_next;
-    reg                       quarantined_reg;
-    reg                       quarantined_next;
-    reg         [        7:0] min_slack_reg;
-    reg         [        7:0] min_slack_next;
-    reg         [ NMSE_W-1:0] last_nmse_reg;
-    reg         [ NMSE_W-1:0] last_nmse_next;
-    reg         [INDEX_W-1:0] capture_index_reg;
-    reg         [INDEX_W-1:0] capture_index_next;
+    reg         [   OUT_W-1:0] outcome_reg;
+    reg         [   OUT_W-1:0] outcome_next;
+    reg         [CONSEC_W-1:0] consec_reg;
+    reg         [CONSEC_W-1:0] consec_next;
+    reg                        quarantined_reg;
+    reg                        quarantined_next;
+    reg         [ SLACK_W-1:0] min_slack_reg;
+    reg         [ SLACK_W-1:0] min_slack_next;
+    reg         [  NMSE_W-1:0] last_nmse_reg;
+    reg         [  NMSE_W-1:0] last_nmse_next;
+    reg         [ INDEX_W-1:0] capture_index_reg;
+    reg         [ INDEX_W-1:0] capture_index_next;
 
-    reg                       ev_fault_reg;
-    reg                       ev_fault_next;
-    reg                       ev_miss_reg;
-    reg                       ev_miss_next;
-    reg                       ev_complete_reg;
-    reg                       ev_complete_next;
-    reg                       ev_quarantine_reg;
-    reg                       ev_quarantine_next;
+    reg                        ev_fault_reg;
+    reg                        ev_fault_next;
+    reg                        ev_miss_reg;
+    reg                        ev_miss_next;
+    reg                        miss_owed_reg;
+    reg                        miss_owed_next;
+    reg                        ev_complete_reg;
+    reg                        ev_complete_next;
+    reg                        ev_quarantine_reg;
+    reg                        ev_quarantine_next;
 
     // Coefficient store pointers survive the engine reset with the store
-    reg                       good_slot_reg;
-    reg                       good_slot_next;
-    reg                       good_valid_reg;
-    reg                       good_valid_next;
+    reg                        good_slot_reg;
+    reg                        good_slot_next;
+    reg                        good_valid_reg;
+    reg                        good_valid_next;
 
     // ------------------------------------------------------------------------
     // Health decisions
     // ------------------------------------------------------------------------
-    wire                      cand_applied;
-    wire signed [   NMSE_W:0] nmse_rise;
-    wire                      over_margin;
-    wire                      over_ceiling;
-    wire                      diverged;
-    wire        [        1:0] mode_wanted;
-    wire                      mode_free;
-    wire                      late;
-    wire signed [ LEFT_W-1:0] slack_now;
-    wire signed [        7:0] slack_sat;
-    wire                      start_kind;
-    wire                      front_rollback;
-    wire        [  OUT_W-1:0] back_fault;
-    wire        [        7:0] fault_count;
-    wire                      fault_quarantine;
+    wire                       cand_applied;
+    wire signed [    NMSE_W:0] nmse_rise;
+    wire                       over_margin;
+    wire                       over_ceiling;
+    wire                       diverged;
+    wire        [  MODE_W-1:0] mode_wanted;
+    wire                       mode_free;
+    wire                       late;
+    wire signed [  LEFT_W-1:0] slack_now;
+    wire signed [ SLACK_W-1:0] slack_sat;
+    wire                       start_kind;
+    wire                       front_rollback;
+    wire        [   OUT_W-1:0] back_fault;
+    wire        [CONSEC_W-1:0] fault_count;
+    wire                       fault_quarantine;
 
     assign cand_applied = has_good_reg && (dpd_bank != good_bank_reg);
 
@@ -229,21 +249,21 @@ module hld_eng_sched_path (
         (kind_reg == KIND_ADAPT) && !(cand_applied && diverged);
 
     // Mode 3 is reserved and acts as OFF
-    assign mode_wanted = (mode_req == 2'd3) ? MODE_OFF : mode_req;
+    assign mode_wanted = (mode_req == MODE_RESERVED) ? MODE_OFF : mode_req;
     assign mode_free = ((state_reg == ST_IDLE) || (state_reg == ST_PENDING)) &&
         !armed_reg && !arm_pending_reg;
 
     assign late = left_reg[LEFT_W-1];
-    assign slack_now = $signed(left_reg) - 10'sd2;
-    assign slack_sat = (slack_now > 10'sd127) ? 8'sd127 :
-        (slack_now < -10'sd128) ? -8'sd128 : slack_now[7:0];
+    assign slack_now = $signed(left_reg) - SLACK_MARGIN;
+    assign slack_sat = (slack_now > SLACK_TOP) ? SLACK_TOP[SLACK_W-1:0] :
+        (slack_now < SLACK_BOTTOM) ? SLACK_BOTTOM[SLACK_W-1:0] : slack_now[SLACK_W-1:0];
     assign start_kind = !has_good_reg;
 
     // fault outcomes
     assign front_rollback = (front_code >= OUT_CAPTURE_GAP) && (front_code <= OUT_ALIGNMENT);
     assign back_fault = (back_code == `HLD_OUT_CONVERSION) ? back_code : OUT_SOLVER;
     assign fault_count = (consec_reg == COUNT_TOP) ? COUNT_TOP : consec_reg + 1'b1;
-    assign fault_quarantine = (fault_limit != 8'd0) && (fault_count >= fault_limit) &&
+    assign fault_quarantine = (fault_limit != LIMIT_OFF) && (fault_count >= fault_limit) &&
         !quarantined_reg;
 
     // A fault raises the consecutive count and may quarantine the path. A
@@ -279,7 +299,8 @@ module hld_eng_sched_path (
         state_next         = state_reg;
         kind_next          = kind_reg;
         left_next          = left_reg;
-        idle_slot_next     = idle_slot_reg;
+        prev_done_next     = prev_done_reg;
+        released_next      = released_reg;
         mode_next          = mode_reg;
         arm_pending_next   = arm_pending_reg;
         armed_next         = armed_reg;
@@ -298,7 +319,8 @@ module hld_eng_sched_path (
         good_slot_next     = good_slot_reg;
         good_valid_next    = good_valid_reg;
         ev_fault_next      = 1'b0;
-        ev_miss_next       = 1'b0;
+        ev_miss_next       = miss_owed_reg;
+        miss_owed_next     = 1'b0;
         ev_complete_next   = 1'b0;
         ev_quarantine_next = 1'b0;
 
@@ -320,7 +342,7 @@ module hld_eng_sched_path (
 
         if (stage_end) begin
             // step 1, jobs end and swaps are armed
-            idle_slot_next = 1'b0;
+            released_next = 1'b0;
             if (state_reg != ST_IDLE) begin
                 left_next = (left_reg == LEFT_FLOOR) ? LEFT_FLOOR : left_reg - 1'b1;
             end
@@ -353,6 +375,10 @@ module hld_eng_sched_path (
                 end
                 default:  ;
             endcase
+
+            // A swap beat from clock 0 of this slot on completes its job
+            // after the release, so the release looks at this clock only.
+            prev_done_next = (state_next == ST_IDLE);
         end else begin
             // results of the shared units
             if (cap_end && (state_reg == ST_FRONT)) begin
@@ -362,7 +388,7 @@ module hld_eng_sched_path (
                 state_next = ST_ENDED;
                 if (front_code == OUT_NO_SIGNAL) begin
                     outcome_next = OUT_NO_SIGNAL;
-                    consec_next  = 8'd0;
+                    consec_next  = COUNT_ZERO;
                 end else begin
                     outcome_next = front_code;
                     record_fault;
@@ -377,7 +403,7 @@ module hld_eng_sched_path (
                 if (kind_reg == KIND_MONITOR) begin
                     state_next   = ST_ENDED;
                     outcome_next = OUT_COMMITTED;
-                    consec_next  = 8'd0;
+                    consec_next  = COUNT_ZERO;
                 end else if (cand_applied && diverged) begin
                     state_next       = ST_ENDED;
                     outcome_next     = OUT_ROLLED_BACK;
@@ -401,7 +427,7 @@ module hld_eng_sched_path (
                 if ((back_code == `HLD_OUT_NONE) || (back_code == OUT_COMMITTED)) begin
                     state_next   = ST_SOLVED;
                     outcome_next = OUT_COMMITTED;
-                    consec_next  = 8'd0;
+                    consec_next  = COUNT_ZERO;
                 end else begin
                     state_next   = ST_ENDED;
                     outcome_next = back_fault;
@@ -423,13 +449,16 @@ module hld_eng_sched_path (
 
         // step 2, releases
         if (stage_release && release_due && (mode_reg != MODE_OFF) && !quarantined_reg) begin
-            if ((state_reg == ST_IDLE) || (state_next == ST_IDLE)) begin
+            released_next = 1'b1;
+            if (prev_done_reg) begin
                 state_next = ST_PENDING;
-                left_next  = {2'b00, deadline};
+                left_next  = {{(LEFT_W - SLOTS_W) {1'b0}}, deadline};
             end else begin
+                // A late swap of the previous job may count a miss in this
+                // clock too, so the drop is then counted one clock later.
                 outcome_next   = OUT_DROPPED;
+                miss_owed_next = ev_miss_next;
                 ev_miss_next   = 1'b1;
-                idle_slot_next = 1'b1;
             end
         end
 
@@ -438,7 +467,7 @@ module hld_eng_sched_path (
             if ($signed(slack_sat) < $signed(min_slack_reg)) begin
                 min_slack_next = slack_sat;
             end
-            if (slack_now < 10'sd0) begin
+            if (slack_now < $signed({LEFT_W{1'b0}})) begin
                 state_next   = ST_IDLE;
                 outcome_next = OUT_DROPPED;
                 ev_miss_next = 1'b1;
@@ -454,7 +483,7 @@ module hld_eng_sched_path (
 
         if (quarantine_clear) begin
             quarantined_next = 1'b0;
-            consec_next      = 8'd0;
+            consec_next      = COUNT_ZERO;
         end
     end
 
@@ -466,7 +495,8 @@ module hld_eng_sched_path (
             state_reg         <= ST_IDLE;
             kind_reg          <= KIND_MONITOR;
             left_reg          <= {LEFT_W{1'b0}};
-            idle_slot_reg     <= 1'b0;
+            prev_done_reg     <= 1'b1;
+            released_reg      <= 1'b0;
             mode_reg          <= MODE_OFF;
             arm_pending_reg   <= 1'b0;
             arm_kind_reg      <= ARM_SET;
@@ -476,20 +506,22 @@ module hld_eng_sched_path (
             cand_bin_reg      <= BIN_TOP;
             ref_nmse_reg      <= {NMSE_W{1'b0}};
             outcome_reg       <= `HLD_OUT_NONE;
-            consec_reg        <= 8'd0;
+            consec_reg        <= COUNT_ZERO;
             quarantined_reg   <= 1'b0;
             min_slack_reg     <= SLACK_RESET;
             last_nmse_reg     <= {NMSE_W{1'b0}};
             capture_index_reg <= {INDEX_W{1'b0}};
             ev_fault_reg      <= 1'b0;
             ev_miss_reg       <= 1'b0;
+            miss_owed_reg     <= 1'b0;
             ev_complete_reg   <= 1'b0;
             ev_quarantine_reg <= 1'b0;
         end else begin
             state_reg         <= state_next;
             kind_reg          <= kind_next;
             left_reg          <= left_next;
-            idle_slot_reg     <= idle_slot_next;
+            prev_done_reg     <= prev_done_next;
+            released_reg      <= released_next;
             mode_reg          <= mode_next;
             arm_pending_reg   <= arm_pending_next;
             arm_kind_reg      <= arm_kind_next;
@@ -506,6 +538,7 @@ module hld_eng_sched_path (
             capture_index_reg <= capture_index_next;
             ev_fault_reg      <= ev_fault_next;
             ev_miss_reg       <= ev_miss_next;
+            miss_owed_reg     <= miss_owed_next;
             ev_complete_reg   <= ev_complete_next;
             ev_quarantine_reg <= ev_quarantine_next;
         end
@@ -527,7 +560,8 @@ module hld_eng_sched_path (
     // ------------------------------------------------------------------------
     // Outputs
     // ------------------------------------------------------------------------
-    assign eligible = (state_reg == ST_PENDING) && !idle_slot_reg;
+    assign pending = (state_reg == ST_PENDING);
+    assign released = released_reg;
     assign time_left = left_reg;
     assign job_kind = kind_reg;
     assign in_front = (state_reg == ST_FRONT) || (state_reg == ST_READY);
@@ -544,7 +578,7 @@ module hld_eng_sched_path (
     assign engine_owns = (mode_reg == MODE_ADAPT);
     assign quarantined = quarantined_reg;
 
-    assign job_status = {consec_reg, 3'b000, quarantined_reg, outcome_reg};
+    assign job_status = {consec_reg, {STATUS_PAD_W{1'b0}}, quarantined_reg, outcome_reg};
     assign min_slack = min_slack_reg;
     assign last_nmse = last_nmse_reg;
     assign capture_index = capture_index_reg;

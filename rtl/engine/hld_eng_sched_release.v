@@ -12,16 +12,16 @@ module hld_eng_sched_release (
     input wire rst_n,
     input wire clear,
 
-    input wire        start,
-    input wire [31:0] target,
-    input wire [ 7:0] period,
-    input wire [ 7:0] phase,
+    input wire                         start,
+    input wire [`HLD_SLOT_INDEX_W-1:0] target,
+    input wire [ `HLD_JOB_SLOTS_W-1:0] period,
+    input wire [ `HLD_JOB_SLOTS_W-1:0] phase,
 
     output wire due
 );
 
-    localparam SLOT_W = 32;
-    localparam FIELD_W = 8;
+    localparam SLOT_W = `HLD_SLOT_INDEX_W;
+    localparam FIELD_W = `HLD_JOB_SLOTS_W;
     localparam REM_W = FIELD_W + 1;
     localparam STEP_W = 6;
     localparam [STEP_W-1:0] LAST_STEP = SLOT_W - 1;

@@ -14,12 +14,12 @@ module hld_eng_sched_store (
     input wire clear,
 
     // software access, held until ack
-    input  wire        store_req,
-    input  wire        store_wr,
-    input  wire [10:0] store_addr,
-    input  wire [31:0] store_wdata,
-    output wire        store_ack,
-    output wire [31:0] store_rdata,
+    input  wire                         store_req,
+    input  wire                         store_wr,
+    input  wire [`HLD_STORE_ADDR_W-1:0] store_addr,
+    input  wire [  `HLD_REG_DATA_W-1:0] store_wdata,
+    output wire                         store_ack,
+    output wire [  `HLD_REG_DATA_W-1:0] store_rdata,
 
     // set slots of every path
     input wire [`HLD_NUM_PATHS-1:0] good_slot,
@@ -36,19 +36,22 @@ module hld_eng_sched_store (
     output wire [     `HLD_VEC_W-1:0] sol_vec,
 
     // solved vector capture and save
-    input wire                       capture_clear,
-    input wire                       vector_valid,
-    input wire [                4:0] vector_index,
-    input wire [  2*`HLD_COEF_W-1:0] vector_data,
-    input wire                       save_start,
-    input wire [`HLD_PATH_SEL_W-1:0] save_path,
-    input wire                       save_slot
+    input wire                          capture_clear,
+    input wire                          vector_valid,
+    input wire [`HLD_BASIS_INDEX_W-1:0] vector_index,
+    input wire [     2*`HLD_COEF_W-1:0] vector_data,
+    input wire                          save_start,
+    input wire [   `HLD_PATH_SEL_W-1:0] save_path,
+    input wire                          save_slot
 );
 
     localparam PATH_W = `HLD_PATH_SEL_W;
     localparam COEF_W = `HLD_COEF_W;
     localparam VEC_W = `HLD_VEC_W;
-    localparam ADDR_W = 11;
+    localparam ADDR_W = `HLD_STORE_ADDR_W;
+    localparam DATA_W = `HLD_REG_DATA_W;
+    localparam TASK_W = 2;
+    localparam RET_DEPTH = 2;
     localparam WORD_W = 8;
     localparam REGION_W = ADDR_W - WORD_W;
     localparam NUM_WORDS = 1 << (WORD_W - PATH_W);
@@ -56,13 +59,13 @@ module hld_eng_sched_store (
     localparam K_W = WORD_W - PATH_W;
     localparam [K_W-1:0] K_LAST = NUM_WORDS - 1;
 
-    localparam [2:0] REGION_START = 3'd0;
-    localparam [2:0] REGION_SOLVE = 3'd3;
-    localparam [2:0] REGION_GOOD = 3'd4;
+    localparam [REGION_W-1:0] REGION_START = 3'd0;
+    localparam [REGION_W-1:0] REGION_SOLVE = 3'd3;
+    localparam [REGION_W-1:0] REGION_GOOD = 3'd4;
 
-    localparam [1:0] TASK_IDLE = 2'd0;
-    localparam [1:0] TASK_READ = 2'd1;
-    localparam [1:0] TASK_WRITE = 2'd2;
+    localparam [TASK_W-1:0] TASK_IDLE = 2'd0;
+    localparam [TASK_W-1:0] TASK_READ = 2'd1;
+    localparam [TASK_W-1:0] TASK_WRITE = 2'd2;
 
     function [REGION_W-1:0] slot_region;
         input slot;
@@ -92,7 +95,7 @@ module hld_eng_sched_store (
     // Store words are 24 bits wide, the upper write bits are dropped
     /* verilator lint_off UNUSEDSIGNAL */
     wire unused_wdata;
-    assign unused_wdata = ^store_wdata[31:COEF_W];
+    assign unused_wdata = ^store_wdata[DATA_W-1:COEF_W];
     /* verilator lint_on UNUSEDSIGNAL */
 
     always @* begin
@@ -115,64 +118,64 @@ module hld_eng_sched_store (
     // ------------------------------------------------------------------------
     // Task control
     // ------------------------------------------------------------------------
-    reg               sw_busy_reg;
-    reg               sw_busy_next;
-    reg  [       1:0] task_reg;
-    reg  [       1:0] task_next;
-    reg  [   K_W-1:0] issue_reg;
-    reg  [   K_W-1:0] issue_next;
-    reg               issue_last_reg;
-    reg               issue_last_next;
-    reg               load_req_reg;
-    reg               load_req_next;
-    reg               load_vec_reg;
-    reg               load_vec_next;
-    reg  [PATH_W-1:0] load_path_reg;
-    reg  [PATH_W-1:0] load_path_next;
-    reg               load_slot_reg;
-    reg               load_slot_next;
-    reg               save_req_reg;
-    reg               save_req_next;
-    reg  [PATH_W-1:0] save_path_reg;
-    reg  [PATH_W-1:0] save_path_next;
-    reg               save_slot_reg;
-    reg               save_slot_next;
-    reg               doing_save_reg;
-    reg               doing_save_next;
-    reg               acc_ready_reg;
-    reg               acc_ready_next;
-    reg               sol_ready_reg;
-    reg               sol_ready_next;
-    reg               last_valid_next;
-    reg  [PATH_W-1:0] last_path_next;
-    reg               last_slot_next;
+    reg                  sw_busy_reg;
+    reg                  sw_busy_next;
+    reg  [   TASK_W-1:0] task_reg;
+    reg  [   TASK_W-1:0] task_next;
+    reg  [      K_W-1:0] issue_reg;
+    reg  [      K_W-1:0] issue_next;
+    reg                  issue_last_reg;
+    reg                  issue_last_next;
+    reg                  load_req_reg;
+    reg                  load_req_next;
+    reg                  load_vec_reg;
+    reg                  load_vec_next;
+    reg  [   PATH_W-1:0] load_path_reg;
+    reg  [   PATH_W-1:0] load_path_next;
+    reg                  load_slot_reg;
+    reg                  load_slot_next;
+    reg                  save_req_reg;
+    reg                  save_req_next;
+    reg  [   PATH_W-1:0] save_path_reg;
+    reg  [   PATH_W-1:0] save_path_next;
+    reg                  save_slot_reg;
+    reg                  save_slot_next;
+    reg                  doing_save_reg;
+    reg                  doing_save_next;
+    reg                  acc_ready_reg;
+    reg                  acc_ready_next;
+    reg                  sol_ready_reg;
+    reg                  sol_ready_next;
+    reg                  last_valid_next;
+    reg  [   PATH_W-1:0] last_path_next;
+    reg                  last_slot_next;
 
     // read returns, two clocks behind the access
-    reg  [       1:0] ret_task_reg;
-    reg  [       1:0] ret_sw_reg;
-    reg  [       1:0] ret_mask_reg;
-    reg  [ 2*K_W-1:0] ret_index_reg;
+    reg  [RET_DEPTH-1:0] ret_task_reg;
+    reg  [RET_DEPTH-1:0] ret_sw_reg;
+    reg  [RET_DEPTH-1:0] ret_mask_reg;
+    reg  [    2*K_W-1:0] ret_index_reg;
 
-    wire              sw_go;
-    reg               ram_en;
-    reg               ram_wr;
-    reg  [ADDR_W-1:0] ram_addr;
-    reg  [COEF_W-1:0] ram_wdata;
-    wire [COEF_W-1:0] ram_rdata;
+    wire                 sw_go;
+    reg                  ram_en;
+    reg                  ram_wr;
+    reg  [   ADDR_W-1:0] ram_addr;
+    reg  [   COEF_W-1:0] ram_wdata;
+    wire [   COEF_W-1:0] ram_rdata;
 
-    reg  [ VEC_W-1:0] acc_vec_reg;
-    reg  [ VEC_W-1:0] sol_vec_reg;
-    reg  [ VEC_W-1:0] solved_reg;
-    wire [ VEC_W-1:0] write_source;
-    wire              reads_back;
-    wire              task_port;
-    wire [WORD_W-1:0] start_word;
+    reg  [    VEC_W-1:0] acc_vec_reg;
+    reg  [    VEC_W-1:0] sol_vec_reg;
+    reg  [    VEC_W-1:0] solved_reg;
+    wire [    VEC_W-1:0] write_source;
+    wire                 reads_back;
+    wire                 task_port;
+    wire [   WORD_W-1:0] start_word;
 
     // Software has the port whenever it asks, tasks use the other clocks
     assign sw_go        = store_req && !sw_busy_reg;
     assign task_port    = !sw_go;
     assign write_source = doing_save_reg ? solved_reg : sol_vec_reg;
-    assign reads_back   = (ret_task_reg != 2'b00);
+    assign reads_back   = (ret_task_reg != {RET_DEPTH{1'b0}});
     assign start_word   = {load_path_reg, issue_reg};
 
     wire [REGION_W-1:0] load_slot_region;
@@ -311,7 +314,7 @@ module hld_eng_sched_store (
             doing_save_reg <= 1'b0;
             acc_ready_reg  <= 1'b0;
             sol_ready_reg  <= 1'b0;
-            ret_task_reg   <= 2'b00;
+            ret_task_reg   <= {RET_DEPTH{1'b0}};
         end else begin
             task_reg       <= task_next;
             issue_reg      <= issue_next;
@@ -337,8 +340,8 @@ module hld_eng_sched_store (
             last_valid_reg <= 1'b0;
             last_path_reg  <= {PATH_W{1'b0}};
             last_slot_reg  <= 1'b0;
-            ret_sw_reg     <= 2'b00;
-            ret_mask_reg   <= 2'b00;
+            ret_sw_reg     <= {RET_DEPTH{1'b0}};
+            ret_mask_reg   <= {RET_DEPTH{1'b0}};
             ret_index_reg  <= {(2 * K_W) {1'b0}};
         end else begin
             sw_busy_reg <= sw_busy_next;
@@ -372,7 +375,7 @@ module hld_eng_sched_store (
     // Software response and written map
     // ------------------------------------------------------------------------
     reg               store_ack_reg;
-    reg  [      31:0] store_rdata_reg;
+    reg  [DATA_W-1:0] store_rdata_reg;
     wire [COEF_W-1:0] ret_word;
 
     assign ret_word = ret_mask_reg[1] ? ram_rdata : {COEF_W{1'b0}};
@@ -380,12 +383,12 @@ module hld_eng_sched_store (
     always @(posedge clk) begin
         if (!rst_n) begin
             store_ack_reg   <= 1'b0;
-            store_rdata_reg <= 32'd0;
+            store_rdata_reg <= {DATA_W{1'b0}};
             written_reg     <= {NUM_START{1'b0}};
         end else begin
             store_ack_reg <= (sw_go && store_wr) || ret_sw_reg[1];
             if (ret_sw_reg[1]) begin
-                store_rdata_reg <= {{(32 - COEF_W) {ret_word[COEF_W-1]}}, ret_word};
+                store_rdata_reg <= {{(DATA_W - COEF_W) {ret_word[COEF_W-1]}}, ret_word};
             end
             if (sw_go && store_wr && (store_addr[ADDR_W-1:WORD_W] == REGION_START)) begin
                 written_reg[store_addr[WORD_W-1:0]] <= 1'b1;

@@ -80,6 +80,26 @@ module hld_engine (
     localparam BUF_ADDR_W = `HLD_BUF_ADDR_W;
     localparam BUF_DATA_W = `HLD_BUF_DATA_W;
     localparam NUM_SLOTS = 4;
+    localparam SLOT_LEN_W = `HLD_SLOT_LEN_W;
+    localparam SLOT_W = `HLD_SLOT_INDEX_W;
+    localparam SETTLE_W = `HLD_SETTLE_W;
+    localparam OFFSET_W = `HLD_OBS_OFFSET_W;
+    localparam NUM_BASIS_W = `HLD_NUM_BASIS_W;
+    localparam BASIS_INDEX_W = `HLD_BASIS_INDEX_W;
+    localparam MU_W = `HLD_MU_W;
+    localparam LAMBDA_W = `HLD_LAMBDA_W;
+    localparam LIMIT_W = `HLD_FAULT_LIMIT_W;
+    localparam NMSE_LIMIT_W = `HLD_NMSE_LIMIT_W;
+    localparam POWER_W = `HLD_POWER_MIN_W;
+    localparam SAT_W = `HLD_SAT_LIMIT_W;
+    localparam CORR_W = `HLD_CORR_MIN_W;
+    localparam SLOTS_W = `HLD_JOB_SLOTS_W;
+    localparam GAIN_W = `HLD_GAIN_W;
+    localparam STATUS_W = `HLD_JOB_STATUS_W;
+    localparam SLACK_W = `HLD_SLACK_W;
+    localparam ENG_STATUS_W = `HLD_ENG_STATUS_W;
+    localparam STORE_ADDR_W = `HLD_STORE_ADDR_W;
+    localparam REG_DATA_W = `HLD_REG_DATA_W;
 
     // ------------------------------------------------------------------------
     // Observation ready
@@ -101,45 +121,45 @@ module hld_engine (
     // ------------------------------------------------------------------------
     // Configuration and status
     // ------------------------------------------------------------------------
-    wire [                    19:0] slot_len;
-    wire [                    11:0] settle;
-    wire [                    11:0] obs_offset;
-    wire [                     5:0] num_basis;
-    wire [                    15:0] mu;
-    wire [                    15:0] lambda;
-    wire [                     7:0] fault_limit;
-    wire [                    15:0] nmse_margin;
-    wire [                    15:0] nmse_ceiling;
-    wire [                    15:0] obs_power_min;
-    wire [                     9:0] sat_limit;
-    wire [                    15:0] corr_min;
-    wire [                    15:0] tx_power_min;
+    wire [          SLOT_LEN_W-1:0] slot_len;
+    wire [            SETTLE_W-1:0] settle;
+    wire [            OFFSET_W-1:0] obs_offset;
+    wire [         NUM_BASIS_W-1:0] num_basis;
+    wire [                MU_W-1:0] mu;
+    wire [            LAMBDA_W-1:0] lambda;
+    wire [             LIMIT_W-1:0] fault_limit;
+    wire [        NMSE_LIMIT_W-1:0] nmse_margin;
+    wire [        NMSE_LIMIT_W-1:0] nmse_ceiling;
+    wire [             POWER_W-1:0] obs_power_min;
+    wire [               SAT_W-1:0] sat_limit;
+    wire [              CORR_W-1:0] corr_min;
+    wire [             POWER_W-1:0] tx_power_min;
     wire [         BASIS_BUS_W-1:0] basis;
     wire [          TERM_BUS_W-1:0] term_cfg;
-    wire [         NUM_PATHS*8-1:0] period;
-    wire [         NUM_PATHS*8-1:0] deadline;
-    wire [         NUM_PATHS*8-1:0] phase;
-    wire [        NUM_PATHS*16-1:0] gain_ref;
+    wire [   NUM_PATHS*SLOTS_W-1:0] period;
+    wire [   NUM_PATHS*SLOTS_W-1:0] deadline;
+    wire [   NUM_PATHS*SLOTS_W-1:0] phase;
+    wire [    NUM_PATHS*GAIN_W-1:0] gain_ref;
     wire [           NUM_PATHS-1:0] quarantine_clear;
     wire [           NUM_PATHS-1:0] gain_ref_wr;
-    wire [                    15:0] gain_ref_wdata;
+    wire [              GAIN_W-1:0] gain_ref_wdata;
 
-    wire [        NUM_PATHS*16-1:0] job_status;
-    wire [         NUM_PATHS*8-1:0] min_slack;
+    wire [  NUM_PATHS*STATUS_W-1:0] job_status;
+    wire [   NUM_PATHS*SLACK_W-1:0] min_slack;
     wire [    NUM_PATHS*NMSE_W-1:0] last_nmse;
     wire [   NUM_PATHS*INDEX_W-1:0] capture_index;
-    wire [                    15:0] eng_status;
-    wire [                    31:0] slot_index;
+    wire [        ENG_STATUS_W-1:0] eng_status;
+    wire [              SLOT_W-1:0] slot_index;
     wire [           NUM_PATHS-1:0] ev_fault;
     wire [           NUM_PATHS-1:0] ev_miss;
     wire [           NUM_PATHS-1:0] ev_complete;
 
     wire                            store_req;
     wire                            store_wr;
-    wire [                    10:0] store_addr;
-    wire [                    31:0] store_wdata;
+    wire [        STORE_ADDR_W-1:0] store_addr;
+    wire [          REG_DATA_W-1:0] store_wdata;
     wire                            store_ack;
-    wire [                    31:0] store_rdata;
+    wire [          REG_DATA_W-1:0] store_rdata;
 
     wire                            ne_a_req;
     wire [           NE_ADDR_W-1:0] ne_a_addr;
@@ -161,15 +181,16 @@ module hld_engine (
     wire [           OUTCOME_W-1:0] cap_result;
     wire [             INDEX_W-1:0] cap_index;
     wire [           NUM_PATHS-1:0] holding;
+    wire [          PATH_SEL_W-1:0] capture_path_sel;
 
     wire                            align_start;
     wire                            align_abort;
-    wire [                    15:0] align_gain_ref;
+    wire [              GAIN_W-1:0] align_gain_ref;
     wire                            align_gain_latch;
     wire                            align_busy;
     wire                            align_done;
     wire [           OUTCOME_W-1:0] align_result;
-    wire [                    15:0] align_gain_out;
+    wire [              GAIN_W-1:0] align_gain_out;
     wire [              NMSE_W-1:0] align_nmse;
 
     wire                            acc_start;
@@ -191,7 +212,7 @@ module hld_engine (
     wire [           OUTCOME_W-1:0] sol_result;
     wire [               BIN_W-1:0] sol_result_bin;
     wire                            sol_vector_valid;
-    wire [                     4:0] sol_vector_index;
+    wire [       BASIS_INDEX_W-1:0] sol_vector_index;
     wire [            2*COEF_W-1:0] sol_vector_data;
 
     wire                            sol_write_blocked;
@@ -269,15 +290,20 @@ module hld_engine (
     // ------------------------------------------------------------------------
     // Engine load ports
     // ------------------------------------------------------------------------
-    // Data goes to every path, the strobes only to the path being served
+    // Data goes to every path, the strobes only to the path being served. The
+    // solver is cleared one clock into an engine reset, so the strobes are
+    // gated from its first clock.
+    wire load_open;
+
     assign sol_write_blocked = dpd_write_blocked[sol_path];
+    assign load_open         = !engine_reset;
 
     genvar path;
     generate
         for (path = 0; path < NUM_PATHS; path = path + 1) begin : g_load
             wire served;
 
-            assign served                                       = (sol_path == path);
+            assign served                                       = (sol_path == path) && load_open;
             assign eng_term_wr[path]                            = sol_term_wr & served;
             assign eng_term_sel[path*TERM_W+:TERM_W]            = sol_term_sel;
             assign eng_term_wdata[path*TERM_CFG_W+:TERM_CFG_W]  = sol_term_wdata;
@@ -483,13 +509,17 @@ module hld_engine (
         .swap_armed       (swap_armed),
         .s_axis_obs_tvalid(s_axis_obs_tvalid),
         .s_axis_obs_tdata (s_axis_obs_tdata),
-        .obs_path_sel     (obs_path_sel),
+        .obs_path_sel     (capture_path_sel),
         .buf_en           (cap_buf_en),
         .buf_wr           (cap_buf_wr),
         .buf_addr         (cap_buf_addr),
         .buf_wdata        (cap_buf_wdata),
         .buf_rdata        (buf_rdata)
     );
+
+    // The select shows 0 from the first clock of an engine reset, one clock
+    // before the capture registers are cleared.
+    assign obs_path_sel = capture_path_sel & {PATH_SEL_W{~engine_reset}};
 
     // ------------------------------------------------------------------------
     // Alignment

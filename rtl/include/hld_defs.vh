@@ -134,6 +134,12 @@
 `define HLD_RAM_WORD_W       39
 `define HLD_RAM_ADDR_W       11
 
+// Engine scheduler fields
+`define HLD_OBS_OFFSET_W     12
+`define HLD_MODE_W           2
+`define HLD_JOB_KIND_W       2
+`define HLD_SLOT_LEFT_W      10
+
 // Job outcome codes
 `define HLD_OUT_NONE         4'd0
 `define HLD_OUT_COMMITTED    4'd1
