@@ -84,7 +84,7 @@ module hld_engine_chk (
         obs_path_sel
     ) |-> $past(
         cap_start || engine_reset
-    ))
+    ) || engine_reset)
     else $error("hld_engine_chk: obs_path_sel changed outside a capture start");
 
     a_start_idle :
@@ -93,7 +93,7 @@ module hld_engine_chk (
     else $error("hld_engine_chk: capture started while busy");
 
     a_holding_path :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || engine_reset)
         holding == (cap_busy ? (`HLD_NUM_PATHS'(1) << obs_path_sel) : '0))
     else $error("hld_engine_chk: holding is not the capture path while busy");
 

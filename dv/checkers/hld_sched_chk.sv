@@ -9,59 +9,155 @@ module hld_sched_chk (
     input logic rst_n,
     input logic clear,
 
-    input logic                        stage_end,
-    input logic                        stage_mode,
-    input logic                        dispatch_valid,
-    input logic [ `HLD_PATH_SEL_W-1:0] chosen,
-    input logic [  `HLD_NUM_PATHS-1:0] quarantined,
-    input logic [`HLD_NUM_PATHS*2-1:0] mode,
-    input logic [  `HLD_NUM_PATHS-1:0] arm_req,
-    input logic [  `HLD_NUM_PATHS-1:0] engine_owns,
+    input logic                                       stage_end,
+    input logic                                       stage_mode,
+    input logic                                       stage_release,
+    input logic                                       stage_dispatch,
+    input logic [                `HLD_SLOT_LEN_W-1:0] count,
+    input logic [              `HLD_SLOT_INDEX_W-1:0] slot_index,
+    input logic                                       dispatch_valid,
+    input logic [                `HLD_PATH_SEL_W-1:0] chosen,
+    input logic [                 `HLD_NUM_PATHS-1:0] pending,
+    input logic [`HLD_NUM_PATHS*`HLD_SLOT_LEFT_W-1:0] time_left,
+    input logic [`HLD_NUM_PATHS*`HLD_JOB_SLOTS_W-1:0] period,
+    input logic [`HLD_NUM_PATHS*`HLD_JOB_SLOTS_W-1:0] phase,
+    input logic [                 `HLD_NUM_PATHS-1:0] quarantined,
+    input logic [     `HLD_NUM_PATHS*`HLD_MODE_W-1:0] mode,
+    input logic [                 `HLD_NUM_PATHS-1:0] arm_req,
+    input logic [                 `HLD_NUM_PATHS-1:0] engine_owns,
+    input logic [                 `HLD_NUM_PATHS-1:0] in_front,
+    input logic [                 `HLD_NUM_PATHS-1:0] in_back,
+    input logic                                       front_idle,
+    input logic                                       front_dispatched,
+    input logic                                       front_convert,
+    input logic [                `HLD_PATH_SEL_W-1:0] front_path,
+    input logic [                 `HLD_NUM_PATHS-1:0] gain_ref_wr,
 
-    input logic cap_start,
-    input logic cap_busy,
-    input logic align_start,
-    input logic align_busy,
-    input logic acc_start,
-    input logic acc_busy,
-    input logic sol_start,
-    input logic sol_busy
+    input logic                       cap_start,
+    input logic [`HLD_PATH_SEL_W-1:0] cap_path,
+    input logic                       cap_busy,
+    input logic                       align_start,
+    input logic                       align_busy,
+    input logic                       acc_start,
+    input logic                       acc_busy,
+    input logic                       sol_start,
+    input logic [`HLD_PATH_SEL_W-1:0] back_path,
+    input logic [`HLD_PATH_SEL_W-1:0] sol_path,
+    input logic                       sol_busy
 );
 
-    logic [2:0] since_end;
-    logic       slot_dispatched;
-    logic       run;
+    localparam int NUM_PATHS = `HLD_NUM_PATHS;
+    localparam int LEFT_W = `HLD_SLOT_LEFT_W;
+    localparam int SLOTS_W = `HLD_JOB_SLOTS_W;
+    localparam int MODE_W = `HLD_MODE_W;
+    localparam int CAPTURE_CLOCK = 5;
+
+    logic                 run;
+    logic                 slot_dispatched;
+    logic [NUM_PATHS-1:0] release_seen;
+    logic [NUM_PATHS-1:0] candidate;
+    logic                 any_release;
+    logic                 edf_ok;
+
+    // Release slots from the configuration alone, t = P + k*T
+    function automatic logic due(input logic [31:0] slot, input logic [SLOTS_W-1:0] job_period,
+                                 input logic [SLOTS_W-1:0] job_phase);
+        logic [31:0] first = 32'(job_phase);
+        logic [31:0] step = 32'(job_period);
+        if (slot < first) return 1'b0;
+        if (step == 0) return slot == first;
+        return ((slot - first) % step) == 0;
+    endfunction
 
     always_ff @(posedge clk) begin
         if (!rst_n || clear) begin
-            since_end       <= 3'd7;
-            slot_dispatched <= 1'b0;
             run             <= 1'b0;
+            slot_dispatched <= 1'b0;
+            release_seen    <= '0;
         end else begin
             run <= 1'b1;
             if (stage_end) begin
-                since_end       <= 3'd0;
                 slot_dispatched <= 1'b0;
-            end else if (since_end != 3'd7) begin
-                since_end <= since_end + 1'b1;
+                release_seen    <= '0;
+            end
+            if (stage_release) begin
+                for (int p = 0; p < NUM_PATHS; p++) begin
+                    release_seen[p] <=
+                        due(slot_index, period[SLOTS_W*p+:SLOTS_W], phase[SLOTS_W*p+:SLOTS_W]) &&
+                        (mode[MODE_W*p+:MODE_W] != '0) && !quarantined[p];
+                end
             end
             if (dispatch_valid) slot_dispatched <= 1'b1;
         end
     end
 
+    // Jobs released at this boundary, or every pending job when none was
+    always_comb begin
+        any_release = |release_seen;
+        candidate   = pending & (any_release ? release_seen : '1);
+        edf_ok      = 1'b1;
+        for (int p = 0; p < NUM_PATHS; p++) begin
+            if (candidate[p] && (p != int'(chosen))) begin
+                if ($signed(
+                        time_left[LEFT_W*p+:LEFT_W]
+                    ) < $signed(
+                        time_left[LEFT_W*chosen+:LEFT_W]
+                    ))
+                    edf_ok = 1'b0;
+                if (($signed(
+                        time_left[LEFT_W*p+:LEFT_W]
+                    ) == $signed(
+                        time_left[LEFT_W*chosen+:LEFT_W]
+                    )) && (p < int'(chosen)))
+                    edf_ok = 1'b0;
+            end
+        end
+    end
+
     // ------------------------------------------------------------------------
-    // Slots
+    // Slots and dispatch
     // ------------------------------------------------------------------------
     a_one_dispatch :
     assert property (@(posedge clk) disable iff (!rst_n || clear)
-        dispatch_valid |-> !slot_dispatched);
+        dispatch_valid |-> !slot_dispatched)
+    else $error("hld_sched_chk: second dispatch in one slot");
 
-    a_arm_at_boundary :
-    assert property (@(posedge clk) disable iff (!rst_n || clear) (|arm_req) |-> stage_end);
+    a_dispatch_step :
+    assert property (@(posedge clk) disable iff (!rst_n || clear) dispatch_valid |-> stage_dispatch)
+    else $error("hld_sched_chk: dispatch outside step 4");
+
+    a_dispatch_candidate :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        dispatch_valid |-> candidate[chosen])
+    else $error("hld_sched_chk: path %0d dispatched, candidates %b", chosen, candidate);
+
+    a_no_late_in_release_slot :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        dispatch_valid && any_release |-> release_seen[chosen])
+    else
+        $error(
+            "hld_sched_chk: older job of path %0d took a slot with releases %b",
+            chosen,
+            release_seen
+        );
+
+    a_earliest_deadline :
+    assert property (@(posedge clk) disable iff (!rst_n || clear) dispatch_valid |-> edf_ok)
+    else $error("hld_sched_chk: path %0d dispatched ahead of an earlier deadline", chosen);
+
+    a_no_idle_dispatch_slot :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        stage_dispatch && front_idle && (|candidate) |-> dispatch_valid)
+    else $error("hld_sched_chk: candidates %b left without a dispatch", candidate);
 
     a_dispatch_allowed :
     assert property (@(posedge clk) disable iff (!rst_n || clear)
-        dispatch_valid |-> !quarantined[chosen] && (mode[2*chosen+:2] != 2'd0));
+        dispatch_valid |-> !quarantined[chosen] && (mode[MODE_W*chosen+:MODE_W] != '0))
+    else $error("hld_sched_chk: path %0d dispatched while off or quarantined", chosen);
+
+    a_arm_at_boundary :
+    assert property (@(posedge clk) disable iff (!rst_n || clear) (|arm_req) |-> stage_end)
+    else $error("hld_sched_chk: swap armed outside step 1");
 
     a_owns_at_boundary :
     assert property (@(posedge clk) disable iff (!rst_n || clear || !run) (engine_owns != $past(
@@ -70,7 +166,50 @@ module hld_sched_chk (
         stage_mode
     ) || $past(
         clear
-    ));
+    ))
+    else $error("hld_sched_chk: ownership changed outside the mode step");
+
+    // ------------------------------------------------------------------------
+    // Capture start clock
+    // ------------------------------------------------------------------------
+    a_capture_clock :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        cap_start |-> int'(count) == CAPTURE_CLOCK)
+    else $error("hld_sched_chk: capture started in clock %0d of the slot", count);
+
+    a_capture_not_delayed :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        front_dispatched && !front_convert |-> cap_start)
+    else $error("hld_sched_chk: dispatched capture of path %0d did not start", front_path);
+
+    // ------------------------------------------------------------------------
+    // Work reaches the job's own path only
+    // ------------------------------------------------------------------------
+    a_capture_own_path :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        cap_start |-> (cap_path == front_path) && in_front[cap_path])
+    else $error("hld_sched_chk: capture of path %0d without its job", cap_path);
+
+    a_gain_own_path :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        (|gain_ref_wr) |-> gain_ref_wr == (NUM_PATHS'(1) << front_path))
+    else
+        $error(
+            "hld_sched_chk: GAIN_REF write %b outside the job of path %0d", gain_ref_wr, front_path
+        );
+
+    a_solve_own_path :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        sol_start |-> in_back[back_path] && (sol_path == back_path))
+    else $error("hld_sched_chk: solve of path %0d without its job", back_path);
+
+    a_solve_path_stable :
+    assert property (@(posedge clk) disable iff (!rst_n || clear) sol_busy && $past(
+        sol_busy
+    ) |-> $stable(
+        sol_path
+    ))
+    else $error("hld_sched_chk: solve path changed while the solver is busy");
 
     // ------------------------------------------------------------------------
     // Unit starts
@@ -78,42 +217,112 @@ module hld_sched_chk (
     a_front_one_start :
     assert property (@(posedge clk) disable iff (!rst_n || clear) $onehot0(
         {cap_start, align_start, acc_start}
-    ));
+    ))
+    else $error("hld_sched_chk: two front units started together");
 
     a_front_free :
     assert property (@(posedge clk) disable iff (!rst_n || clear)
-        cap_start |-> !cap_busy && !align_busy && !acc_busy);
+        cap_start |-> !cap_busy && !align_busy && !acc_busy)
+    else $error("hld_sched_chk: capture started over a busy unit");
 
     a_align_free :
     assert property (@(posedge clk) disable iff (!rst_n || clear)
-        align_start |-> !align_busy && !acc_busy);
+        align_start |-> !align_busy && !acc_busy)
+    else $error("hld_sched_chk: alignment started over a busy unit");
 
     a_acc_free :
-    assert property (@(posedge clk) disable iff (!rst_n || clear) acc_start |-> !acc_busy);
+    assert property (@(posedge clk) disable iff (!rst_n || clear) acc_start |-> !acc_busy)
+    else $error("hld_sched_chk: accumulation started while busy");
 
     a_sol_free :
-    assert property (@(posedge clk) disable iff (!rst_n || clear) sol_start |-> !sol_busy);
+    assert property (@(posedge clk) disable iff (!rst_n || clear) sol_start |-> !sol_busy)
+    else $error("hld_sched_chk: solve started while busy");
 
 endmodule
 
+// The load strobe checker shares the file of the scheduler checker
+/* verilator lint_off DECLFILENAME */
+module hld_sched_load_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic engine_reset,
+
+    input logic [`HLD_PATH_SEL_W-1:0] sol_path,
+    input logic [ `HLD_NUM_PATHS-1:0] in_back,
+    input logic [ `HLD_NUM_PATHS-1:0] eng_term_wr,
+    input logic [ `HLD_NUM_PATHS-1:0] eng_lut_wr
+);
+    /* verilator lint_on DECLFILENAME */
+
+    localparam int NUM_PATHS = `HLD_NUM_PATHS;
+
+    logic [NUM_PATHS-1:0] strobes;
+    logic [NUM_PATHS-1:0] in_back_past;
+
+    assign strobes = eng_term_wr | eng_lut_wr;
+
+    always_ff @(posedge clk) in_back_past <= in_back;
+
+    a_load_own_path :
+    assert property (@(posedge clk) disable iff (!rst_n || engine_reset)
+        (|strobes) |-> (strobes == (NUM_PATHS'(1) << sol_path)) &&
+        (in_back[sol_path] || in_back_past[sol_path]))
+    else
+        $error(
+            "hld_sched_load_chk: load strobes %b outside the solve of path %0d", strobes, sol_path
+        );
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Binds
+// ----------------------------------------------------------------------------
 bind hld_eng_sched hld_sched_chk u_hld_sched_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .clear         (clear),
-    .stage_end     (stage_end),
-    .stage_mode    (stage_mode),
-    .dispatch_valid(dispatch_valid),
-    .chosen        (chosen),
-    .quarantined   (quarantined),
-    .mode          (mode),
-    .arm_req       (arm_req),
-    .engine_owns   (engine_owns),
-    .cap_start     (cap_start),
-    .cap_busy      (cap_busy),
-    .align_start   (align_start),
-    .align_busy    (align_busy),
-    .acc_start     (acc_start),
-    .acc_busy      (acc_busy),
-    .sol_start     (sol_start),
-    .sol_busy      (sol_busy)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .clear           (clear),
+    .stage_end       (stage_end),
+    .stage_mode      (stage_mode),
+    .stage_release   (stage_release),
+    .stage_dispatch  (stage_dispatch),
+    .count           (count_reg),
+    .slot_index      (slot_index_reg),
+    .dispatch_valid  (dispatch_valid),
+    .chosen          (chosen),
+    .pending         (pending),
+    .time_left       (time_left),
+    .period          (period),
+    .phase           (phase),
+    .quarantined     (quarantined),
+    .mode            (mode),
+    .arm_req         (arm_req),
+    .engine_owns     (engine_owns),
+    .in_front        (in_front),
+    .in_back         (in_back),
+    .front_idle      (front_reg == FRONT_IDLE),
+    .front_dispatched(front_reg == FRONT_DISPATCHED),
+    .front_convert   (front_kind == KIND_CONVERT),
+    .front_path      (front_path_reg),
+    .gain_ref_wr     (gain_ref_wr),
+    .cap_start       (cap_start),
+    .cap_path        (cap_path),
+    .cap_busy        (cap_busy),
+    .align_start     (align_start),
+    .align_busy      (align_busy),
+    .acc_start       (acc_start),
+    .acc_busy        (acc_busy),
+    .sol_start       (sol_start),
+    .back_path       (back_path_reg),
+    .sol_path        (sol_path),
+    .sol_busy        (sol_busy)
+);
+
+bind hld_engine hld_sched_load_chk u_hld_sched_load_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .engine_reset(engine_reset),
+    .sol_path    (sol_path),
+    .in_back     (u_sched.in_back),
+    .eng_term_wr (eng_term_wr),
+    .eng_lut_wr  (eng_lut_wr)
 );

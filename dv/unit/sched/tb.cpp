@@ -59,7 +59,8 @@ struct PathModel {
     State state = S_IDLE;
     Kind kind = J_MONITOR;
     int left = 0;
-    bool idle_slot = false;
+    long released_at = -1;
+    bool released = false;
     bool armed = false, arm_pending = false;
     ArmKind arm_kind = A_SET;
     long swap_clock = -1;
@@ -85,6 +86,8 @@ struct Model {
     int back = -1;   // path of the job in its solve slot
     std::vector<int> arms;
     int dispatched = -1;
+    int held_back = 0;
+    bool late_dispatch = false;
 
     bool cand_applied(const PathModel& m) const { return m.has_good && m.bank != m.good_bank; }
 
@@ -113,7 +116,7 @@ struct Model {
         dispatched = -1;
         for (int i = 0; i < kPaths; ++i) {
             PathModel& m = p[i];
-            m.idle_slot = false;
+            m.released = false;
             State before = m.state;
             switch (m.state) {
                 case S_FRONT:
@@ -152,12 +155,14 @@ struct Model {
                 if (want == M_OFF) m.state = S_IDLE;
             }
         }
-        // step 2, releases
+        // step 2, releases see the jobs as step 1 left them, swaps of this
+        // slot are applied after the boundary
         for (int i = 0; i < kPaths; ++i) {
             PathModel& m = p[i];
             if (!due(m, t) || m.mode == M_OFF || m.quar) continue;
-            if (m.state == S_IDLE) { m.state = S_PENDING; m.left = m.deadline; }
-            else { m.outcome = O_DROPPED; ++m.misses; m.idle_slot = true; }
+            m.released = true;
+            if (m.state == S_IDLE) { m.state = S_PENDING; m.left = m.deadline; m.released_at = t; }
+            else { m.outcome = O_DROPPED; ++m.misses; }
         }
         // step 3, slack
         for (int i = 0; i < kPaths; ++i) {
@@ -167,13 +172,19 @@ struct Model {
             m.min_slack = std::min(m.min_slack, std::max(-128, std::min(127, slack)));
             if (slack < 0) { m.state = S_IDLE; m.outcome = O_DROPPED; ++m.misses; }
         }
-        // step 4, earliest deadline first, lowest path on a tie
+        // step 4, jobs released now first, older pending jobs only in a slot
+        // without a release, earliest deadline and lowest path on a tie
+        bool any_release = false;
+        for (int i = 0; i < kPaths; ++i) any_release = any_release || p[i].released;
+        held_back = 0;
         int best = -1;
         for (int i = 0; i < kPaths; ++i) {
             const PathModel& m = p[i];
-            if (m.state != S_PENDING || m.idle_slot) continue;
+            if (m.state != S_PENDING) continue;
+            if (any_release && !m.released) { ++held_back; continue; }
             if (best < 0 || m.left < p[best].left) best = i;
         }
+        late_dispatch = best >= 0 && p[best].released_at != t;
         if (best >= 0) {
             PathModel& m = p[best];
             m.kind = m.mode != M_ADAPT ? J_MONITOR : (m.has_good ? J_ADAPT : J_CONVERT);
@@ -273,9 +284,15 @@ class Bench {
     int seen_convert_path = -1;
     long slot_start = 0;
 
+    void count_edge(long clock) {
+        long in_slot = (clock - slot_start) % kSlotLen;
+        if (in_slot >= 1 && in_slot <= 3) ++cov_swap_release;
+    }
+
     // coverage
     int cov_dispatch = 0, cov_overrun = 0, cov_rollback = 0, cov_quar = 0, cov_drop = 0;
     int cov_convert = 0, cov_late = 0, cov_promote = 0;
+    int cov_held = 0, cov_late_dispatch = 0, cov_swap_clock0 = 0, cov_swap_release = 0;
 
     void check(bool ok, const std::string& what) {
         if (ok) { ++passed; return; }
@@ -717,8 +734,17 @@ class Bench {
         s.expect_latch = m.kind == J_ADAPT && m.gain_ref == 0;
         s.expect_gain_ref = m.gain_ref;
         int slots = pick(0, 99) < 12 ? pick(1, 3) : 0;
-        s.swap_delay = slots * kSlotLen + pick(20, kSlotLen - 40);
+        s.swap_delay = swap_delay(slots);
         m.script = s;
+    }
+
+    // Clocks from the arm to ev_swap_done, which follows the swap beat by one
+    // clock. Some land on the release step: an event in clock 0 of a slot is a
+    // beat of the slot before, one in clocks 1 to 3 a beat of this slot.
+    int swap_delay(int slots) {
+        int offset = pick(20, kSlotLen - 40);
+        if (pick(0, 99) < 15) offset = slots == 0 ? pick(2, 3) : pick(0, 3);
+        return slots * kSlotLen + offset;
     }
 
     void compare_slot(long t) {
@@ -765,8 +791,10 @@ class Bench {
                 for (int c = 0; c < 3; ++c) tick();
             }
         }
-        const int period[kPaths] = {4, 4, 2, 4};
-        const int deadline[kPaths] = {4, 4, 3, 6};
+        // Paths 0 and 2 release together in slots 8k and 8k+4, and slot 8k+7
+        // has no release, so older pending jobs are served there.
+        const int period[kPaths] = {4, 4, 2, 8};
+        const int deadline[kPaths] = {10, 4, 3, 6};
         const int phase[kPaths] = {0, 1, 0, 3};
         const int mode[kPaths] = {M_ADAPT, M_MONITOR, M_ADAPT, M_ADAPT};
         for (int i = 0; i < kPaths; ++i) {
@@ -790,6 +818,17 @@ class Bench {
         dut->clear = 0;
         for (long t = 0; t < kSlots; ++t) {
             slot_start = cycle;
+            // A swap event in clock 0 is a beat of the slot before, so its job
+            // completes ahead of this boundary
+            for (int i = 0; i < kPaths; ++i) {
+                PathModel& m = model.p[i];
+                if (m.swap_clock == slot_start) {
+                    if (m.state == S_SWAP && m.left < 0) ++cov_late;
+                    ++cov_swap_clock0;
+                    m.swap_clock = -1;
+                    model.swap_done(i);
+                }
+            }
             model.boundary(t);
             if (model.dispatched >= 0) {
                 make_script(model.dispatched);
@@ -798,9 +837,11 @@ class Bench {
             }
             for (int i : model.arms) {
                 if (model.p[i].arm_kind == A_BACK) {
-                    model.p[i].script.swap_delay = pick(20, kSlotLen - 40);
+                    model.p[i].script.swap_delay = swap_delay(pick(0, 99) < 12 ? 1 : 0);
                 }
             }
+            if (model.held_back > 0) ++cov_held;
+            if (model.late_dispatch) ++cov_late_dispatch;
             seen_arms.clear();
             seen_cap_path = -1;
             seen_convert_path = -1;
@@ -827,18 +868,22 @@ class Bench {
                 tick();
             }
             // in-slot results in time order: swaps, then the two jobs
+            const long slot_end = slot_start + kSlotLen;
             for (int i = 0; i < kPaths; ++i) {
                 PathModel& m = model.p[i];
-                if (m.swap_clock >= 0 && m.swap_clock < cycle + 1) {
-                    m.swap_clock = -1;
+                if (m.swap_clock >= 0 && m.swap_clock < slot_end) {
                     if (m.state == S_SWAP && m.left < 0) ++cov_late;
+                    count_edge(m.swap_clock);
+                    m.swap_clock = -1;
                     model.swap_done(i);
                 }
             }
             for (int i : model.arms) {
-                model.p[i].swap_clock = slot_start + model.p[i].script.swap_delay;
-                if (model.p[i].script.swap_delay < kSlotLen - 1) {
-                    model.p[i].swap_clock = -1;
+                PathModel& m = model.p[i];
+                m.swap_clock = slot_start + m.script.swap_delay;
+                if (m.swap_clock < slot_end) {
+                    count_edge(m.swap_clock);
+                    m.swap_clock = -1;
                     model.swap_done(i);
                 }
             }
@@ -897,8 +942,13 @@ class Bench {
                     "%d promotions, %d drops, %d late swaps, %d quarantine clears\n",
                     cov_dispatch, cov_convert, cov_overrun, cov_rollback, cov_promote, cov_drop,
                     cov_late, cov_quar);
+        std::printf("   coverage: %d slots holding back an older job, %d older jobs dispatched, "
+                    "%d swaps in clock 0, %d swaps in clocks 1 to 3\n",
+                    cov_held, cov_late_dispatch, cov_swap_clock0, cov_swap_release);
         check(cov_convert > 2 && cov_overrun > 0 && cov_rollback > 0 && cov_promote > 0 &&
-                  cov_drop > 0, "schedule reached the interesting cases");
+                  cov_drop > 0 && cov_held > 0 && cov_late_dispatch > 0 && cov_swap_clock0 > 0 &&
+                  cov_swap_release > 0,
+              "schedule reached the interesting cases");
     }
 };
 
