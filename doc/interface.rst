@@ -175,9 +175,11 @@ write of 0. The transmit paths never see it.
 | Settling, capture, alignment or  | Abandoned. No outcome is written and no      |
 | accumulation in flight           | fault, miss or completion is counted         |
 +----------------------------------+----------------------------------------------+
-| Solve, conversion or LUT load in | Abandoned. The inactive bank of the path may |
-| flight                           | hold part of a set, is not armed, and stays  |
-|                                  | engine-owned while the path is in ADAPT      |
+| Solve, conversion or LUT load in | Abandoned. No load strobe reaches a path     |
+| flight                           | from the first clock of the reset. The       |
+|                                  | inactive bank may hold part of a set and is  |
+|                                  | not armed. Software owns it while the        |
+|                                  | effective mode is OFF                        |
 +----------------------------------+----------------------------------------------+
 | Swap armed on a path             | Stays armed and takes effect at the path's   |
 |                                  | next boundary beat. The engine does not      |
@@ -186,9 +188,10 @@ write of 0. The transmit paths never see it.
 | Software swap request held by a  | Handed to the path at the clock that section |
 | capture                          | 6.2 gives for an engine reset                |
 +----------------------------------+----------------------------------------------+
-| Effective ``MODE``               | OFF. ``MODE_REQ`` is kept and takes effect   |
-|                                  | by the rule of section 6.8, so an ADAPT path |
-|                                  | starts again with its starting vector        |
+| Effective ``MODE``               | OFF from the second clock of the reset.      |
+|                                  | ``MODE_REQ`` is kept and takes effect by the |
+|                                  | rule of section 6.8, so an ADAPT path starts |
+|                                  | again with its starting vector               |
 +----------------------------------+----------------------------------------------+
 | ``JOB_STATUS``, ``MIN_SLACK``,   | Reset values. Quarantine and the             |
 | ``LAST_NMSE``, ``CAPTURE_INDEX``,| consecutive-fault count are cleared          |
