@@ -926,8 +926,7 @@ dispatched in slot ``t0``.
 +-------------------------------------------------+-----------------------------------------+
 
 When every slot has at most one release, which holds for the default
-periods and phases and for every configuration that section 6.9
-recommends, each job is dispatched in its release slot or dropped there,
+periods and phases, each job is dispatched in its release slot or dropped there,
 so a path's capture instants, and hence its outputs, depend only on its own
 jobs. A faulted or late path then delays no other path. When two paths
 release in one slot, the later deadline waits for a slot in which no job is
@@ -1203,7 +1202,11 @@ quarantine raises ``QUARANTINE`` and each counted miss raises
 -----------------------
 
 A ``MODE`` write takes effect at the first slot boundary at which the path
-has no job in capture or solve and no armed swap. OFF runs no jobs. In OFF
+has no job in capture or solve and no armed swap. The change is made in
+clock 1 of the slot and sees the path as step 1 of the boundary left it. A
+swap counts as armed there when it was armed in step 1 or is armed in
+clock 0 in the sense of section 6.2, which includes a swap whose beat falls
+in clock 0, whether the engine or software armed it. OFF runs no jobs. In OFF
 and MONITOR software owns the inactive predistortion bank and the
 coefficient store. In ADAPT the engine owns them, and software writes to
 them and ``SWAP_REQ`` are refused with SLVERR. The first ADAPT job converts

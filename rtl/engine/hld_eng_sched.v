@@ -77,6 +77,7 @@ module hld_eng_sched (
 
     // paths
     input  wire [`HLD_NUM_PATHS-1:0] ev_swap_done,
+    input  wire [`HLD_NUM_PATHS-1:0] swap_armed,
     input  wire [`HLD_NUM_PATHS-1:0] dpd_bank,
     output wire [`HLD_NUM_PATHS-1:0] arm_req,
     output wire [`HLD_NUM_PATHS-1:0] engine_owns,
@@ -302,6 +303,7 @@ module hld_eng_sched (
                 .quarantine_clear(quarantine_clear[path]),
                 .dpd_bank        (dpd_bank[path]),
                 .ev_swap_done    (ev_swap_done[path]),
+                .swap_armed      (swap_armed[path]),
                 .dispatch        (dispatch[path]),
                 .cap_end         (cap_event && front_sel[path]),
                 .cap_index       (cap_index),

@@ -29,6 +29,7 @@ module hld_eng_sched_path (
     // path state
     input wire dpd_bank,
     input wire ev_swap_done,
+    input wire swap_armed,
 
     // job events from the shared units, this path only
     input wire                       dispatch,
@@ -165,6 +166,8 @@ module hld_eng_sched_path (
     reg                        prev_done_next;
     reg                        released_reg;
     reg                        released_next;
+    reg                        end_armed_reg;
+    reg                        end_armed_next;
     reg         [  MODE_W-1:0] mode_reg;
     reg         [  MODE_W-1:0] mode_next;
     reg                        arm_pending_reg;
@@ -251,7 +254,7 @@ module hld_eng_sched_path (
     // Mode 3 is reserved and acts as OFF
     assign mode_wanted = (mode_req == MODE_RESERVED) ? MODE_OFF : mode_req;
     assign mode_free = ((state_reg == ST_IDLE) || (state_reg == ST_PENDING)) &&
-        !armed_reg && !arm_pending_reg;
+        !armed_reg && !arm_pending_reg && !end_armed_reg;
 
     assign late = left_reg[LEFT_W-1];
     assign slack_now = $signed(left_reg) - SLACK_MARGIN;
@@ -301,6 +304,7 @@ module hld_eng_sched_path (
         left_next          = left_reg;
         prev_done_next     = prev_done_reg;
         released_next      = released_reg;
+        end_armed_next     = end_armed_reg;
         mode_next          = mode_reg;
         arm_pending_next   = arm_pending_reg;
         armed_next         = armed_reg;
@@ -376,9 +380,10 @@ module hld_eng_sched_path (
                 default:  ;
             endcase
 
-            // A swap beat from clock 0 of this slot on completes its job
-            // after the release, so the release looks at this clock only.
+            // The release and the mode step see the path as step 1 leaves it.
+            // A swap beat from clock 0 of this slot on counts after them.
             prev_done_next = (state_next == ST_IDLE);
+            end_armed_next = swap_armed;
         end else begin
             // results of the shared units
             if (cap_end && (state_reg == ST_FRONT)) begin
@@ -497,6 +502,7 @@ module hld_eng_sched_path (
             left_reg          <= {LEFT_W{1'b0}};
             prev_done_reg     <= 1'b1;
             released_reg      <= 1'b0;
+            end_armed_reg     <= 1'b0;
             mode_reg          <= MODE_OFF;
             arm_pending_reg   <= 1'b0;
             arm_kind_reg      <= ARM_SET;
@@ -522,6 +528,7 @@ module hld_eng_sched_path (
             left_reg          <= left_next;
             prev_done_reg     <= prev_done_next;
             released_reg      <= released_next;
+            end_armed_reg     <= end_armed_next;
             mode_reg          <= mode_next;
             arm_pending_reg   <= arm_pending_next;
             arm_kind_reg      <= arm_kind_next;

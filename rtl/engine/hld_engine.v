@@ -464,6 +464,7 @@ module hld_engine (
         .sol_vector_index(sol_vector_index),
         .sol_vector_data (sol_vector_data),
         .ev_swap_done    (ev_swap_done),
+        .swap_armed      (swap_armed),
         .dpd_bank        (dpd_bank),
         .arm_req         (arm_req),
         .engine_owns     (engine_owns),

@@ -66,6 +66,7 @@ module hld_sched_tb_top (
 
     // paths
     input  wire [  `HLD_NUM_PATHS-1:0] ev_swap_done,
+    input  wire [  `HLD_NUM_PATHS-1:0] swap_armed,
     input  wire [  `HLD_NUM_PATHS-1:0] dpd_bank,
     output wire [  `HLD_NUM_PATHS-1:0] arm_req,
     output wire [  `HLD_NUM_PATHS-1:0] engine_owns,
@@ -233,6 +234,7 @@ module hld_sched_tb_top (
         .sol_vector_index(sol_vector_index),
         .sol_vector_data (sol_vector_data),
         .ev_swap_done    (ev_swap_done),
+        .swap_armed      (swap_armed),
         .dpd_bank        (dpd_bank),
         .arm_req         (arm_req),
         .engine_owns     (engine_owns),

@@ -278,6 +278,7 @@ class Bench {
     Script* front_script = nullptr;
     Script* back_script = nullptr;
     long swap_at[kPaths] = {-1, -1, -1, -1};
+    long arm_clock[kPaths] = {-1, -1, -1, -1};
     bool bank[kPaths] = {};
     std::vector<std::pair<int, int>> seen_arms;  // path, slot clock
     int seen_cap_path = -1;
@@ -355,9 +356,15 @@ class Bench {
                 swap_at[i] = -1;
             }
         }
-        uint32_t b = 0;
-        for (int i = 0; i < kPaths; ++i) b |= (bank[i] ? 1u : 0u) << i;
+        // armed from the clock after the arm up to the swap beat, one clock
+        // ahead of ev_swap_done
+        uint32_t b = 0, armed = 0;
+        for (int i = 0; i < kPaths; ++i) {
+            b |= (bank[i] ? 1u : 0u) << i;
+            if (swap_at[i] >= 0 && cycle > arm_clock[i] && cycle < swap_at[i]) armed |= 1u << i;
+        }
         dut->dpd_bank = b;
+        dut->swap_armed = armed;
     }
 
     void observe() {
@@ -398,6 +405,7 @@ class Bench {
                 seen_arms.push_back({i, static_cast<int>(cycle - slot_start)});
                 Script& s = model.p[i].script;
                 swap_at[i] = cycle + s.swap_delay;
+                arm_clock[i] = cycle;
             }
         }
     }
