@@ -366,7 +366,7 @@ void test_default_schedule() {
   int last_sel_slot = -1;
   while (bench.engine->slot_index() < 14) {
     uint32_t slot = bench.engine->slot_index();
-    if ((int)slot != last_sel_slot && slot >= 2) {
+    if ((int)slot != last_sel_slot && slot >= 2 && bench.engine->clock_in_slot() == HldEngineModel::kSelectClock) {
       last_sel_slot = (int)slot;
       sel_ok &= bench.engine->obs_path_sel() == (slot % 4);
     }
@@ -458,8 +458,10 @@ void test_starting_vector_select() {
   }
   check(kept, "obs_path_sel keeps its value in the slot of the starting-vector job");
   bench.run_to_slot(5);
-  bench.run(HldEngineModel::kSelectWindow);
-  check(bench.engine->obs_path_sel() == 1, "obs_path_sel moves to path 1 for its first capture");
+  bench.run(HldEngineModel::kCaptureClock);
+  check(bench.engine->obs_path_sel() == 0, "obs_path_sel keeps its value up to clock 5 of the capture slot");
+  bench.step();
+  check(bench.engine->obs_path_sel() == 1, "obs_path_sel shows path 1 from clock 6 of its first capture slot");
 
   // Hr and LAST_NMSE of the capture, from the next boundary on
   bench.run_to_slot(6);
@@ -510,6 +512,7 @@ const uint32_t kCtrlBoundaryPeriod = 0x00C;
 const uint32_t kTxPowerMin         = 0x0130;
 const uint32_t kObsPowerMin        = 0x0124;
 const uint32_t kSwapObsOffset      = 40;
+const uint32_t kCorrMin            = 0x012C;
 
 // MONITOR path 0 with its capture in slot 3 and a boundary on every beat
 void setup_swap(Bench& bench) {
@@ -520,6 +523,8 @@ void setup_swap(Bench& bench) {
   bench.write(path_reg(0, kJobDeadline), 3);
   bench.write(path_reg(0, kMode), 1);
   bench.path[0].reg_write(kCtrlBoundaryPeriod, 1);
+  // the correlation of this bench's captures sits near the reset floor
+  bench.write(kCorrMin, 0x2000);
 }
 
 bool request_swap(Bench& bench) { return bench.path[0].reg_write(kCtrlSwapReq, 1); }
@@ -558,7 +563,7 @@ void test_swap_hold() {
     check(request_swap(bench), "second SWAP_REQ accepted while the first is held");
     bench.run_to_slot(4);
     uint32_t capture = bench.read(path_reg(0, kCaptureIndex));
-    check(job_outcome(bench) == kHldOutCommitted, "good MONITOR capture");
+    check(job_outcome(bench) == kHldOutCommitted, fmt("good MONITOR capture (outcome %.0f)", job_outcome(bench)));
     check(swap_index(bench) - capture == kSwapObsOffset + kHldEngBeats + hand_over,
           fmt("swap beat %.0f after the capture start, ENG_OBS_OFFSET plus %.0f expected",
               swap_index(bench) - capture, kHldEngBeats + hand_over));
@@ -600,7 +605,7 @@ void test_swap_hold() {
     bench.run_to_slot(3);
     bench.run(30);
     check(request_swap(bench), "SWAP_REQ accepted before the capture gap");
-    while (!capture_busy(bench) || bench.engine->predicted_start() < 0) bench.step();
+    while (!capture_busy(bench) || bench.engine->capture_start_clock() < 0) bench.step();
     bench.run(500);
     bench.feed[0] = false;
     uint32_t gap = 0;
@@ -619,20 +624,21 @@ void test_swap_hold() {
               hand_over + 1));
   }
 
-  // Nothing held at the end: a request performed in the next clock arms at once
+  // A request performed just after the capture end is still held until the hand-over
   {
     Bench bench(0.25);
     setup_swap(bench);
     bench.run_to_slot(3);
     uint32_t last = step_to_capture_end(bench);
     check(request_swap(bench), "SWAP_REQ accepted after the capture end");
-    bench.run(10);
-    check(swap_index(bench) == last + 2, fmt("unheld request: swap beat %.0f after the last beat, 2 expected",
-                                             swap_index(bench) - last));
+    bench.run(20);
+    check(swap_index(bench) == last + hand_over + 1,
+          fmt("request after the end: swap beat %.0f after the last beat, %.0f expected", swap_index(bench) - last,
+              hand_over + 1));
   }
 
-  // Abort at the slot end: the settle count is never reached, the abort takes the first clock of the next
-  // slot and the hand-over the clock after it
+  // Abort at the slot end: the settle count is never reached and the hand-over is clock 2 of the next slot
+  const uint32_t abort_beats = HldEngineModel::kAbortHandOver + 2;
   {
     Bench bench(0.25);
     setup_swap(bench);
@@ -645,11 +651,11 @@ void test_swap_hold() {
     uint32_t last = bench.path[0].tap().index;
     bench.run(10);
     check(job_outcome(bench) == kHldOutOverrun, "capture that never starts is an overrun");
-    check(swap_index(bench) == last + 3, fmt("abort: swap beat %.0f after the last beat of the slot, 3 expected",
-                                             swap_index(bench) - last));
+    check(swap_index(bench) == last + abort_beats, fmt("abort: swap beat %.0f after the last beat of the slot, %.0f expected",
+                                                       swap_index(bench) - last, abort_beats));
   }
 
-  // Abort with the next capture of the path already waiting at the hand-over, which holds the request again
+  // Abort with a period of one slot: the hand-over comes before the next capture of the path holds again
   {
     Bench bench(0.25);
     setup_swap(bench);
@@ -661,17 +667,16 @@ void test_swap_hold() {
     check(request_swap(bench), "SWAP_REQ accepted while the capture settles");
     bench.write(kSlotLen, 8000);
     bench.run_to_slot(4);
+    uint32_t last = bench.path[0].tap().index;
     bench.write(kSettle, 64);
     bench.run(10);
-    check(swap_index(bench) == 0 && bench.path[0].swap_held(), "request held again by the next capture");
+    check(swap_index(bench) == last + abort_beats && !bench.path[0].swap_held(),
+          fmt("abort: swap beat %.0f after the last beat of the slot, %.0f expected", swap_index(bench) - last,
+              abort_beats));
     bench.run_to_slot(5);
-    uint32_t capture = bench.read(path_reg(0, kCaptureIndex));
-    bool complete = false;
-    for (const auto& job : bench.engine->jobs()) complete |= job.slot == 4 && job.captured;
-    check(complete, "next capture complete");
-    check(swap_index(bench) - capture == kSwapObsOffset + kHldEngBeats + hand_over,
-          fmt("request held over two captures: swap beat %.0f after the second capture start",
-              swap_index(bench) - capture));
+    bool dispatched = false;
+    for (const auto& job : bench.engine->jobs()) dispatched |= job.slot == 4 && job.path == 0;
+    check(dispatched && bench.read(path_reg(0, kCaptureIndex)) > swap_index(bench), "next capture after the swap beat");
   }
 
   // Engine reset during the capture
@@ -693,27 +698,32 @@ void test_swap_hold() {
                                               swap_index(bench) - reset));
   }
 
-  // The design's start 6 clocks after the model's own moves the hand-over with it
-  uint32_t own = 0;
-  {
+  // A request in clock 5 reaches the path and the capture waits for its swap beat, one in clock 6 is held
+  const uint32_t kCtrlBoundaryOffset = 0x010;
+  for (uint32_t request = HldEngineModel::kCaptureClock; request <= HldEngineModel::kSelectClock; request++) {
     Bench bench(0.25);
     setup_swap(bench);
-    bench.run_to_slot(4);
-    own = bench.read(path_reg(0, kCaptureIndex));
-  }
-  {
-    Bench bench(0.25);
-    setup_swap(bench);
+    bench.path[0].reg_write(kCtrlBoundaryOffset, 300);
     bench.run_to_slot(3);
-    bench.engine->capture_started(own + 6);
-    bench.run(30);
-    check(request_swap(bench), "SWAP_REQ accepted before the given start");
+    bench.path[0].reg_write(kCtrlBoundaryPeriod, 1000);
+    bench.run(request);
+    check(request_swap(bench), fmt("SWAP_REQ in clock %.0f accepted", request));
+    bench.step();
+    uint32_t settled = 0;
+    while (bench.engine->clock_in_slot() <= HldEngineModel::kSelectClock + 64) {
+      settled = bench.path[0].tap().index;
+      bench.step();
+    }
     bench.run_to_slot(4);
-    check(bench.engine->model_error().empty(), "given start accepted: " + bench.engine->model_error());
-    check(bench.read(path_reg(0, kCaptureIndex)) == own + 6, "CAPTURE_INDEX follows the given start");
-    check(swap_index(bench) - own == 6 + kSwapObsOffset + kHldEngBeats + hand_over,
-          fmt("given start: swap beat %.0f after the own start, ENG_OBS_OFFSET plus %.0f expected",
-              swap_index(bench) - own, 6 + kHldEngBeats + hand_over));
+    uint32_t capture = bench.read(path_reg(0, kCaptureIndex));
+    if (request == HldEngineModel::kCaptureClock) {
+      check(swap_index(bench) != 0 && capture == swap_index(bench) + 1,
+            fmt("request in clock 5: capture %.0f beats after the swap beat, 1 expected", capture - swap_index(bench)));
+    } else {
+      check(capture == settled + 1, fmt("request in clock 6: capture %.0f beats after the settle end, 1 expected",
+                                        capture - settled));
+      check(swap_index(bench) == 0 || swap_index(bench) > capture + kHldEngBeats, "request in clock 6 held past the capture");
+    }
   }
 }
 
@@ -905,23 +915,18 @@ void test_closed_loop(int iterations) {
 }
 
 // ============================================================================
-// Capture start of the design
+// Capture start
 // ============================================================================
 struct StartRun {
   uint32_t index = 0;
-  int64_t predicted = -1;
+  int64_t start_clock = -1;
+  uint32_t tap_index = 0;
   int32_t nmse = 0;
   std::vector<uint32_t> window;
-  std::string error;
-  bool settled_ok = true;
-  int waiting_before = -2;
-  int waiting_after = -2;
-  uint32_t capture_index_reg = 0;
 };
 
-// Path 0 in ADAPT: the start vector loads in slot 4 and slot 8 captures. A start index, when given, is
-// handed to the model at the first clock of slot 8, before the beat exists.
-StartRun run_capture_start(uint32_t settle, bool give, uint32_t index) {
+// Path 0 in ADAPT: the start vector loads in slot 4 and slot 8 captures
+StartRun run_capture_start(uint32_t settle) {
   const uint32_t capture_slot = 8;
   Bench bench;
   HldEngBasis basis = loop_basis();
@@ -938,57 +943,33 @@ StartRun run_capture_start(uint32_t settle, bool give, uint32_t index) {
   StartRun run;
   bench.run_to_slot(capture_slot);
   HldEngineModel& engine = *bench.engine;
-  run.waiting_before = engine.capture_path_waiting();
-  if (give) {
-    engine.capture_started(index);
-    run.waiting_after = engine.capture_path_waiting();
-  }
   while (engine.slot_index() == capture_slot) {
-    bool early = engine.clock_in_slot() < HldEngineModel::kSelectWindow;
-    run.settled_ok &= engine.obs_path_sel_settled() != early;
-    if (engine.predicted_start() >= 0) run.predicted = engine.predicted_start();
+    int64_t clock = engine.clock_in_slot();
     bench.step();
+    if (engine.capture_start_clock() == clock) run.tap_index = bench.path[0].tap().index;
+    if (engine.capture_start_clock() >= 0) run.start_clock = engine.capture_start_clock();
   }
 
   run.index = bench.read(path_reg(0, 0x24));
-  run.capture_index_reg = run.index;
   run.nmse = (int32_t)bench.read(path_reg(0, kLastNmse));
   int entries = basis.count * (basis.count + 1) / 2 + basis.count;
   for (int k = 0; k < entries; k++)
     for (uint32_t field = 0; field < 12; field += 4) run.window.push_back(bench.read(0x8000 + 16 * k + field));
-  run.error = engine.model_error();
   return run;
 }
 
 void test_capture_start() {
+  // Every observed beat is valid, so the first transmit clock is ENG_SETTLE clocks after clock 6
   const uint32_t settle = 256;
-  StartRun own = run_capture_start(settle, false, 0);
-  StartRun late = run_capture_start(settle + 6, false, 0);
-  check(own.error.empty() && late.error.empty(), "no model error without a given start");
-  check(own.waiting_before == 0, "capture of path 0 expected in its dispatch slot");
-  check(own.settled_ok, "obs_path_sel unsettled in exactly the first 8 clocks of the slot");
-  check(late.predicted == own.predicted + 6, fmt("six more settle beats start 6 clocks later (%.0f, %.0f)",
-                                                 own.predicted, late.predicted));
+  StartRun own = run_capture_start(settle);
+  StartRun late = run_capture_start(settle + 6);
+  check(own.start_clock == HldEngineModel::kSelectClock + settle,
+        fmt("capture starts in slot clock %.0f, %.0f expected", own.start_clock, HldEngineModel::kSelectClock + settle));
+  check(own.index == own.tap_index, "CAPTURE_INDEX is the beat at the actuator input in the first transmit clock");
+  check(late.start_clock == own.start_clock + 6, fmt("six more settle beats start 6 clocks later (%.0f, %.0f)",
+                                                     own.start_clock, late.start_clock));
   check(late.index == own.index + 6, fmt("beats advance every clock (index %.0f, %.0f)", own.index, late.index));
   check(!own.window.empty() && own.window != late.window, "a 6-clock shift changes the normal equations");
-
-  // Design start 6 clocks after the model's own start
-  StartRun shifted = run_capture_start(settle, true, late.index);
-  check(shifted.waiting_after == -1, "no capture waiting once its start is given");
-  check(shifted.error.empty(), "start 6 clocks late is accepted: " + shifted.error);
-  check(shifted.capture_index_reg == late.index, "CAPTURE_INDEX follows the given start");
-  check(shifted.window == late.window, "given start gives the normal equations of the shifted own capture");
-  check(shifted.nmse == late.nmse, "given start gives the NMSE of the shifted own capture");
-
-  // Starts outside the window
-  StartRun too_late = run_capture_start(settle, true, own.index + HldEngineModel::kStartTolerance + 1);
-  check(too_late.error.find("clocks after the predicted start") != std::string::npos,
-        "start 17 clocks late is an error: " + too_late.error);
-  StartRun too_early = run_capture_start(settle, true, own.index - 1);
-  check(too_early.error.find("before the earliest allowed start") != std::string::npos,
-        "start 1 clock early is an error: " + too_early.error);
-  StartRun missing = run_capture_start(settle, true, own.index + 100000);
-  check(missing.error.find("no beat of path 0") != std::string::npos, "start index never reached is an error");
 
   // MONITOR job without a fault
   Bench monitor;

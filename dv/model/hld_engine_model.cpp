@@ -562,7 +562,7 @@ void HldEngineModel::rst() {
     hand_over_[p] = -1;
     if (!paths_[p]) continue;
     paths_[p]->set_engine_owned(false);
-    paths_[p]->set_swap_hold(false);
+    set_hold(p, false);
     paths_[p]->set_mode_status(0, 0);
   }
   boundary(0);
@@ -573,30 +573,37 @@ void HldEngineModel::clear_runtime() {
   slot_ = 0;
   slot_clock_ = 0;
   solve_path_ = -1;
+  released_ = false;
+  capture_path_ = -1;
+  capture_start_clock_ = -1;
+  obs_sel_ = 0;
+  last_solve_path_ = 0;
+  last_capture_bin_ = 0;
   for (int p = 0; p < kHldEngPaths; p++) {
+    // A held request goes to the path in the second clock of the engine reset
     release_hold(p, (int64_t)clock_ + 1);
     job_[p] = Job();
     arm_next_[p] = false;
-    idle_[p] = false;
+    busy_at_release_[p] = false;
     health_[p] = Health();
+    outcome_[p] = 0;
+    min_slack_[p] = 127;
+    last_nmse_[p] = 0;
+    capture_index_[p] = 0;
     if (mode_[p] != 0) {
       mode_[p] = 0;
-      if (paths_[p]) {
-        paths_[p]->set_engine_owned(false);
-        paths_[p]->set_mode_status(mode_req_[p], 0);
-      }
+      if (paths_[p]) paths_[p]->set_mode_status(mode_req_[p], 0);
     }
+    // A bank that may hold part of a set stays engine-owned while MODE asks for ADAPT
+    if (paths_[p] && mode_req_[p] != 2) paths_[p]->set_engine_owned(false);
   }
   capture_ = Capture();
-  history_.clear();
-  previous_history_.clear();
-  capture_slot_path_ = -1;
-  predicted_start_ = -1;
-  start_given_ = false;
-  start_pending_ = false;
 }
 
-void HldEngineModel::set_engine_reset(bool held) { engine_reset_ = held; }
+void HldEngineModel::set_engine_reset(bool held) {
+  if (held) obs_sel_ = 0;
+  engine_reset_ = held;
+}
 
 HldEngBasis HldEngineModel::make_basis() const {
   HldEngBasis basis;
@@ -858,27 +865,24 @@ void HldEngineModel::finish_job(int path, int outcome, int last_slot) {
 }
 
 void HldEngineModel::set_hold(int path, bool hold) {
+  hold_[path] = hold;
   if (paths_[path]) paths_[path]->set_swap_hold(hold);
 }
 
-// The hold stays on until the hand-over clock, so a second request before then merges with the held one.
-// An engine reset held over several clocks calls this in each of them and must not push the hand-over back.
+// The hold stays on until the hand-over clock even with nothing held, so every request before then is
+// held and merges. An engine reset held over several clocks calls this in each of them and must not push
+// the hand-over back.
 void HldEngineModel::release_hold(int path, int64_t hand_over_clock) {
-  if (!paths_[path] || !paths_[path]->swap_held()) {
-    set_hold(path, false);
-    return;
-  }
+  if (!hold_[path]) return;
   if (hand_over_[path] < 0 || hand_over_clock < hand_over_[path]) hand_over_[path] = hand_over_clock;
 }
 
-// The hold is released at the end of the hand-over clock, so the swap is armed from the next clock, as
-// after a SWAP_REQ performed in that clock. A new capture of the path that is already waiting keeps the
-// request held.
+// The hold is released at the end of the hand-over clock, after the path took the writes of that clock, so
+// the swap is armed from the next clock, as after a SWAP_REQ performed in the hand-over clock.
 void HldEngineModel::hand_over(int64_t through) {
   for (int p = 0; p < kHldEngPaths; p++) {
     if (hand_over_[p] < 0 || hand_over_[p] > through) continue;
     hand_over_[p] = -1;
-    if (capture_.active && capture_.path == p) continue;
     set_hold(p, false);
   }
 }
@@ -891,7 +895,9 @@ void HldEngineModel::capture_end(int outcome, int64_t hand_over_clock) {
   Job& job = job_[p];
   capture_.active = false;
   capture_.phase = kDone;
-  release_hold(p, hand_over_clock);
+  // The hand-over never falls after clock 2 of the next slot
+  int64_t latest = slot_start_clock() + (int64_t)slot_len_active_ + kAbortHandOver;
+  release_hold(p, std::min(hand_over_clock, latest));
   if (outcome == kHldOutNone) return;
   job.ended = true;
   job.outcome = outcome;
@@ -901,7 +907,8 @@ void HldEngineModel::capture_end(int outcome, int64_t hand_over_clock) {
     job.roll_back = true;
 }
 
-void HldEngineModel::record_clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1) {
+HldEngineModel::ClockRecord HldEngineModel::record_clock(bool obs_tvalid, const HldIq& obs0,
+                                                         const HldIq& obs1) const {
   ClockRecord record;
   for (int p = 0; p < kHldEngPaths; p++) {
     if (!paths_[p]) continue;
@@ -909,7 +916,7 @@ void HldEngineModel::record_clock(bool obs_tvalid, const HldIq& obs0, const HldI
     TapRecord& entry = record.tap[p];
     entry.adv = tap.adv;
     entry.real = tap.real;
-    entry.armed = tap.swap_armed || paths_[p]->swap_armed();
+    entry.armed = tap.swap_armed;
     entry.index = tap.index;
     entry.lane[0] = tap.lane[0];
     entry.lane[1] = tap.lane[1];
@@ -917,7 +924,7 @@ void HldEngineModel::record_clock(bool obs_tvalid, const HldIq& obs0, const HldI
   record.obs_valid = obs_tvalid;
   record.obs[0] = obs0;
   record.obs[1] = obs1;
-  history_.push_back(record);
+  return record;
 }
 
 void HldEngineModel::capture_step(const ClockRecord& record, uint32_t clock) {
@@ -925,9 +932,12 @@ void HldEngineModel::capture_step(const ClockRecord& record, uint32_t clock) {
   Capture& c = capture_;
   int p = c.path;
   const TapRecord& tap = record.tap[p];
-  uint32_t settle = std::min<uint32_t>(settle_, 2048);
-  uint32_t offset = std::min<uint32_t>(obs_offset_, 2048);
+  uint32_t settle = std::min<uint32_t>(c.settle, 2048);
+  uint32_t offset = std::min<uint32_t>(c.offset, 2048);
   const int64_t hand_over_clock = slot_start_clock() + clock + kHandOverDelay;
+
+  // Settling counts valid observed beats from the clock in which obs_path_sel shows the path
+  if (clock < kSelectClock) return;
 
   if (c.phase == kSettle) {
     if (settle > 0) {
@@ -948,7 +958,7 @@ void HldEngineModel::capture_step(const ClockRecord& record, uint32_t clock) {
     if (job.record >= 0) jobs_[job.record].capture_index = tap.index;
     job.have_index = true;
     job.index = tap.index;
-    if (!start_given_) predicted_start_ = clock;
+    capture_start_clock_ = clock;
   }
 
   // Transmit window
@@ -964,7 +974,7 @@ void HldEngineModel::capture_step(const ClockRecord& record, uint32_t clock) {
       c.seg_power_u += (int64_t)s.i * s.i + (int64_t)s.q * s.q;
     }
     if ((k & 255) == 255) {
-      bool quiet = (c.seg_power_u >> 25) < (int64_t)tx_power_min_;
+      bool quiet = (c.seg_power_u >> 25) < (int64_t)c.tx_power_min;
       c.seg_power_u = 0;
       if (quiet) {
         capture_end(kHldOutNoSignal, hand_over_clock);
@@ -988,8 +998,8 @@ void HldEngineModel::capture_step(const ClockRecord& record, uint32_t clock) {
       if (s.i == -32768 || s.i == 32767 || s.q == -32768 || s.q == 32767) c.seg_sat++;
     }
     if ((ko & 255) == 255) {
-      bool low = (c.seg_power_y >> 25) < (int64_t)obs_power_min_;
-      bool sat = c.seg_sat > sat_limit_;
+      bool low = (c.seg_power_y >> 25) < (int64_t)c.obs_power_min;
+      bool sat = c.seg_sat > c.sat_limit;
       c.seg_power_y = 0;
       c.seg_sat = 0;
       if (low) {
@@ -1009,119 +1019,9 @@ void HldEngineModel::capture_step(const ClockRecord& record, uint32_t clock) {
   }
 }
 
-// ----------------------------------------------------------------------------
-// Capture start of the design
-// ----------------------------------------------------------------------------
 void HldEngineModel::model_fail(const std::string& what) {
   if (!error_.empty()) return;
   error_ = "slot " + std::to_string(slot_) + " clock " + std::to_string(slot_clock_) + ": " + what;
-}
-
-int HldEngineModel::capture_path_waiting() const { return start_given_ ? -1 : capture_slot_path_; }
-
-// Capture start of this slot when obs_path_sel changes at select_clock, -1 if not reached yet
-int64_t HldEngineModel::start_for_select(uint32_t select_clock) const {
-  const int p = capture_slot_path_;
-  const uint32_t settle = std::min<uint32_t>(settle_, 2048);
-  size_t k = select_clock;
-  if (settle > 0) {
-    uint32_t settled = 0;
-    for (; k < history_.size() && settled < settle; k++)
-      if (history_[k].obs_valid) settled++;
-    if (settled < settle) return -1;
-  }
-  for (; k < history_.size(); k++)
-    if (history_[k].tap[p].adv && !history_[k].tap[p].armed) return (int64_t)k;
-  return -1;
-}
-
-void HldEngineModel::capture_started(uint32_t capture_index) {
-  if (capture_slot_path_ < 0) {
-    model_fail("capture start " + std::to_string(capture_index) + " given in a slot without a capture");
-    return;
-  }
-  if (start_given_) {
-    model_fail("second capture start " + std::to_string(capture_index) + " given in one slot");
-    return;
-  }
-  start_given_ = true;
-  start_pending_ = true;
-  start_index_ = capture_index;
-  resolve_start(0);
-
-  // A hand-over that fell due in a clock already run is done at once
-  hand_over((int64_t)clock_ - 1);
-}
-
-void HldEngineModel::resolve_start(size_t from) {
-  const int p = capture_slot_path_;
-  size_t clock = history_.size();
-  for (size_t k = from; k < history_.size(); k++)
-    if (history_[k].tap[p].adv && history_[k].tap[p].index == start_index_) {
-      clock = k;
-      break;
-    }
-
-  if (clock == history_.size()) {
-    if (from > 0) return;
-    for (const ClockRecord& record : previous_history_)
-      if (record.tap[p].adv && record.tap[p].index == start_index_) {
-        start_pending_ = false;
-        model_fail("capture start " + std::to_string(start_index_) + " of path " + std::to_string(p) +
-                   " lies before the dispatch slot");
-        return;
-      }
-    return;
-  }
-  start_pending_ = false;
-
-  // Check the start against the window of section 6.2
-  int64_t earliest = start_for_select(0);
-  std::string where = "capture start " + std::to_string(start_index_) + " of path " + std::to_string(p) +
-                      " at slot clock " + std::to_string(clock);
-  if (earliest < 0) {
-    model_fail(where + " is before the earliest allowed start, as settling has not ended");
-  } else if ((int64_t)clock < earliest) {
-    model_fail(where + " is before the earliest allowed start " + std::to_string(earliest));
-  } else if ((int64_t)clock > earliest + kStartTolerance) {
-    model_fail(where + " is more than " + std::to_string(kStartTolerance) + " clocks after the predicted start " +
-               std::to_string(earliest));
-  } else if (history_[clock].tap[p].armed) {
-    model_fail(where + " is taken while a swap is armed");
-  } else {
-    bool reachable = false;
-    for (uint32_t select = 0; select < kSelectWindow && !reachable; select++)
-      reachable = start_for_select(select) == (int64_t)clock;
-    if (!reachable) model_fail(where + " is not the first advance after settling for any select clock");
-  }
-
-  restart_capture((uint32_t)clock);
-}
-
-// Capture again from the design's start, over the clocks already seen
-void HldEngineModel::restart_capture(uint32_t clock) {
-  const int p = capture_slot_path_;
-  Job& job = job_[p];
-  bool holding = capture_.active;
-  hand_over_[p] = -1;
-
-  job.ended = false;
-  job.outcome = kHldOutNone;
-  job.roll_back = false;
-  capture_ = Capture();
-  capture_.active = true;
-  capture_.path = p;
-  capture_.phase = kRunning;
-  capture_.first_clock = clock;
-  capture_.u.assign(kHldEngSamples, HldIq{0, 0});
-  capture_.y.assign(kHldEngSamples, HldIq{0, 0});
-  if (!holding) set_hold(p, true);
-
-  job.have_index = true;
-  job.index = start_index_;
-  if (job.record >= 0) jobs_[job.record].capture_index = start_index_;
-
-  for (size_t k = clock; k < history_.size() && capture_.active; k++) capture_step(history_[k], (uint32_t)k);
 }
 
 void HldEngineModel::analyse(int path) {
@@ -1189,8 +1089,7 @@ void HldEngineModel::end_capture_slot(int path) {
     return;
   }
 
-  // Analysis runs on the capture as it stands at the end of the slot, so a capture restarted at the
-  // design's start never leaves results of the model's own start behind.
+  // Analysis of a complete capture
   if (capture_.complete && capture_.path == path) {
     analyse(path);
     capture_.complete = false;
@@ -1221,9 +1120,9 @@ void HldEngineModel::end_capture_slot(int path) {
     normal_ = job.normal;
   }
 
-  // An unfinished capture is aborted by the boundary steps, which take the first clock of the next slot
+  // Overrun abort in step 1, with clock_ already the first clock of the next slot
   if (!job.ended && !job.solve) {
-    if (capture_.active && capture_.path == path) capture_end(kHldOutNone, (int64_t)clock_ + 1);
+    if (capture_.active && capture_.path == path) capture_end(kHldOutNone, (int64_t)clock_ + kAbortHandOver);
     job.ended = true;
     job.outcome = kHldOutOverrun;
     if (job.kind == kAdapt && health_[path].applied == kAppliedCandidate) {
@@ -1317,10 +1216,14 @@ void HldEngineModel::end_solve_slot(int path) {
 void HldEngineModel::update_modes() {
   for (int p = 0; p < kHldEngPaths; p++) {
     int requested = mode_req_[p] == 3 ? 0 : (int)mode_req_[p];
-    if (requested == mode_[p]) continue;
+    if (requested == mode_[p]) {
+      if (requested != 2 && paths_[p] && paths_[p]->engine_owned()) paths_[p]->set_engine_owned(false);
+      continue;
+    }
     const Job& job = job_[p];
     bool busy = job.state == kCapture || job.state == kSolve || job.state == kWaitSwap;
-    bool armed = arm_next_[p] || (paths_[p] && paths_[p]->swap_armed());
+    // armed in this clock, the clock of a swap beat included
+    bool armed = arm_next_[p] || (paths_[p] && paths_[p]->tap().swap_armed);
     if (busy || armed) continue;
     if (mode_[p] == 2) health_[p] = Health();
     mode_[p] = requested;
@@ -1332,12 +1235,8 @@ void HldEngineModel::update_modes() {
   }
 }
 
+// Step 1, in clock 0 of the new slot. The later steps run in clocks 1 to 5 (clock()).
 void HldEngineModel::boundary(int next_slot) {
-  if (start_pending_)
-    model_fail("no beat of path " + std::to_string(capture_slot_path_) + " with capture start " +
-               std::to_string(start_index_) + " in the dispatch slot");
-
-  // Jobs end
   for (int p = 0; p < kHldEngPaths; p++)
     if (job_[p].state == kSolve) end_solve_slot(p);
   for (int p = 0; p < kHldEngPaths; p++)
@@ -1346,45 +1245,44 @@ void HldEngineModel::boundary(int next_slot) {
   slot_ = (uint32_t)next_slot;
   slot_clock_ = 0;
   slot_len_active_ = slot_len_ == 0 ? 1 : slot_len_;
-  update_modes();
+  capture_path_ = -1;
+  capture_start_clock_ = -1;
+  released_ = false;
 
-  // Capture start state of the new slot
-  previous_history_.swap(history_);
-  history_.clear();
-  capture_slot_path_ = -1;
-  predicted_start_ = -1;
-  start_given_ = false;
-  start_pending_ = false;
+  // The release sees each path as it stands now, so a swap beat in clocks 0 to 2 completes after it
+  for (int p = 0; p < kHldEngPaths; p++) busy_at_release_[p] = job_[p].state != kIdle;
+}
 
-  // Releases
+void HldEngineModel::release_jobs() {
   for (int p = 0; p < kHldEngPaths; p++) {
-    idle_[p] = false;
     if (mode_[p] == 0 || health_[p].quarantined) continue;
     uint32_t period = period_[p] == 0 ? 1 : period_[p];
-    if ((uint32_t)next_slot < phase_[p] || ((uint32_t)next_slot - phase_[p]) % period != 0) continue;
-    if (job_[p].state != kIdle) {
+    if (slot_ < phase_[p] || (slot_ - phase_[p]) % period != 0) continue;
+    // a dropped release still closes the slot to older pending jobs
+    released_ = true;
+    if (busy_at_release_[p] || job_[p].state != kIdle) {
       count_miss(p);
       outcome_[p] = kHldOutDropped;
-      idle_[p] = true;
       JobRecord rec;
       rec.path = p;
-      rec.release = next_slot;
-      rec.deadline = next_slot + (int)deadline_[p];
+      rec.release = (int)slot_;
+      rec.deadline = (int)slot_ + (int)deadline_[p];
       rec.outcome = kHldOutDropped;
       jobs_.push_back(rec);
       continue;
     }
     Job job;
     job.state = kPending;
-    job.release = next_slot;
-    job.deadline = next_slot + (int)deadline_[p];
+    job.release = (int)slot_;
+    job.deadline = (int)slot_ + (int)deadline_[p];
     job_[p] = job;
   }
+}
 
-  // Slack
+void HldEngineModel::check_slack() {
   for (int p = 0; p < kHldEngPaths; p++) {
     if (job_[p].state != kPending) continue;
-    int slack = job_[p].deadline - next_slot - 2;
+    int slack = job_[p].deadline - (int)slot_ - 2;
     min_slack_[p] = std::max(-128, std::min(min_slack_[p], slack));
     if (slack < 0) {
       count_miss(p);
@@ -1398,39 +1296,47 @@ void HldEngineModel::boundary(int next_slot) {
       job_[p] = Job();
     }
   }
+}
 
-  // Dispatch
+void HldEngineModel::dispatch() {
   int chosen = -1;
   for (int p = 0; p < kHldEngPaths; p++) {
-    if (job_[p].state != kPending || idle_[p]) continue;
+    if (job_[p].state != kPending) continue;
+    if (released_ && job_[p].release != (int)slot_) continue;
     if (chosen < 0 || job_[p].deadline < job_[chosen].deadline) chosen = p;
   }
   if (chosen < 0) return;
 
   Job& job = job_[chosen];
   job.state = kCapture;
-  job.slot = next_slot;
+  job.slot = (int)slot_;
   job.kind = mode_[chosen] == 2 ? (health_[chosen].have_good ? kAdapt : kStart) : kMonitor;
 
   JobRecord rec;
   rec.path = chosen;
-  rec.slot = next_slot;
+  rec.slot = (int)slot_;
   rec.kind = job.kind;
   rec.release = job.release;
   rec.deadline = job.deadline;
   job.record = (int)jobs_.size();
   jobs_.push_back(rec);
 
-  // The starting-vector job captures nothing and leaves obs_path_sel where it is
-  if (job.kind != kStart) {
-    obs_sel_ = (uint32_t)chosen;
-    capture_ = Capture();
-    capture_.active = true;
-    capture_.path = chosen;
-    capture_.phase = kSettle;
-    capture_slot_path_ = chosen;
-    set_hold(chosen, true);
-  }
+  // The starting-vector job captures nothing, holds no request and leaves obs_path_sel where it is
+  if (job.kind != kStart) capture_path_ = chosen;
+}
+
+// Clock 5: the capture takes its settings before the writes of this clock
+void HldEngineModel::begin_capture() {
+  if (capture_path_ < 0) return;
+  capture_ = Capture();
+  capture_.active = true;
+  capture_.path = capture_path_;
+  capture_.phase = kSettle;
+  capture_.settle = settle_;
+  capture_.offset = obs_offset_;
+  capture_.tx_power_min = tx_power_min_;
+  capture_.obs_power_min = obs_power_min_;
+  capture_.sat_limit = sat_limit_;
 }
 
 // ----------------------------------------------------------------------------
@@ -1440,11 +1346,10 @@ void HldEngineModel::clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1
   irq_events_ = 0;
   for (int p = 0; p < kHldEngPaths; p++) ev_fault_[p] = ev_miss_[p] = ev_complete_[p] = false;
 
-  for (const PendingWrite& write : pending_) apply_write(write);
-  pending_.clear();
-
   // No slot runs while the engine reset is held, so slot 0 begins in the first clock after it
   if (engine_reset_) {
+    for (const PendingWrite& write : pending_) apply_write(write);
+    pending_.clear();
     clear_runtime();
     restart_due_ = true;
     hand_over((int64_t)clock_);
@@ -1456,22 +1361,40 @@ void HldEngineModel::clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1
     boundary(0);
   }
 
-  // Swaps decided at the last boundary are armed in the first clock of the slot
+  // Boundary steps see the registers as written up to the clock before
+  switch (slot_clock_) {
+    case kModeClock: update_modes(); break;
+    case kReleaseClock: release_jobs(); break;
+    case kSlackClock: check_slack(); break;
+    case kDispatchClock: dispatch(); break;
+    case kCaptureClock: begin_capture(); break;
+    default: break;
+  }
+
+  for (const PendingWrite& write : pending_) apply_write(write);
+  pending_.clear();
+
+  // Swaps decided in step 1 are armed in clock 0
   for (int p = 0; p < kHldEngPaths; p++) {
     if (!arm_next_[p] || slot_clock_ != 0) continue;
     arm_next_[p] = false;
     if (paths_[p]) paths_[p]->engine_arm_swap();
   }
 
-  // Completions by swap
+  // Completions by swap. A swap beat in the last clock of a slot completes in step 1 of the next.
+  const bool last_clock = slot_clock_ + 1 >= slot_len_active_;
   for (int p = 0; p < kHldEngPaths; p++) {
-    if (job_[p].state == kWaitSwap && paths_[p] && paths_[p]->events().swap_done) finish_job(p, -1, (int)slot_);
+    if (job_[p].state == kWaitSwap && paths_[p] && paths_[p]->events().swap_done)
+      finish_job(p, -1, (int)slot_ + (last_clock ? 1 : 0));
   }
 
-  // Own capture, then a design start that reached this clock
-  record_clock(obs_tvalid, obs0, obs1);
-  capture_step(history_.back(), slot_clock_);
-  if (start_pending_) resolve_start(history_.size() - 1);
+  capture_step(record_clock(obs_tvalid, obs0, obs1), slot_clock_);
+
+  // Requests performed from clock 6 on are held, and obs_path_sel shows the path from clock 6
+  if (slot_clock_ == kCaptureClock && capture_.active) {
+    set_hold(capture_.path, true);
+    obs_sel_ = (uint32_t)capture_.path;
+  }
   hand_over((int64_t)clock_);
 
   clock_++;

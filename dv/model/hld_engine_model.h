@@ -173,8 +173,6 @@ class HldEngineModel {
   bool reg_write(uint32_t addr, uint32_t data);
   bool reg_read(uint32_t addr, uint32_t* data) const;
   uint32_t obs_path_sel() const { return obs_sel_; }
-  // obs_path_sel may still change in the first clocks of a slot
-  bool obs_path_sel_settled() const { return slot_clock_ >= kSelectWindow; }
   bool obs_tready() const { return !engine_reset_; }
   bool engine_owns(int path) const { return mode_[path & 3] == 2; }
   void clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1);
@@ -190,12 +188,9 @@ class HldEngineModel {
   bool quarantined(int path) const { return health_[path & 3].quarantined; }
   int effective_mode(int path) const { return mode_[path & 3]; }
 
-  // Capture start of the design
-  int capture_path_waiting() const;
-  void capture_started(uint32_t capture_index);
   const std::string& model_error() const { return error_; }
-  // Slot clock of the model's own capture start, or -1
-  int64_t predicted_start() const { return predicted_start_; }
+  // Slot clock of the first transmit clock of this slot's capture, or -1
+  int64_t capture_start_clock() const { return capture_start_clock_; }
 
   // Address map
   static constexpr uint32_t kTermCfgBase = 0x0140;
@@ -204,12 +199,18 @@ class HldEngineModel {
   // ENG_STATUS capture busy and solve busy
   static constexpr uint32_t kStatusBusyMask = 0x3Fu;
 
-  // Capture start window
-  static constexpr uint32_t kSelectWindow   = 8;
-  static constexpr uint32_t kStartTolerance = 16;
+  // Slot clocks of the boundary steps and of the capture start
+  static constexpr uint32_t kModeClock     = 1;
+  static constexpr uint32_t kReleaseClock  = 2;
+  static constexpr uint32_t kSlackClock    = 3;
+  static constexpr uint32_t kDispatchClock = 4;
+  static constexpr uint32_t kCaptureClock  = 5;
+  static constexpr uint32_t kSelectClock   = 6;
 
-  // Clocks from a capture end to the hand-over of a held swap
+  // Clocks from a capture end to the hand-over of a held swap, and the slot clock of the hand-over after
+  // an abort
   static constexpr int kHandOverDelay = 7;
+  static constexpr int kAbortHandOver = 2;
 
  private:
   enum JobState { kIdle = 0, kPending, kCapture, kSolve, kWaitSwap };
@@ -264,6 +265,12 @@ class HldEngineModel {
     bool complete = false;
     int path = 0;
     CapturePhase phase = kSettle;
+    // taken in the capture start clock
+    uint32_t settle = 0;
+    uint32_t offset = 0;
+    uint32_t tx_power_min = 0;
+    uint32_t obs_power_min = 0;
+    uint32_t sat_limit = 0;
     uint32_t settled = 0;
     uint32_t first_clock = 0;
     std::vector<HldIq> u;
@@ -291,20 +298,21 @@ class HldEngineModel {
   void clear_runtime();
   void apply_write(const PendingWrite& write);
   void boundary(int next_slot);
+  void release_jobs();
+  void check_slack();
+  void dispatch();
+  void begin_capture();
   void end_capture_slot(int path);
   void end_solve_slot(int path);
   void finish_job(int path, int outcome, int last_slot);
   void record_outcome(int path, int outcome);
   void count_miss(int path);
-  void record_clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1);
+  ClockRecord record_clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1) const;
   void capture_step(const ClockRecord& record, uint32_t clock);
   void capture_end(int outcome, int64_t hand_over_clock);
   void release_hold(int path, int64_t hand_over_clock);
   void hand_over(int64_t through);
   int64_t slot_start_clock() const { return (int64_t)clock_ - (int64_t)slot_clock_; }
-  int64_t start_for_select(uint32_t select_clock) const;
-  void resolve_start(size_t from);
-  void restart_capture(uint32_t clock);
   void model_fail(const std::string& what);
   void analyse(int path);
   void update_modes();
@@ -363,7 +371,10 @@ class HldEngineModel {
   int mode_[kHldEngPaths] = {};
   Job job_[kHldEngPaths];
   bool arm_next_[kHldEngPaths] = {};
-  bool idle_[kHldEngPaths] = {};
+  // previous job not completed after step 1 of this boundary
+  bool busy_at_release_[kHldEngPaths] = {};
+  bool released_ = false;
+  int capture_path_ = -1;
   int solve_path_ = -1;
   Capture capture_;
   Health health_[kHldEngPaths];
@@ -375,7 +386,8 @@ class HldEngineModel {
   bool ev_miss_[kHldEngPaths] = {};
   bool ev_complete_[kHldEngPaths] = {};
 
-  // Clock at which a held software swap goes to the path, or -1
+  // Software swap requests held, and the clock at which they go to the path, or -1
+  bool hold_[kHldEngPaths] = {};
   int64_t hand_over_[kHldEngPaths] = {-1, -1, -1, -1};
 
   std::vector<PendingWrite> pending_;
@@ -384,16 +396,7 @@ class HldEngineModel {
   // Work products of the capture slot, published at its end
   HldEngAlign align_;
 
-  // Clocks of the current and the previous slot
-  std::vector<ClockRecord> history_;
-  std::vector<ClockRecord> previous_history_;
-
-  // Capture start given by the testbench
-  int capture_slot_path_ = -1;
-  int64_t predicted_start_ = -1;
-  bool start_given_ = false;
-  bool start_pending_ = false;
-  uint32_t start_index_ = 0;
+  int64_t capture_start_clock_ = -1;
   std::string error_;
 };
 

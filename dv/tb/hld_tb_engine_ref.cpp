@@ -235,9 +235,6 @@ class HldEngineModelRef : public HldEngineRef {
   uint32_t ignored_bits(uint32_t addr) const override {
     return addr == HLD_ENG_STATUS ? HldEngineModel::kStatusBusyMask : 0;
   }
-  bool obs_path_sel_settled() const override { return model_.obs_path_sel_settled(); }
-  int capture_path_waiting() const override { return model_.capture_path_waiting(); }
-  void capture_started(uint32_t capture_index) override { model_.capture_started(capture_index); }
   int64_t clock_in_slot() const override { return model_.clock_in_slot(); }
   std::string reference_error() const override { return model_.model_error(); }
 

@@ -632,20 +632,9 @@ void HldEnv::tick() {
   if (forced_low) obs_ready_expect = false;
   check(bool(dut_->s_axis_obs_tready) == obs_ready_expect,
         "s_axis_obs_tready expected " + std::to_string(obs_ready_expect));
-  bool sel_settled = true;
-  for (auto& ref : engine_refs_)
-    if (ref->exact()) sel_settled = sel_settled && ref->obs_path_sel_settled();
   if (engine_have && !forced_low) {
     const uint32_t sel = dut_->obs_path_sel;
-    if (sel_settled) {
-      check(sel == sel_expect, "obs_path_sel expected " + std::to_string(sel_expect) + ", seen " + std::to_string(sel));
-      sel_settled_ = sel_expect;
-    } else {
-      // the switch may move in any of the first clocks of a slot
-      check(sel == sel_expect || sel == sel_settled_, "obs_path_sel in the switch window expected " +
-                                                          std::to_string(sel_settled_) + " or " + std::to_string(sel_expect) +
-                                                          ", seen " + std::to_string(sel));
-    }
+    check(sel == sel_expect, "obs_path_sel expected " + std::to_string(sel_expect) + ", seen " + std::to_string(sel));
   }
   const uint32_t obs_sel_now = dut_->obs_path_sel;
   obs_checked++;
@@ -860,7 +849,6 @@ void HldEnv::tick() {
       for (auto& ref : refs_[p]) ref->rst();
     for (auto& ref : engine_refs_) ref->rst();
     ctrl_ = irq_enable_ = irq_raw_ = irq_raw_lagged_ = events_previous_ = 0;
-    sel_settled_ = 0;
     slot_checks_.clear();
     slot_last_values_.clear();
     slot_end_values_.clear();
@@ -914,7 +902,7 @@ void HldEnv::tick() {
       }
     }
     if (engine_model_ && engine_refs_[0]->clock_in_slot() == 0) slot_checks_close(before);
-    engine_capture_start();
+    engine_errors();
     if (irq_clear & events) cover("interrupt flag clear meeting its event");
     irq_raw_ = (irq_raw_ & ~irq_clear) | events;
     irq_raw_lagged_ = (irq_raw_lagged_ & ~irq_clear) | events_previous_;
@@ -985,34 +973,9 @@ void HldEnv::tick() {
 }
 
 // ============================================================================
-// Engine capture start
+// Engine reference errors
 // ============================================================================
-// The model learns the capture start of the design from CAPTURE_INDEX, read
-// once per capture slot after the capture ended, and checks it against the
-// window of the specification.
-void HldEnv::engine_capture_start() {
-  if (!engine_model_) return;
-  HldEngineRef* model = engine_refs_[0].get();
-
-  if (capture_read_ && (capture_read_->state == HldAxiOp::DONE || capture_read_->state == HldAxiOp::ABORTED)) {
-    HldAxiOpPtr op = capture_read_;
-    capture_read_.reset();
-    if (op->state == HldAxiOp::DONE && model->exact()) {
-      if (op->resp != HLD_RESP_OKAY)
-        fail("read of CAPTURE_INDEX of path " + std::to_string(capture_read_path_) + " refused");
-      else if (model->capture_path_waiting() != capture_read_path_)
-        fail("read of CAPTURE_INDEX of path " + std::to_string(capture_read_path_) + " ended after its capture slot");
-      else
-        model->capture_started(op->rdata);
-    }
-  }
-
-  int path = model->exact() ? model->capture_path_waiting() : -1;
-  if (path >= 0 && !capture_read_ && model->clock_in_slot() == kCaptureReadClock) {
-    capture_read_ = post_read(HLD_CAPTURE_INDEX(path));
-    capture_read_path_ = path;
-  }
-
+void HldEnv::engine_errors() {
   for (auto& ref : engine_refs_) {
     std::string error = ref->reference_error();
     if (!error.empty() && !engine_error_reported_) {

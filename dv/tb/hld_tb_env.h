@@ -191,7 +191,7 @@ class HldEnv {
   };
 
   void drive_axi();
-  void engine_capture_start();
+  void engine_errors();
   bool global_read(uint32_t addr, uint32_t* data, uint32_t* alternative) const;
   bool path_read(int path, uint32_t offset, uint32_t* data, const std::string& where);
   bool engine_read(uint32_t addr, HldAxiOp* op);
@@ -220,12 +220,6 @@ class HldEnv {
   bool trace_ = false;
   bool rst_n_ = true;
   bool rst_prev_low_ = false;
-
-  // design capture start, read back for the engine model
-  static constexpr int64_t kCaptureReadClock = 8000;
-  HldAxiOpPtr capture_read_;
-  int capture_read_path_ = -1;
-  uint32_t sel_settled_ = 0;
 
   // reads sampled in this many clocks of a slot belong to the slot before
   static constexpr int64_t kBoundaryClocks = 8;

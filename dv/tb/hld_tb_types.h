@@ -110,12 +110,7 @@ class HldEngineRef {
   // read bits of addr that carry no defined value
   virtual uint32_t ignored_bits(uint32_t addr) const { return 0; }
 
-  // false while obs_path_sel may still move after a slot boundary
-  virtual bool obs_path_sel_settled() const { return true; }
-
-  // capture start of the design, taken from its CAPTURE_INDEX
-  virtual int capture_path_waiting() const { return -1; }
-  virtual void capture_started(uint32_t capture_index) {}
+  // clock of the current slot, -1 without a slot count
   virtual int64_t clock_in_slot() const { return -1; }
 
   // first inconsistency the reference found, empty while there is none
