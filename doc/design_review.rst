@@ -105,6 +105,51 @@ Each held for the plan and changed the specification.
 |       |                                   |              | not a fault                        |                           |
 +-------+-----------------------------------+--------------+------------------------------------+---------------------------+
 
+3. Engine invariants and corner cases
+=====================================
+
+The requirements state the invariants and corner cases of the engine in
+the table below. Each has a rule in the specification and a covering test.
+The healthy-path check of the testbench (a healthy path counts no miss and
+swaps at least every 2 ms while in ADAPT) runs in every test.
+
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| ID    | Case                              | Severity     | Rule                               | Covered by                |
++=======+===================================+==============+====================================+===========================+
+| EC-1  | A path's output is bit-identical  | Isolation    | At most one release per slot, a    | ``eng_isolation``,        |
+|       | whatever the other paths are      |              | pending job only in a slot without | ``eng_late_swap``,        |
+|       | doing                             |              | another release, dropped releases  | ``eng_random``            |
+|       |                                   |              | counted (section 6.1)              |                           |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| EC-2  | No healthy path misses its        | Refresh      | Release rule and the table of      | Every test (healthy-path  |
+|       | refresh deadline                  | target       | event orders (section 6.1)         | check), ``eng_refresh``   |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| EC-3  | A faulted path delays the others  | Isolation    | A fault ends only its own job, the | ``eng_isolation``,        |
+|       | by at most one capture slot and   |              | slot stays idle for a dropped      | ``eng_random``            |
+|       | never changes a bit of their      |              | release (sections 6.1 and 6.6)     |                           |
+|       | outputs                           |              |                                    |                           |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| EC-4  | With four healthy paths each path | Refresh      | Period of 4 slots and a boundary   | ``eng_refresh``, every    |
+|       | is refreshed at least every 2 ms  | target       | period of at most 17,280 beats     | test (healthy-path check) |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| EC-5  | A path whose previous job is      | Miss count   | Table of event orders at a release | ``eng_miss_overrun``,     |
+|       | still completing is released      |              | (section 6.1)                      | ``eng_random``            |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| EC-6  | Feedback vanishes or saturates in | Bad set on   | Segment checks end the job, a      | ``eng_feedback_faults``,  |
+|       | mid-capture                       | air          | candidate is swapped back          | ``eng_random``            |
+|       |                                   |              | (sections 6.2 and 6.6)             |                           |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| EC-7  | A carrier is disabled while its   | EVM, model   | Pulses in flight are kept, peaks   | ``cfr_disable``,          |
+|       | pulses are in flight              | mismatch     | from the switch use the new bank   | ``eng_random``            |
+|       |                                   |              | (section 7)                        |                           |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| EC-8  | A swap request coincides with a   | Capture      | Capture start, hold and hand-over  | ``eng_swap_capture``      |
+|       | capture start on the same path    | corrupted    | clocks (section 6.2)               |                           |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| EC-9  | An engine reset falls in any      | Data         | Engine reset table (section 3.1)   | ``eng_reset_engine``,     |
+|       | phase of a job                    | corruption   |                                    | ``eng_random``            |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+
 Every covering test of both tables passes in the current release except
 ``eng_late_swap`` (DR-13), which shows that a late swap of one path still
 moves the capture instants of another. It is listed in the known issues.

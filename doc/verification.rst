@@ -58,12 +58,18 @@ each engine register write in the clock in which it is performed, loads the
 inactive banks of the path models and arms their swaps, so every DAC beat of
 an engine-loaded set is checked through the path scoreboard.
 
-The capture start may fall anywhere the switch window of section 6.2
-allows, so the model takes it from the design. In every slot with a
-capture, the harness reads ``CAPTURE_INDEX`` of that path 8,000 clocks into
-the slot and passes the value to the model, which checks it against the
-window and then captures from that beat. Any inconsistency the model finds
-fails the test.
+The model runs the boundary steps, the capture start, the settling count
+and the hand-over of a held swap request in the slot clocks of sections 6.1
+and 6.2, so it predicts the capture start from the stimulus and the
+registers alone. ``obs_path_sel`` is compared with the model in every clock,
+and ``CAPTURE_INDEX`` like every other engine register.
+
+A path is healthy unless its test faults or starves it on purpose and
+marks it so. In every test the harness fails a healthy path that counts a
+deadline miss (from the model's miss events, and from ``MISS_COUNT`` read
+from the design at the end of every engine test) or that stays in ADAPT
+for more than 737,280 clocks (2 ms) without a swap. The interval restarts
+at a swap, while the path is not in ADAPT and during an engine reset.
 
 The engine status registers and counters (``JOB_STATUS``, ``LAST_NMSE``,
 ``CAPTURE_INDEX``, ``ENG_STATUS``, ``MIN_SLACK``, ``GAIN_REF``,
@@ -121,9 +127,10 @@ The checks made in every clock of every test are listed in the table below.
 | ``s_axis_obs_tready``             | 1 while ``CTRL.ENGINE_RESET`` is 0, including |
 |                                   | the first clock after ``rst_n``               |
 +-----------------------------------+-----------------------------------------------+
-| ``obs_path_sel``                  | Engine reference from the ninth clock of a    |
-|                                   | slot on. In the first 8 clocks either the     |
-|                                   | position before the slot or the new one       |
+| ``obs_path_sel``                  | Engine reference in every clock               |
++-----------------------------------+-----------------------------------------------+
+| Healthy paths                     | No deadline miss, a swap at least every       |
+|                                   | 737,280 clocks while in ADAPT                 |
 +-----------------------------------+-----------------------------------------------+
 | ``ENG_STATUS``                    | Every field except the busy bits [2] and [5], |
 |                                   | which are not compared                        |
@@ -385,13 +392,15 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | below ``ENG_CORR_MIN``: outcomes 4, 5, 4, |                  |        |
 |                             | 6, then a commit                          |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
-| ``eng_swap_capture``        | MONITOR path, ``SWAP_REQ`` performed from | 6.2, 7           | 1      |
-|                             | 3 clocks before to 2 after the capture    |                  |        |
-|                             | start, aimed at the start of the first    |                  |        |
-|                             | capture, which lies within ``ENG_SETTLE`` |                  |        |
-|                             | plus 0 to 7 clocks of its slot. The swap  |                  |        |
-|                             | beat never falls inside the capture       |                  |        |
-|                             | window                                    |                  |        |
+| ``eng_swap_capture``        | MONITOR path with a boundary every 400    | 6.2, 7           | 1      |
+|                             | beats. ``SWAP_REQ`` performed in slot     |                  |        |
+|                             | clocks 3 to 7 and from 2 before to 2      |                  |        |
+|                             | after the capture start. Capture start    |                  |        |
+|                             | and swap beat checked to the clock        |                  |        |
+|                             | against section 6.2: a request up to      |                  |        |
+|                             | clock 5 delays a capture behind its swap  |                  |        |
+|                             | beat, a later one is handed over 7 clocks |                  |        |
+|                             | after the last observed beat              |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_miss_overrun``        | Negative slack (dropped, ``MIN_SLACK``    | 6.1, 6.7         | 1      |
 |                             | -1), a period of one slot (dropped        |                  |        |
@@ -447,27 +456,38 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | bank swapped, each capture starting       |                  |        |
 |                             | ``ENG_SETTLE`` clocks after the switch    |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
-| ``eng_reset_engine``        | Engine reset in a capture and in a solve  | 3.1, 6.1         | 1      |
-|                             | slot, a read in the first clock after     |                  |        |
-|                             | each and a write right behind the         |                  |        |
-|                             | release, configuration kept, jobs resume  |                  |        |
+| ``eng_reset_engine``        | Engine reset in settling, capture,        | 3.1, 6.1, 6.2    | 1      |
+|                             | alignment (clock 9,000), accumulation     |                  |        |
+|                             | (clock 20,000), solve, load (just before  |                  |        |
+|                             | the solve work ends) and with a swap      |                  |        |
+|                             | armed, and with a software request held   |                  |        |
+|                             | by a MONITOR capture. Every row of the    |                  |        |
+|                             | engine reset table checked, a read and an |                  |        |
+|                             | observed beat accepted in the first clock |                  |        |
+|                             | after each reset, jobs resume             |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_reset_rstn``          | ``rst_n`` in a capture, a read and a      | 3.1              | 1      |
 |                             | write in the first clock after it, engine |                  |        |
 |                             | registers at reset, no bank valid         |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
-| ``eng_random``              | Random basis count, level, modes,         | 6                | 1, 2   |
-|                             | periods, deadlines, phases and faults per |                  |        |
-|                             | slot. Counters never fall, no job in      |                  |        |
-|                             | quarantine. ``ENG_STATUS`` is polled      |                  |        |
-|                             | every 200 clocks and its busy stretches   |                  |        |
-|                             | are reported per slot                     |                  |        |
+| ``eng_random``              | Four paths in ADAPT with carriers, one    | 6, 7             | 1 to 8 |
+|                             | release per slot, random basis count,     |                  |        |
+|                             | level, period, phases and deadlines. On   |                  |        |
+|                             | one to three paths: feedback vanishing    |                  |        |
+|                             | and saturating in mid-capture, a carrier  |                  |        |
+|                             | disabled with pulses in flight, a path    |                  |        |
+|                             | reset, a change to MONITOR, a swap        |                  |        |
+|                             | request and DAC backpressure. An engine   |                  |        |
+|                             | reset in between. Every path against the  |                  |        |
+|                             | model, every other path bit for bit and   |                  |        |
+|                             | swap for swap against a run with the      |                  |        |
+|                             | engine reset alone                        |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
 
 Every test also compares all four paths with the model in every clock, as
 section 1 describes. Every engine test also checks that ``obs_path_sel``
-changes only in the first 8 clocks of a slot and that ``ENG_SLOT_INDEX``
-follows the slot count from the engine reset. The crest factor tests drive 60,000 samples of the
+changes only in clock 6 of a slot, or to 0 in an engine reset, and that
+``ENG_SLOT_INDEX`` follows the slot count from the engine reset. The crest factor tests drive 60,000 samples of the
 case, one per clock with the DAC always ready and the predistortion bank
 not valid, and pass the DAC record to ``metrics.py``.
 
@@ -569,13 +589,13 @@ choices in the table below.
 |                                   | 2048, ``ENG_NUM_BASIS`` above 32, ``MODE`` 3  |
 |                                   | and ``ENG_SLOT_LEN`` 0 are never written      |
 +-----------------------------------+-----------------------------------------------+
-| Capture start after the switch    | With every observed beat valid, the capture   |
-|                                   | starts ``ENG_SETTLE`` clocks after the clock  |
-|                                   | in which ``obs_path_sel`` shows the new path  |
-+-----------------------------------+-----------------------------------------------+
 | Engine status in the first clocks | A read sampled in the first 8 clocks of a     |
 | of a slot                         | slot belongs to the slot that just ended, as  |
 |                                   | the boundary steps take these clocks          |
++-----------------------------------+-----------------------------------------------+
+| Inactive bank in an engine reset  | Engine-owned from the first clock of the      |
+|                                   | reset while ``MODE`` reads ADAPT, until the   |
+|                                   | effective mode changes                        |
 +-----------------------------------+-----------------------------------------------+
 | Coefficient store after ``rst_n`` | Not defined until written. Any value is       |
 |                                   | accepted                                      |

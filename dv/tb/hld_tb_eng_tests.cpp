@@ -56,8 +56,8 @@ uint32_t work_slot(int n) {
   return (work + work / 10 + 2000 + 999) / 1000 * 1000;
 }
 
-// obs_path_sel reaches its new position within this many clocks of a slot
-const int64_t kSelectWindow = 8;
+// slot clock in which obs_path_sel shows the path of a capture
+const int64_t kSelectClock = 6;
 
 struct EngConfig {
   uint32_t slot_len = 0;
@@ -82,6 +82,9 @@ struct Eng {
   HldEnv& env;
   EngConfig cfg;
   int64_t slot0 = 0;
+  int64_t first_slot0 = 0;
+  // first clock of each engine reset, with the slot 0 that followed it
+  std::vector<std::pair<int64_t, int64_t>> resets;
   std::vector<HldIq> record;
   std::shared_ptr<double> level[kPaths];
 
@@ -157,7 +160,7 @@ void start(Eng& e) {
   env.wr_ok(HLD_IRQ_ENABLE, HLD_IRQ_ALL_MASK);
   auto release = env.post_write(HLD_CTRL, 0);
   env.wait(release);
-  e.slot0 = release->perform + 1;
+  e.slot0 = e.first_slot0 = release->perform + 1;
 }
 
 void run_to(Eng& e, int slot, int64_t offset) {
@@ -243,18 +246,24 @@ std::vector<uint32_t> swaps(const Trace& trace, int p) {
   return list;
 }
 
-// obs_path_sel changes only in the first clocks of a slot
+// obs_path_sel changes only in clock 6 of a slot, or to 0 in an engine reset
 void check_switch_times(Eng& e) {
   int bad = 0;
   std::string offsets;
   for (auto& sw : e.env.obs.switches) {
-    if (sw.first < e.slot0) continue;
-    int64_t offset = (sw.first - e.slot0) % int64_t(e.cfg.slot_len);
-    if (offset < kSelectWindow) continue;
+    int64_t slot0 = e.first_slot0;
+    bool in_reset = false;
+    for (auto& r : e.resets) {
+      in_reset = in_reset || (sw.first >= r.first && sw.first < r.second);
+      if (sw.first >= r.second) slot0 = r.second;
+    }
+    if (sw.first < e.first_slot0) continue;
+    int64_t offset = (sw.first - slot0) % int64_t(e.cfg.slot_len);
+    if (in_reset ? sw.second == 0 : offset == kSelectClock) continue;
     bad++;
-    if (bad <= 4) offsets += " " + num(offset);
+    if (bad <= 4) offsets += " " + num(offset) + (in_reset ? " (in a reset)" : "");
   }
-  e.env.check(bad == 0, num(bad) + " changes of obs_path_sel " + num(kSelectWindow) + " or more clocks into a slot, at" + offsets +
+  e.env.check(bad == 0, num(bad) + " changes of obs_path_sel outside clock " + num(kSelectClock) + " of a slot, at" + offsets +
                             " clocks");
   uint32_t slot = e.env.rd(HLD_ENG_SLOT_INDEX);
   int now = e.slot_now();
@@ -315,6 +324,7 @@ std::string busy_slot(Eng& e, int slot, Trace* trace) {
 }
 
 void stop_traffic(HldEnv& env) {
+  env.check_health_counts();
   for (int p = 0; p < kPaths; p++) {
     env.tx[p].enabled = false;
     env.dac[p].ready = 1.0;
@@ -531,6 +541,7 @@ void isolation_run(HldEnv& env, bool faulted, uint32_t late_period, RunRecord* o
   start(e);
   Eng* ep = &e;
   if (faulted) {
+    env.mark_unhealthy(2);
     env.obs.on_clock = [ep, &env](int64_t clock, uint32_t, int64_t) {
       int slot = int((clock - ep->slot0) / int64_t(ep->cfg.slot_len));
       env.obs.vanish[2] = slot >= 6 && slot < 8;
@@ -540,6 +551,7 @@ void isolation_run(HldEnv& env, bool faulted, uint32_t late_period, RunRecord* o
   }
   if (late_period) {
     // path 1 waits for a distant boundary after its first candidate
+    env.mark_unhealthy(1);
     run_to(e, 5, 100);
     env.wr_ok(HLD_BOUNDARY_PERIOD(1), late_period);
   }
@@ -651,6 +663,8 @@ void test_eng_settle(HldEnv& env) {
   int32_t nmse_settled = trace.back()[0].nmse;
 
   // the transient now outlasts the settle count and reaches the window
+  env.mark_unhealthy(0);
+  env.mark_unhealthy(1);
   env.obs.on_clock = nullptr;
   env.obs.valid = 1.0;
   env.obs.setup(false, 20000.0);
@@ -677,6 +691,7 @@ void test_eng_feedback_faults(HldEnv& env) {
   e.cfg.mode[0] = HLD_MODE_ADAPT;
   e.cfg.period[0] = 3;
   e.cfg.deadline[0] = 3;
+  env.mark_unhealthy(0);
   start(e);
 
   // slot 9 vanish, 12 saturation, 15 valid gaps, 18 correlation floor
@@ -727,10 +742,20 @@ void load_identity(HldEnv& env, int p) {
   }
 }
 
+// Boundary beats every kSwapPeriod clocks, written so that they fall at
+// slot clock kSwapPeriod - lead, before or after the capture start.
+const uint32_t kSwapPeriod = 400;
+
+struct SwapCase {
+  int64_t request;
+  int64_t lead;
+};
+
 void test_eng_swap_capture(HldEnv& env) {
   if (!engine_ready(env)) return;
   Eng e(env);
   e.cfg.gmp = false;
+  e.cfg.num_basis = 1;
   e.cfg.mode[0] = HLD_MODE_MONITOR;
   e.cfg.period[0] = 3;
   e.cfg.deadline[0] = 3;
@@ -739,39 +764,64 @@ void test_eng_swap_capture(HldEnv& env) {
   auto op = env.post_read(HLD_SAMPLE_INDEX(0));
   env.wait(op);
   IndexClock base{op->rdata, op->ar_hs + 1};
+  auto clock_of = [&](uint32_t index) { return base.clock + int64_t(int32_t(index + HLD_DPD_INDEX_OFFSET - base.value)); };
 
-  // the switch stays on path 0, so the first capture of slot 3 gives the aim
-  run_to(e, 4, 1000);
-  uint32_t first = env.rd(HLD_CAPTURE_INDEX(0));
-  int64_t aim = (base.clock + int64_t(int32_t(first + 103 - base.value)) - e.slot0) % int64_t(e.cfg.slot_len);
-  env.check(aim >= int64_t(e.cfg.settle) && aim < int64_t(e.cfg.settle) + kSelectWindow,
-            "first capture starts " + num(aim) + " clocks into its slot, ENG_SETTLE plus up to " + num(kSelectWindow - 1) +
-                " expected");
-  int same = 0, before = 0, after = 0;
-  for (int job = 0; job < 6; job++) {
-    int slot = 6 + 3 * job;
+  // Requests in clocks 3 to 5 reach the path, later ones are held. Every
+  // observed beat is valid, so the capture starts in clock 6 + ENG_SETTLE
+  // unless a swap is still armed then.
+  const int64_t aim = kSelectClock + int64_t(e.cfg.settle);
+  const int64_t offset = 64;
+  const std::vector<SwapCase> cases = {
+      {3, 100},       {4, 100},   {5, 100},       {4, 300},   {5, 300},       {6, 100},
+      {7, 100},       {aim - 2, 100}, {aim - 1, 100}, {aim, 100}, {aim + 1, 100}, {aim + 2, 100},
+  };
+  int reached = 0, held = 0, waited = 0;
+  for (size_t job = 0; job < cases.size(); job++) {
+    const SwapCase& c = cases[job];
+    int slot = 3 + 3 * int(job);
     run_to(e, slot - 1, 2000);
     load_identity(env, 0);
-    int64_t when = e.slot_start(slot) + aim + (job - 3);
-    auto w = env.post_write(HLD_SWAP_REQ(0), 1, when - 1, true);
+    auto period = env.post_write(HLD_BOUNDARY_PERIOD(0), kSwapPeriod, e.slot_start(slot) - c.lead - 1, true);
+    env.wait(period, 40000);
+    auto w = env.post_write(HLD_SWAP_REQ(0), 1, e.slot_start(slot) + c.request - 1, true);
     env.wait(w, 40000);
-    env.check(w->resp == HLD_RESP_OKAY, "SWAP_REQ in MONITOR refused");
+    int64_t request = w->perform - e.slot_start(slot);
+    env.check(w->resp == HLD_RESP_OKAY && request == c.request,
+              "job " + num(int64_t(job)) + ": SWAP_REQ performed in slot clock " + num(request) + ", " + num(c.request) +
+                  " intended, response " + num(w->resp));
     run_to(e, slot + 1, 1000);
-    uint32_t capture = env.rd(HLD_CAPTURE_INDEX(0)), swap_at = env.rd(HLD_SWAP_INDEX(0));
-    int64_t capture_clock = base.clock + int64_t(int32_t(capture + 103 - base.value));
-    int64_t offset = w->perform - capture_clock;
-    if (offset >= -1 && offset <= 1) {
-      same++;
-      env.cover("SWAP_REQ in the clock of a capture start");
+
+    // expected clocks from section 6.2
+    int64_t slot_start = e.slot_start(slot);
+    int64_t first_boundary = period->perform + 1;
+    auto boundary_from = [&](int64_t clock) {
+      int64_t k = (clock - first_boundary + kSwapPeriod - 1) / kSwapPeriod;
+      return first_boundary + std::max<int64_t>(k, 0) * kSwapPeriod;
+    };
+    int64_t start_expected = slot_start + aim, swap_expected = 0;
+    if (c.request < kSelectClock) {
+      swap_expected = boundary_from(w->perform + 1);
+      start_expected = std::max(start_expected, swap_expected + 1);
+    } else {
+      swap_expected = boundary_from(start_expected + offset + kHldEngBeats - 1 + 7 + 1);
     }
-    bool clear_before = int32_t(capture - swap_at) > 0;
-    bool held_after = int32_t(swap_at - capture) >= 2048;
-    (clear_before ? before : after)++;
-    env.check(clear_before || held_after, "job " + num(job) + ": swap beat " + num(swap_at) + " inside the capture window from " +
-                                              num(capture));
+    uint32_t capture = env.rd(HLD_CAPTURE_INDEX(0)), swap_at = env.rd(HLD_SWAP_INDEX(0));
+    int64_t capture_clock = clock_of(capture), swap_clock = clock_of(swap_at);
+    env.check(capture_clock == start_expected, "job " + num(int64_t(job)) + ", request in clock " + num(c.request) +
+                                                   ": capture starts in slot clock " + num(capture_clock - slot_start) +
+                                                   ", " + num(start_expected - slot_start) + " expected");
+    env.check(swap_clock == swap_expected, "job " + num(int64_t(job)) + ", request in clock " + num(c.request) +
+                                               ": swap beat in slot clock " + num(swap_clock - slot_start) + ", " +
+                                               num(swap_expected - slot_start) + " expected");
+    env.check((env.rd(HLD_JOB_STATUS(0)) & 0xF) == 1, "job " + num(int64_t(job)) + ": MONITOR job not committed");
+    if (c.request < kSelectClock) reached++;
+    else held++;
+    if (start_expected > slot_start + aim) waited++;
+    if (std::abs(w->perform - capture_clock) <= 1) env.cover("SWAP_REQ in the clock of a capture start");
   }
-  env.check(same > 0, "no SWAP_REQ met a capture start within one clock");
-  env.note("swaps before the capture " + num(before) + ", held to its end " + num(after) + ", near the start " + num(same));
+  env.check(waited >= 2, "no capture waited for the swap beat of a request before the hold");
+  env.note("requests reaching the path " + num(reached) + ", held " + num(held) + ", captures waiting for the swap " +
+           num(waited));
   check_switch_times(e);
   stop_traffic(env);
 }
@@ -787,6 +837,9 @@ void test_eng_miss_overrun(HldEnv& env) {
   e.cfg.deadline[0] = 1;
   e.cfg.period[1] = 1;
   e.cfg.phase[1] = 0;
+  env.mark_unhealthy(0);
+  env.mark_unhealthy(1);
+  env.mark_unhealthy(3);
   start(e);
 
   Trace trace;
@@ -828,6 +881,7 @@ void test_eng_rollback_quarantine(HldEnv& env) {
   e.cfg.deadline[0] = 3;
   e.cfg.fault_limit = 3;
   e.cfg.ceiling = 0x8000;
+  env.mark_unhealthy(0);
   start(e);
 
   // every candidate is above the ceiling
@@ -978,6 +1032,7 @@ void test_eng_bad_candidate(HldEnv& env) {
   uint32_t bank_good = trace.back()[0].path_status & HLD_PATH_STATUS_DPD_BANK;
   env.check(trace.back()[0].complete >= 2, "no candidate applied before the fault");
 
+  env.mark_unhealthy(0);
   env.obs.overdrive[0] = 6.0;
   Trace bad;
   trace_slots(e, 10, 21, &bad, 1);
@@ -995,6 +1050,7 @@ void test_eng_bad_candidate(HldEnv& env) {
 void test_eng_no_signal(HldEnv& env) {
   if (!engine_ready(env)) return;
   Eng e(env);
+  env.mark_unhealthy(0);
   single_path(e, 8000.0, 3);
   *e.level[0] = 0.0;
   Trace trace;
@@ -1099,6 +1155,7 @@ void test_eng_boundary_period(HldEnv& env) {
   for (int s = 10; s < 20 && !next; s++)
     if (s % 4 == 0) next = s;
   run_to(e, next, 5000);
+  env.mark_unhealthy(0);
   env.wr_ok(HLD_BOUNDARY_PERIOD(0), 5 * e.cfg.slot_len);
   env.wr_ok(HLD_BOUNDARY_OFFSET(0), 5 * e.cfg.slot_len - 1);
   Trace late;
@@ -1169,7 +1226,7 @@ void test_eng_monitor(HldEnv& env) {
   Trace trace;
   trace_slots(e, 1, 10, &trace);
   for (int p = 0; p < kPaths; p++) {
-    // the first captured beat enters the actuator ENG_SETTLE clocks after the switch moved
+    // the first captured beat enters the actuator ENG_SETTLE clocks after clock 6, the switch clock
     std::string offsets;
     int wrong = 0;
     for (size_t k = 1; k < trace.size(); k++) {
@@ -1179,13 +1236,13 @@ void test_eng_monitor(HldEnv& env) {
       int64_t slot_start = e.slot0 + (clock - e.slot0) / int64_t(e.cfg.slot_len) * int64_t(e.cfg.slot_len);
       int64_t switch_clock = -1;
       for (auto& sw : env.obs.switches)
-        if (sw.first >= slot_start && sw.first < slot_start + kSelectWindow && int(sw.second) == p) switch_clock = sw.first;
+        if (sw.first == slot_start + kSelectClock && int(sw.second) == p) switch_clock = sw.first;
       int64_t from = switch_clock >= 0 ? switch_clock : slot_start;
       offsets += " " + num(clock - from - int64_t(e.cfg.settle));
       if (switch_clock < 0 || clock != switch_clock + int64_t(e.cfg.settle)) wrong++;
     }
     env.check(wrong == 0, path_name(p) + ": capture starts at" + offsets +
-                              " clocks from ENG_SETTLE after the switch, 0 expected with a switch in every slot");
+                              " clocks from ENG_SETTLE after the switch in clock 6, 0 expected with a switch in every slot");
     const JobView& last = trace.back()[size_t(p)];
     env.check(last.complete >= 2, path_name(p) + ": MONITOR completed " + num(last.complete) + " jobs");
     env.check((last.path_status & HLD_PATH_STATUS_DPD_VALID) == 0 && last.swap_index == 0, path_name(p) + ": MONITOR swapped a bank");
@@ -1199,41 +1256,155 @@ void test_eng_monitor(HldEnv& env) {
 // ============================================================================
 // Resets in mid-job
 // ============================================================================
+// Engine registers of one path, read in the engine reset
+struct ResetView {
+  uint32_t job_status, min_slack, last_nmse, capture_index, faults, misses, complete, gain_ref, path_status;
+};
+
+ResetView reset_view(HldEnv& env, int p) {
+  return ResetView{env.rd(HLD_JOB_STATUS(p)),  env.rd(HLD_MIN_SLACK(p)),     env.rd(HLD_LAST_NMSE(p)),
+                   env.rd(HLD_CAPTURE_INDEX(p)), env.rd(HLD_FAULT_COUNT(p)), env.rd(HLD_MISS_COUNT(p)),
+                   env.rd(HLD_COMPLETE_COUNT(p)), env.rd(HLD_GAIN_REF(p)),  env.rd(HLD_PATH_STATUS(p))};
+}
+
+struct ResetPoint {
+  const char* phase;
+  int slot;
+  int64_t clock;
+};
+
+// Paths 0 and 1 in ADAPT, path 2 in MONITOR. After each engine reset path 0
+// loads its starting vector from slot 0, captures in slot 4, solves in slot 5
+// and arms its swap in slot 6. The alignment and accumulation clocks follow
+// the work figures of the specification (16,000 clocks, then 4,020 a pass).
 void test_eng_reset_engine(HldEnv& env) {
   if (!engine_ready(env)) return;
   Eng e(env);
   e.cfg.gmp = false;
+  e.cfg.num_basis = 1;
   e.cfg.mode[0] = e.cfg.mode[1] = HLD_MODE_ADAPT;
+  e.cfg.mode[2] = HLD_MODE_MONITOR;
+  e.cfg.gain_ref[2] = 0x8000;
   start(e);
-  Trace trace;
-  trace_slots(e, 1, 5, &trace, 3);
 
-  // engine reset in the capture of path 1 (slot 5) and in its solve slot
-  for (int round = 0; round < 2; round++) {
-    run_to(e, round == 0 ? 9 : 14, round == 0 ? 1500 : 6000);
-    env.wr_ok(HLD_CTRL, HLD_CTRL_ENGINE_RESET);
-    env.run(100);
-    // The release write holds the write channel until its response, so only
-    // the read can meet the first clock. The write follows as early as it can.
+  // end of the solve work of path 0 in slot 5
+  int64_t solve_end = 0;
+  run_to(e, 5, 0);
+  while (env.now() < e.slot_start(5) + int64_t(e.cfg.slot_len) / 2) {
+    if ((env.rd(HLD_ENG_STATUS) >> 5) & 1) solve_end = env.now() - e.slot_start(5);
+    env.run(20);
+  }
+  env.check(solve_end > 200, "no solve of path 0 seen in slot 5");
+
+  auto op = env.post_read(HLD_SAMPLE_INDEX(2));
+  env.wait(op);
+  IndexClock base2{op->rdata, op->ar_hs + 1};
+
+  const std::vector<ResetPoint> points = {
+      {"held software swap", 6, 1500}, {"settling", 4, 100},  {"capture", 4, 1200},
+      {"alignment", 4, 9000},          {"accumulation", 4, 20000}, {"solve", 5, 800},
+      {"load", 5, std::max<int64_t>(solve_end - 60, 900)},   {"swap armed", 6, 2000},
+  };
+  for (const ResetPoint& point : points) {
+    std::string where = std::string("reset in ") + point.phase + ": ";
+    bool held_swap = std::string(point.phase) == "held software swap";
+    bool armed_swap = std::string(point.phase) == "swap armed";
+    if (held_swap) {
+      run_to(e, point.slot, 0);
+      load_identity(env, 2);
+      run_to(e, point.slot, 1000);
+      env.check(env.write(HLD_SWAP_REQ(2), 1) == HLD_RESP_OKAY, where + "SWAP_REQ of the MONITOR path refused");
+    }
+    if (armed_swap) {
+      // the swap armed in slot 6 waits for a boundary about 1.3 slots later
+      run_to(e, point.slot - 1, int64_t(e.cfg.slot_len) / 2);
+      env.wr_ok(HLD_BOUNDARY_PERIOD(0), uint32_t(e.cfg.slot_len * 2));
+    }
+    run_to(e, point.slot, point.clock);
+    ResetView before[kPaths];
+    for (int p = 0; p < kPaths; p++) before[p] = reset_view(env, p);
+    uint32_t irq_before = env.rd(HLD_IRQ_RAW);
+    uint32_t mu = env.rd(HLD_ENG_MU);
+
+    auto assert_reset = env.post_write(HLD_CTRL, HLD_CTRL_ENGINE_RESET);
+    env.wait(assert_reset);
+    int64_t reset_first = assert_reset->perform + 1;
+    env.run(20);
+
+    // in the reset
+    ResetView held[kPaths];
+    for (int p = 0; p < kPaths; p++) held[p] = reset_view(env, p);
+    env.check(env.rd(HLD_ENG_SLOT_INDEX) == 0, where + "ENG_SLOT_INDEX not 0");
+    env.check(env.rd(HLD_ENG_STATUS) == 0, where + "ENG_STATUS not 0");
+    for (int p = 0; p < 3; p++) {
+      const ResetView &b = before[p], &h = held[p];
+      std::string name = where + path_name(p) + ": ";
+      env.check(h.job_status == 0 && (h.min_slack & 0xFF) == 0x7F && h.last_nmse == 0 && h.capture_index == 0,
+                name + "JOB_STATUS, MIN_SLACK, LAST_NMSE or CAPTURE_INDEX not at its reset value");
+      env.check(h.faults == b.faults && h.misses == b.misses && h.complete == b.complete,
+                name + "FAULT_COUNT, MISS_COUNT or COMPLETE_COUNT changed");
+      env.check(h.gain_ref == b.gain_ref, name + "GAIN_REF changed");
+      env.check(((h.path_status >> HLD_PATH_STATUS_MODE_SHIFT) & 3) == HLD_MODE_OFF &&
+                    ((h.path_status >> HLD_PATH_STATUS_MODE_REQ_SHIFT) & 3) == e.cfg.mode[p],
+                name + "effective MODE not OFF or MODE_REQ lost, PATH_STATUS " + hld_hex(h.path_status));
+    }
+    env.check((env.rd(HLD_IRQ_RAW) & irq_before) == irq_before, where + "interrupt flags cleared");
+    env.check(env.rd(HLD_ENG_MU) == mu && env.rd(HLD_COEF_STORE(0, 0)) == 65536, where + "configuration lost");
+    if (armed_swap)
+      env.check((held[0].path_status & HLD_PATH_STATUS_SWAP_ARMED) != 0, where + "the armed swap of path 0 was dropped");
+    if (point.slot == 5)
+      env.check((held[0].path_status & HLD_PATH_STATUS_SWAP_ARMED) == 0, where + "a swap was armed for the abandoned load");
+    // a bank that may hold part of a set stays with the engine while MODE asks for ADAPT
+    env.write(HLD_DPD_TERM_CFG(0, 7), 0);
+
+    // release, with a read and an observed beat in the first clock after it
     auto release = env.post_write(HLD_CTRL, 0);
     env.run_until([&]() { return release->perform >= 0; }, 4000, "engine reset release");
     int64_t first = release->perform + 1;
     auto read = env.post_read(HLD_ENG_SLOT_INDEX, first, true);
-    auto write = env.post_write(HLD_ENG_MU, 0x6000, first, true);
     env.wait(read);
-    env.wait(write);
     env.wait(release);
-    if (env.check(read->ar_hs == first, "read in the first clock after the engine reset not accepted in that clock"))
+    bool accepted = read->ar_hs == first && env.obs_taken(first);
+    if (env.check(accepted, where + "read or observed beat in the first clock after the reset not accepted"))
       env.cover("access in the first clock after an engine reset");
-    env.check(write->resp == HLD_RESP_OKAY && write->aw_hs <= first + 2, "write just after the engine reset not accepted");
-    env.check(read->rdata == 0, "ENG_SLOT_INDEX after the engine reset reads " + num(read->rdata));
-    env.check(env.rd(HLD_ENG_MU) == 0x6000 && env.rd(HLD_COEF_STORE(0, 0)) == 65536, "configuration lost in the engine reset");
+    env.check(read->rdata == 0, where + "ENG_SLOT_INDEX after the engine reset reads " + num(read->rdata));
+    e.resets.push_back({reset_first, first});
     e.slot0 = first;
+
+    if (held_swap) {
+      // handed to the path in the second clock of the reset, armed from the third
+      env.run(200);
+      int64_t swap_clock = base2.clock + int64_t(int32_t(env.rd(HLD_SWAP_INDEX(2)) + HLD_DPD_INDEX_OFFSET - base2.value));
+      env.check(swap_clock == reset_first + 2, where + "swap beat " + num(swap_clock - reset_first) +
+                                                   " clocks after the reset began, 2 expected");
+    }
+
+    // nothing counted for the abandoned work
+    run_to(e, 0, 3000);
+    for (int p = 0; p < 3; p++) {
+      ResetView now = reset_view(env, p);
+      env.check(now.faults == held[p].faults && now.misses == held[p].misses && now.complete == held[p].complete &&
+                    (now.job_status & 0xF) == 0,
+                where + path_name(p) + ": an outcome or a count after the reset for abandoned work");
+    }
+    if (armed_swap) {
+      uint32_t status = env.rd(HLD_PATH_STATUS(0));
+      env.check((status & HLD_PATH_STATUS_SWAP_ARMED) != 0 && ((status >> HLD_PATH_STATUS_MODE_SHIFT) & 3) == HLD_MODE_OFF,
+                where + "swap no longer armed, or MODE left OFF with it armed, PATH_STATUS " + hld_hex(status));
+      uint32_t complete = env.rd(HLD_COMPLETE_COUNT(0));
+      while ((env.rd(HLD_PATH_STATUS(0)) & HLD_PATH_STATUS_SWAP_ARMED) && env.now() < e.slot_start(3)) env.run(500);
+      env.check((env.rd(HLD_PATH_STATUS(0)) & HLD_PATH_STATUS_SWAP_ARMED) == 0, where + "swap not taken");
+      env.run(100);
+      env.check(env.rd(HLD_COMPLETE_COUNT(0)) == complete, where + "the swap armed before the reset counted a completion");
+      env.wr_ok(HLD_BOUNDARY_PERIOD(0), 1);
+    }
   }
+
+  // jobs resume after the last reset
   Trace after;
-  trace_slots(e, 1, 9, &after, 3);
-  for (int p = 0; p < 2; p++)
-    env.check(after.back()[size_t(p)].complete > trace.back()[size_t(p)].complete,
+  trace_slots(e, 1, 9, &after, 7);
+  for (int p = 0; p < 3; p++)
+    env.check(after.back()[size_t(p)].complete > after.front()[size_t(p)].complete,
               path_name(p) + ": no job completed after the engine resets");
   check_switch_times(e);
   stop_traffic(env);
@@ -1268,49 +1439,224 @@ void test_eng_reset_rstn(HldEnv& env) {
 // ============================================================================
 // Random mix
 // ============================================================================
-void test_eng_random(HldEnv& env) {
-  if (!engine_ready(env)) return;
-  Eng e(env);
-  e.cfg.gmp = env.rng.chance(0.5);
-  e.cfg.num_basis = env.rng.range(1, 8);
-  e.cfg.rms = env.rng.range(3000, 9000);
+enum EventKind { kVanish, kSaturate, kCarrierOff, kPathReset, kModeChange, kSwapRequest, kBackpressure, kEngineReset };
+
+const char* event_name(int kind) {
+  static const char* names[] = {"feedback vanishes", "feedback saturates", "carrier disabled", "path reset",
+                                "mode change",       "swap request",       "DAC backpressure", "engine reset"};
+  return names[kind];
+}
+
+struct RandomEvent {
+  int kind;
+  int path;
+  int slot;
+  int64_t clock;
+};
+
+struct RandomPlan {
+  EngConfig cfg;
+  std::vector<RandomEvent> events;
+  uint32_t event_paths = 0;
+  int last_slot = 0;
+};
+
+// Every slot holds at most one release, so each path's capture instants
+// depend on its own jobs alone (section 6.1).
+RandomPlan random_plan(HldRng& rng) {
+  RandomPlan plan;
+  EngConfig& c = plan.cfg;
+  c.gmp = rng.chance(0.5);
+  c.num_basis = rng.range(1, 2);
+  c.rms = rng.range(5000, 9000);
+  // The shared receiver leaks the previously selected path into the new one.
+  // A transient of 60 samples leaves no trace in any bit of the observed
+  // window, so the receiver itself couples no paths in the twin comparison.
+  c.transient = 60.0;
+  uint32_t period = uint32_t(rng.range(4, 6));
+  std::vector<uint32_t> phases;
+  for (uint32_t k = 0; k < period; k++) phases.push_back(k);
+  for (size_t k = phases.size() - 1; k > 0; k--) std::swap(phases[k], phases[size_t(rng.range(0, int(k)))]);
   for (int p = 0; p < kPaths; p++) {
-    e.cfg.mode[p] = uint32_t(env.rng.range(0, 2));
-    e.cfg.period[p] = uint32_t(env.rng.range(3, 6));
-    e.cfg.deadline[p] = uint32_t(env.rng.range(2, 6));
-    e.cfg.phase[p] = uint32_t(env.rng.range(0, 5));
+    c.mode[p] = HLD_MODE_ADAPT;
+    c.period[p] = period;
+    c.deadline[p] = uint32_t(rng.range(2, int(period)));
+    c.phase[p] = phases[size_t(p)];
   }
-  start(e);
-  Eng* ep = &e;
-  auto faults = std::make_shared<std::vector<int>>();
-  for (int s = 0; s < 20; s++) faults->push_back(env.rng.range(0, 9));
-  env.obs.on_clock = [ep, faults, &env](int64_t clock, uint32_t sel, int64_t) {
-    int slot = int((clock - ep->slot0) / int64_t(ep->cfg.slot_len));
-    int kind = slot >= 0 && slot < int(faults->size()) ? (*faults)[size_t(slot)] : 0;
-    for (int p = 0; p < kPaths; p++) {
-      env.obs.vanish[p] = kind == 1 && int(sel) == p;
-      env.obs.overdrive[p] = kind == 2 ? 5.0 : 1.0;
+
+  // one to three paths take the path events, the others stay clean
+  int count = rng.range(1, 3);
+  std::vector<int> order = {0, 1, 2, 3};
+  for (int k = 3; k > 0; k--) std::swap(order[size_t(k)], order[size_t(rng.range(0, k))]);
+  for (int k = 0; k < count; k++) plan.event_paths |= 1u << order[size_t(k)];
+
+  // Each event falls in a later slot than the one before. The engine reset
+  // falls between two of them and restarts the slot count, so the events
+  // after it start again one period in.
+  const int kinds[] = {kVanish, kSaturate, kCarrierOff, kPathReset, kModeChange, kSwapRequest, kBackpressure};
+  int reset_after = rng.range(2, 5), slot = int(period);
+  for (int k = 0; k < 7; k++) {
+    RandomEvent ev;
+    ev.kind = kinds[k];
+    ev.path = order[size_t(rng.range(0, count - 1))];
+    if (ev.kind == kVanish || ev.kind == kSaturate) {
+      // in the observed window of an ADAPT capture of the path
+      int first = slot + 1;
+      ev.slot = first + int((c.phase[ev.path] + period - uint32_t(first) % period) % period);
+      ev.clock = kSelectClock + int64_t(c.settle) + 64 + rng.range(0, 1500);
+    } else {
+      ev.slot = slot + 1;
+      ev.clock = rng.range(3000, 20000);
     }
-    env.obs.valid = kind == 3 ? 0.999 : 1.0;
-  };
-  Trace trace;
-  std::vector<std::string> history;
-  for (int slot = 1; slot <= 13; slot++) history.push_back(busy_slot(e, slot, &trace));
-  env.obs.on_clock = nullptr;
-  env.note("basis functions " + num(e.cfg.num_basis) + ", slot " + num(e.cfg.slot_len) + " clocks, work " +
-           num(work_clocks(e.cfg.num_basis)) + " clocks");
-  for (auto& line : history) env.note(line);
+    plan.events.push_back(ev);
+    slot = ev.slot;
+    if (k + 1 == reset_after) {
+      plan.events.push_back(RandomEvent{kEngineReset, 0, slot + 1, rng.range(500, 20000)});
+      slot = int(period);
+    }
+  }
+  plan.last_slot = slot + int(period);
+  return plan;
+}
+
+// carriers 0 and 1 on every path, thresholds near the signal peaks
+void random_carriers(HldEnv& env, double rms) {
   for (int p = 0; p < kPaths; p++) {
+    uint32_t thresh = uint32_t(rms * 2.2);
+    env.wr_ok(HLD_CFR_THRESH1(p), thresh);
+    env.wr_ok(HLD_CFR_THRESH2(p), thresh);
+    const double centre[2] = {-15.0, 15.0};
+    for (uint32_t c = 0; c < 2; c++) {
+      env.wr_ok(HLD_CAR_CTRL(p, c), HLD_CAR_CTRL_ENABLE);
+      env.wr_ok(HLD_CAR_FREQ(p, c), uint16_t(int16_t(std::lround(centre[c] * 65536.0 / 368.64))));
+      env.wr_ok(HLD_CAR_WEIGHT(p, c), 3500);
+      double fc = 0.5 * 40.0 / 368.64;
+      for (uint32_t d = 0; d < HLD_PROTO_LEN; d++) {
+        double x = 2.0 * fc * d;
+        double sinc = d == 0 ? 1.0 : std::sin(M_PI * x) / (M_PI * x);
+        double window = 0.5 + 0.5 * std::cos(M_PI * d / 25.0);
+        env.wr_ok(HLD_CAR_PROTO(p, c, d), uint16_t(int16_t(std::lround(32767.0 * sinc * window))));
+      }
+    }
+    env.wr_ok(HLD_CFR_COMMIT(p), 1);
+  }
+}
+
+void random_run(HldEnv& env, const RandomPlan& plan, bool path_events, RunRecord* out) {
+  Eng e(env);
+  e.cfg = plan.cfg;
+  random_carriers(env, plan.cfg.rms);
+  start(e);
+  if (path_events)
+    for (int p = 0; p < kPaths; p++)
+      if ((plan.event_paths >> p) & 1) env.mark_unhealthy(p);
+
+  // feedback windows follow the slot count of the current engine epoch
+  Eng* ep = &e;
+  auto vanish = std::make_shared<std::array<int64_t, 3>>(std::array<int64_t, 3>{-1, -1, -1});
+  auto saturate = std::make_shared<std::array<int64_t, 3>>(std::array<int64_t, 3>{-1, -1, -1});
+  env.obs.on_clock = [ep, vanish, saturate, &env](int64_t clock, uint32_t, int64_t) {
+    for (int p = 0; p < kPaths; p++) {
+      env.obs.vanish[p] = (*vanish)[2] == p && clock >= (*vanish)[0] && clock < (*vanish)[1];
+      env.obs.overdrive[p] = (*saturate)[2] == p && clock >= (*saturate)[0] && clock < (*saturate)[1] ? 5.0 : 1.0;
+    }
+    (void)ep;
+  };
+
+  std::vector<std::string> done;
+  for (const RandomEvent& ev : plan.events) {
+    if (ev.kind != kEngineReset && !path_events) continue;
+    int64_t at = e.slot_start(ev.slot) + ev.clock;
+    if (at <= env.now()) continue;
+    run_to(e, ev.slot, ev.clock);
+    int p = ev.path;
+    switch (ev.kind) {
+      case kVanish: *vanish = {at, at + 1200, p}; break;
+      case kSaturate: *saturate = {at, at + 1200, p}; break;
+      case kCarrierOff:
+        env.wr_ok(HLD_CAR_CTRL(p, 1), 0);
+        env.wr_ok(HLD_CFR_COMMIT(p), 1);
+        break;
+      case kPathReset:
+        env.wr_ok(HLD_PATH_CTRL(p), HLD_PATH_CTRL_RESET);
+        env.run(40);
+        env.wr_ok(HLD_PATH_CTRL(p), 0);
+        env.cover("path reset in an engine test");
+        break;
+      case kModeChange: env.wr_ok(HLD_MODE(p), HLD_MODE_MONITOR); break;
+      case kSwapRequest: env.write(HLD_SWAP_REQ(p), 1); break;
+      case kBackpressure:
+        env.dac[p].ready = 0.6;
+        env.run(3000);
+        env.dac[p].ready = 1.0;
+        break;
+      case kEngineReset: {
+        // fixed clocks, so both runs reset in the same clocks
+        auto set = env.post_write(HLD_CTRL, HLD_CTRL_ENGINE_RESET, at, true);
+        env.wait(set);
+        auto clear = env.post_write(HLD_CTRL, 0, set->perform + 300, true);
+        env.wait(clear);
+        e.resets.push_back({set->perform + 1, clear->perform + 1});
+        e.slot0 = clear->perform + 1;
+        break;
+      }
+      default: break;
+    }
+    done.push_back(std::string(event_name(ev.kind)) + (ev.kind == kEngineReset ? "" : " on " + path_name(p)) + " in slot " +
+                   num(ev.slot) + " clock " + num(ev.clock));
+  }
+  Trace trace;
+  trace_slots(e, e.slot_now() + 1, plan.last_slot, &trace);
+  env.obs.on_clock = nullptr;
+  for (auto& line : done) env.note(line);
+  for (int p = 0; p < kPaths; p++) {
+    out->swap_list[p] = swaps(trace, p);
+    out->outcome_list[p] = outcomes(trace, p);
+    out->misses[p] = trace.back()[size_t(p)].misses;
     for (size_t k = 1; k < trace.size(); k++) {
       const JobView &a = trace[k - 1][size_t(p)], &b = trace[k][size_t(p)];
       env.check(b.complete >= a.complete && b.faults >= a.faults && b.misses >= a.misses, path_name(p) + ": a counter went down");
       env.check(!(a.quarantined() && b.quarantined()) || b.complete == a.complete, path_name(p) + ": jobs ran in quarantine");
     }
-    env.note(path_name(p) + ": mode " + num(e.cfg.mode[p]) + " period " + num(e.cfg.period[p]) + " deadline " +
-             num(e.cfg.deadline[p]) + " phase " + num(e.cfg.phase[p]) + ", outcomes " + list_text(outcomes(trace, p)));
   }
   check_switch_times(e);
   stop_traffic(env);
+  out->slot_len = e.cfg.slot_len;
+  for (int p = 0; p < kPaths; p++) out->beats[p] = env.dac[p].beats;
+}
+
+void test_eng_random(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  RandomPlan plan = random_plan(env.rng);
+  RunRecord events, clean;
+  random_run(env, plan, true, &events);
+  HldEnv twin(env.seed, true, false);
+  twin.watchdog = env.watchdog;
+  try {
+    random_run(twin, plan, false, &clean);
+  } catch (const HldWatchdog&) {
+    twin.fail("cycle watchdog expired in the run without path events");
+  }
+  for (auto& f : twin.failures()) env.fail("run without path events: " + f);
+
+  // paths without an event, bit for bit against the twin
+  for (int p = 0; p < kPaths; p++) {
+    if ((plan.event_paths >> p) & 1) continue;
+    const auto &a = events.beats[p], &b = clean.beats[p];
+    size_t n = std::min(a.size(), b.size()), differ = 0;
+    for (size_t k = 0; k < n; k++)
+      if (a[k].s0.i != b[k].s0.i || a[k].s0.q != b[k].s0.q || a[k].s1.i != b[k].s1.i || a[k].s1.q != b[k].s1.q) differ++;
+    env.check(differ == 0 && a.size() == b.size(), path_name(p) + ": " + num(int64_t(differ)) + " of " + num(int64_t(n)) +
+                                                       " DAC beats differ from the run without path events");
+    env.check(events.swap_list[p] == clean.swap_list[p], path_name(p) + ": swap instants moved by the events of other paths");
+  }
+  std::string paths;
+  for (int p = 0; p < kPaths; p++)
+    if ((plan.event_paths >> p) & 1) paths += " " + num(p);
+  env.note("basis functions " + num(plan.cfg.num_basis) + ", period " + num(plan.cfg.period[0]) + ", event paths" + paths);
+  for (int p = 0; p < kPaths; p++)
+    env.note(path_name(p) + ": phase " + num(plan.cfg.phase[p]) + " deadline " + num(plan.cfg.deadline[p]) + ", outcomes " +
+             list_text(events.outcome_list[p]) + ", without events " + list_text(clean.outcome_list[p]));
 }
 
 }  // namespace
@@ -1326,7 +1672,7 @@ void hld_add_engine_tests(std::vector<HldTestInfo>* list) {
       {"eng_isolation",           test_eng_isolation,           true, false, {1},       800000},
       {"eng_settle",              test_eng_settle,              true, false, {1},       1100000},
       {"eng_feedback_faults",     test_eng_feedback_faults,     true, false, {1},       1200000},
-      {"eng_swap_capture",        test_eng_swap_capture,        true, false, {1},       1200000},
+      {"eng_swap_capture",        test_eng_swap_capture,        true, false, {1},       1300000},
       {"eng_miss_overrun",        test_eng_miss_overrun,        true, false, {1},       800000},
       {"eng_rollback_quarantine", test_eng_rollback_quarantine, true, false, {1},       1700000},
       {"eng_load_step",           test_eng_load_step,           true, false, {1},       1200000},
@@ -1341,9 +1687,9 @@ void hld_add_engine_tests(std::vector<HldTestInfo>* list) {
       {"eng_late_swap",           test_eng_late_swap,           true, false, {1},       800000},
       {"eng_no_signal",           test_eng_no_signal,           true, false, {1},       1300000},
       {"eng_monitor",             test_eng_monitor,             true, false, {1},       600000},
-      {"eng_reset_engine",        test_eng_reset_engine,        true, false, {1},       1300000},
+      {"eng_reset_engine",        test_eng_reset_engine,        true, false, {1},       1800000},
       {"eng_reset_rstn",          test_eng_reset_rstn,          true, false, {1},       450000},
-      {"eng_random",              test_eng_random,              true, false, {1, 2},    1000000},
+      {"eng_random",              test_eng_random,              true, false, {1, 2, 3, 4, 5, 6, 7, 8}, 1200000},
   };
   list->insert(list->end(), tests.begin(), tests.end());
 }

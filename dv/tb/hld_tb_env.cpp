@@ -505,6 +505,15 @@ void HldEnv::wr_ok(uint32_t addr, uint32_t data) {
   check(resp == HLD_RESP_OKAY, "write of " + hld_hex(data) + " to " + hld_hex(addr) + " answered " + std::to_string(resp));
 }
 
+// MISS_COUNT of every healthy path, read from the design
+void HldEnv::check_health_counts() {
+  for (int p = 0; p < 4; p++) {
+    if (!healthy_[p]) continue;
+    uint32_t misses = rd(HLD_MISS_COUNT(p));
+    check(misses == 0, "path " + std::to_string(p) + ": healthy path reads MISS_COUNT " + std::to_string(misses));
+  }
+}
+
 bool HldEnv::axi_idle() const { return !wch_.op && !rch_.op && write_queue_.empty() && read_queue_.empty(); }
 
 void HldEnv::drive_axi() {
@@ -701,6 +710,7 @@ void HldEnv::tick() {
     obs_in.s1 = HldIq{sx16(w1), sx16(w1 >> 16)};
   }
   dut_->s_axis_obs_tvalid = obs_in.tvalid;
+  obs_taken_[t % kObsRing] = obs_in.tvalid && dut_->s_axis_obs_tready ? t : -1;
   dut_->s_axis_obs_tdata = (uint64_t(uint32_t(obs_in.s1.i) & 0xFFFF) << 32) | (uint64_t(uint32_t(obs_in.s1.q) & 0xFFFF) << 48) |
                            (uint64_t(uint32_t(obs_in.s0.i) & 0xFFFF)) | (uint64_t(uint32_t(obs_in.s0.q) & 0xFFFF) << 16);
   drive_axi();
@@ -852,6 +862,7 @@ void HldEnv::tick() {
     slot_checks_.clear();
     slot_last_values_.clear();
     slot_end_values_.clear();
+    for (int64_t& r : refreshed_) r = t;
   } else {
     uint32_t events = 0;
     for (int p = 0; p < 4; p++) {
@@ -912,6 +923,19 @@ void HldEnv::tick() {
       for (auto& ref : engine_refs_) ref->set_engine_reset(ctrl_ != 0);
     }
     if (global_write && global_addr == HLD_IRQ_ENABLE) irq_enable_ = global_data & HLD_IRQ_ALL_MASK;
+
+    // healthy paths, the refresh interval counted from the last swap or the start of ADAPT
+    for (int p = 0; p < 4; p++) {
+      uint32_t mode = (probe(p, hld_offset(HLD_PATH_STATUS(0))) >> HLD_PATH_STATUS_MODE_SHIFT) & 3;
+      if (mode != HLD_MODE_ADAPT || (events & HLD_IRQ_SWAP_DONE(p)) || (ctrl_ & HLD_CTRL_ENGINE_RESET)) refreshed_[p] = t;
+      if (!healthy_[p]) continue;
+      if (events & HLD_IRQ_DEADLINE_MISS(p)) fail("path " + std::to_string(p) + ": healthy path counted a deadline miss");
+      if (t - refreshed_[p] > kRefreshLimit && !refresh_reported_[p]) {
+        fail("path " + std::to_string(p) + ": healthy path in ADAPT not refreshed for " + std::to_string(kRefreshLimit) +
+             " clocks (2 ms), last swap in clock " + std::to_string(refreshed_[p]));
+        refresh_reported_[p] = true;
+      }
+    }
   }
 
   // completions

@@ -150,6 +150,12 @@ class HldEnv {
   HldPathRef* path_ref(int path) const { return refs_[path].empty() ? nullptr : refs_[path][0].get(); }
   const std::vector<std::string>& figures() const { return figures_; }
   int64_t mismatches() const { return mismatches_; }
+
+  // A healthy path counts no deadline miss and, while in ADAPT, swaps at
+  // least every 2 ms. Tests that fault or starve a path mark it unhealthy.
+  void mark_unhealthy(int path) { healthy_[path & 3] = false; }
+  bool healthy(int path) const { return healthy_[path & 3]; }
+  void check_health_counts();
   int64_t compared_beats() const { return compared_beats_; }
   bool reference_exact(int path) const;
 
@@ -163,6 +169,8 @@ class HldEnv {
 
   // independent observations
   int64_t obs_checked = 0;
+  // an observed beat was accepted in this clock, for the last kObsRing clocks
+  bool obs_taken(int64_t clock) const { return clock >= 0 && obs_taken_[clock % kObsRing] == clock; }
   uint32_t irq_raw_model() const { return irq_raw_; }
 
  private:
@@ -251,6 +259,15 @@ class HldEnv {
   int64_t mismatches_ = 0;
   int64_t compared_beats_ = 0;
   bool inexact_reported_[4] = {false, false, false, false};
+
+  static constexpr int64_t kObsRing = 1024;
+  int64_t obs_taken_[kObsRing] = {};
+
+  // healthy paths
+  static constexpr int64_t kRefreshLimit = 737280;
+  bool healthy_[4] = {true, true, true, true};
+  bool refresh_reported_[4] = {false, false, false, false};
+  int64_t refreshed_[4] = {0, 0, 0, 0};
   bool ref_disagree_reported_ = false;
 };
 
