@@ -593,10 +593,6 @@ choices in the table below.
 | of a slot                         | slot belongs to the slot that just ended, as  |
 |                                   | the boundary steps take these clocks          |
 +-----------------------------------+-----------------------------------------------+
-| Inactive bank in an engine reset  | Engine-owned from the first clock of the      |
-|                                   | reset while ``MODE`` reads ADAPT, until the   |
-|                                   | effective mode changes                        |
-+-----------------------------------+-----------------------------------------------+
 | Coefficient store after ``rst_n`` | Not defined until written. Any value is       |
 |                                   | accepted                                      |
 +-----------------------------------+-----------------------------------------------+

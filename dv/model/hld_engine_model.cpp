@@ -592,10 +592,11 @@ void HldEngineModel::clear_runtime() {
     capture_index_[p] = 0;
     if (mode_[p] != 0) {
       mode_[p] = 0;
-      if (paths_[p]) paths_[p]->set_mode_status(mode_req_[p], 0);
+      if (paths_[p]) {
+        paths_[p]->set_engine_owned(false);
+        paths_[p]->set_mode_status(mode_req_[p], 0);
+      }
     }
-    // A bank that may hold part of a set stays engine-owned while MODE asks for ADAPT
-    if (paths_[p] && mode_req_[p] != 2) paths_[p]->set_engine_owned(false);
   }
   capture_ = Capture();
 }
@@ -1216,10 +1217,7 @@ void HldEngineModel::end_solve_slot(int path) {
 void HldEngineModel::update_modes() {
   for (int p = 0; p < kHldEngPaths; p++) {
     int requested = mode_req_[p] == 3 ? 0 : (int)mode_req_[p];
-    if (requested == mode_[p]) {
-      if (requested != 2 && paths_[p] && paths_[p]->engine_owned()) paths_[p]->set_engine_owned(false);
-      continue;
-    }
+    if (requested == mode_[p]) continue;
     const Job& job = job_[p];
     bool busy = job.state == kCapture || job.state == kSolve || job.state == kWaitSwap;
     // armed in this clock, the clock of a swap beat included

@@ -1354,8 +1354,9 @@ void test_eng_reset_engine(HldEnv& env) {
       env.check((held[0].path_status & HLD_PATH_STATUS_SWAP_ARMED) != 0, where + "the armed swap of path 0 was dropped");
     if (point.slot == 5)
       env.check((held[0].path_status & HLD_PATH_STATUS_SWAP_ARMED) == 0, where + "a swap was armed for the abandoned load");
-    // a bank that may hold part of a set stays with the engine while MODE asks for ADAPT
-    env.write(HLD_DPD_TERM_CFG(0, 7), 0);
+    // software owns the inactive bank while the effective mode is OFF
+    env.check(env.write(HLD_DPD_TERM_CFG(0, 7), 0) == (armed_swap ? HLD_RESP_SLVERR : HLD_RESP_OKAY),
+              where + "inactive bank write in the reset answered against section 3.1");
 
     // release, with a read and an observed beat in the first clock after it
     auto release = env.post_write(HLD_CTRL, 0);
