@@ -505,6 +505,15 @@ void HldEnv::wr_ok(uint32_t addr, uint32_t data) {
   check(resp == HLD_RESP_OKAY, "write of " + hld_hex(data) + " to " + hld_hex(addr) + " answered " + std::to_string(resp));
 }
 
+// MISS_COUNT of every healthy path, read from the design
+void HldEnv::check_health_counts() {
+  for (int p = 0; p < 4; p++) {
+    if (!healthy_[p]) continue;
+    uint32_t misses = rd(HLD_MISS_COUNT(p));
+    check(misses == 0, "path " + std::to_string(p) + ": healthy path reads MISS_COUNT " + std::to_string(misses));
+  }
+}
+
 bool HldEnv::axi_idle() const { return !wch_.op && !rch_.op && write_queue_.empty() && read_queue_.empty(); }
 
 void HldEnv::drive_axi() {
@@ -632,20 +641,9 @@ void HldEnv::tick() {
   if (forced_low) obs_ready_expect = false;
   check(bool(dut_->s_axis_obs_tready) == obs_ready_expect,
         "s_axis_obs_tready expected " + std::to_string(obs_ready_expect));
-  bool sel_settled = true;
-  for (auto& ref : engine_refs_)
-    if (ref->exact()) sel_settled = sel_settled && ref->obs_path_sel_settled();
   if (engine_have && !forced_low) {
     const uint32_t sel = dut_->obs_path_sel;
-    if (sel_settled) {
-      check(sel == sel_expect, "obs_path_sel expected " + std::to_string(sel_expect) + ", seen " + std::to_string(sel));
-      sel_settled_ = sel_expect;
-    } else {
-      // the switch may move in any of the first clocks of a slot
-      check(sel == sel_expect || sel == sel_settled_, "obs_path_sel in the switch window expected " +
-                                                          std::to_string(sel_settled_) + " or " + std::to_string(sel_expect) +
-                                                          ", seen " + std::to_string(sel));
-    }
+    check(sel == sel_expect, "obs_path_sel expected " + std::to_string(sel_expect) + ", seen " + std::to_string(sel));
   }
   const uint32_t obs_sel_now = dut_->obs_path_sel;
   obs_checked++;
@@ -712,6 +710,7 @@ void HldEnv::tick() {
     obs_in.s1 = HldIq{sx16(w1), sx16(w1 >> 16)};
   }
   dut_->s_axis_obs_tvalid = obs_in.tvalid;
+  obs_taken_[t % kObsRing] = obs_in.tvalid && dut_->s_axis_obs_tready ? t : -1;
   dut_->s_axis_obs_tdata = (uint64_t(uint32_t(obs_in.s1.i) & 0xFFFF) << 32) | (uint64_t(uint32_t(obs_in.s1.q) & 0xFFFF) << 48) |
                            (uint64_t(uint32_t(obs_in.s0.i) & 0xFFFF)) | (uint64_t(uint32_t(obs_in.s0.q) & 0xFFFF) << 16);
   drive_axi();
@@ -860,10 +859,10 @@ void HldEnv::tick() {
       for (auto& ref : refs_[p]) ref->rst();
     for (auto& ref : engine_refs_) ref->rst();
     ctrl_ = irq_enable_ = irq_raw_ = irq_raw_lagged_ = events_previous_ = 0;
-    sel_settled_ = 0;
     slot_checks_.clear();
     slot_last_values_.clear();
     slot_end_values_.clear();
+    for (int64_t& r : refreshed_) r = t;
   } else {
     uint32_t events = 0;
     for (int p = 0; p < 4; p++) {
@@ -914,7 +913,7 @@ void HldEnv::tick() {
       }
     }
     if (engine_model_ && engine_refs_[0]->clock_in_slot() == 0) slot_checks_close(before);
-    engine_capture_start();
+    engine_errors();
     if (irq_clear & events) cover("interrupt flag clear meeting its event");
     irq_raw_ = (irq_raw_ & ~irq_clear) | events;
     irq_raw_lagged_ = (irq_raw_lagged_ & ~irq_clear) | events_previous_;
@@ -924,6 +923,19 @@ void HldEnv::tick() {
       for (auto& ref : engine_refs_) ref->set_engine_reset(ctrl_ != 0);
     }
     if (global_write && global_addr == HLD_IRQ_ENABLE) irq_enable_ = global_data & HLD_IRQ_ALL_MASK;
+
+    // healthy paths, the refresh interval counted from the last swap or the start of ADAPT
+    for (int p = 0; p < 4; p++) {
+      uint32_t mode = (probe(p, hld_offset(HLD_PATH_STATUS(0))) >> HLD_PATH_STATUS_MODE_SHIFT) & 3;
+      if (mode != HLD_MODE_ADAPT || (events & HLD_IRQ_SWAP_DONE(p)) || (ctrl_ & HLD_CTRL_ENGINE_RESET)) refreshed_[p] = t;
+      if (!healthy_[p]) continue;
+      if (events & HLD_IRQ_DEADLINE_MISS(p)) fail("path " + std::to_string(p) + ": healthy path counted a deadline miss");
+      if (t - refreshed_[p] > kRefreshLimit && !refresh_reported_[p]) {
+        fail("path " + std::to_string(p) + ": healthy path in ADAPT not refreshed for " + std::to_string(kRefreshLimit) +
+             " clocks (2 ms), last swap in clock " + std::to_string(refreshed_[p]));
+        refresh_reported_[p] = true;
+      }
+    }
   }
 
   // completions
@@ -985,34 +997,9 @@ void HldEnv::tick() {
 }
 
 // ============================================================================
-// Engine capture start
+// Engine reference errors
 // ============================================================================
-// The model learns the capture start of the design from CAPTURE_INDEX, read
-// once per capture slot after the capture ended, and checks it against the
-// window of the specification.
-void HldEnv::engine_capture_start() {
-  if (!engine_model_) return;
-  HldEngineRef* model = engine_refs_[0].get();
-
-  if (capture_read_ && (capture_read_->state == HldAxiOp::DONE || capture_read_->state == HldAxiOp::ABORTED)) {
-    HldAxiOpPtr op = capture_read_;
-    capture_read_.reset();
-    if (op->state == HldAxiOp::DONE && model->exact()) {
-      if (op->resp != HLD_RESP_OKAY)
-        fail("read of CAPTURE_INDEX of path " + std::to_string(capture_read_path_) + " refused");
-      else if (model->capture_path_waiting() != capture_read_path_)
-        fail("read of CAPTURE_INDEX of path " + std::to_string(capture_read_path_) + " ended after its capture slot");
-      else
-        model->capture_started(op->rdata);
-    }
-  }
-
-  int path = model->exact() ? model->capture_path_waiting() : -1;
-  if (path >= 0 && !capture_read_ && model->clock_in_slot() == kCaptureReadClock) {
-    capture_read_ = post_read(HLD_CAPTURE_INDEX(path));
-    capture_read_path_ = path;
-  }
-
+void HldEnv::engine_errors() {
   for (auto& ref : engine_refs_) {
     std::string error = ref->reference_error();
     if (!error.empty() && !engine_error_reported_) {
