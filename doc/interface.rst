@@ -972,9 +972,9 @@ table below.
 |                                       | beat, in which ``p`` advances with no swap  |
 |                                       | armed on ``p``                              |
 +---------------------------------------+---------------------------------------------+
-| ``SWAP_REQ`` of ``p`` performed in    | Reaches the path in clock ``w``, so the     |
-| clock ``w`` of slot ``t``, ``w <= 5`` | swap is armed from ``w + 1`` and the        |
-|                                       | capture waits for its swap beat             |
+| ``SWAP_REQ`` of ``p`` performed in    | Not held by this capture. The swap is armed |
+| clock ``w`` of slot ``t``, ``w <= 5`` | from the clock after it reaches the path,   |
+|                                       | and the capture waits for its swap beat     |
 +---------------------------------------+---------------------------------------------+
 | ``SWAP_REQ`` of ``p`` performed from  | Held                                        |
 | clock 6 of slot ``t`` up to the clock |                                             |
