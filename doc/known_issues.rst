@@ -46,6 +46,12 @@ them without failing.
 |                                    | testbench      | different clocks, so the last six DAC    |
 |                                    | weakness       | beats of every healthy path differ       |
 +------------------------------------+----------------+------------------------------------------+
+| ``eng_refresh``                    | Failing test,  | The harness health check counts the      |
+|                                    | testbench      | refresh interval from the start of       |
+|                                    | weakness       | ADAPT, so the first swap of path 3, due  |
+|                                    |                | in slot 5 by its phase, is taken as a    |
+|                                    |                | missed refresh                           |
++------------------------------------+----------------+------------------------------------------+
 | ``eng_reset_engine``               | Failing test   | The model takes ``ENG_STATUS`` as one    |
 |                                    |                | value per slot while its fields change   |
 |                                    |                | at different clocks. After some resets   |
