@@ -1119,7 +1119,8 @@ highest bin reached.
 6.5 Solver
 ----------
 
-The solver works on the exact entries ``A = m * 2^s``. In this section
+The solver of a job reads the normal equations of its capture and the
+path's last good vector. The solver works on the exact entries ``A = m * 2^s``. In this section
 ``v >> k`` with a negative ``k`` means ``v << -k``. For each ``i``, ``e_i`` is
 the smallest integer (possibly negative) for which ``A[i][i] >> (2*e_i) <
 2^30``; a zero diagonal is a solver fault. With ``eb`` the smallest integer ``>= 0``

@@ -385,10 +385,15 @@ module hld_eng_sched (
     wire              sol_ready;
     wire              load_start;
     wire              save_start;
+    wire              sol_take;
 
     assign front_kind = job_kind[KIND_W*front_path_reg+:KIND_W];
     assign load_start = (front_reg == FRONT_DISPATCHED) && (front_kind != KIND_MONITOR);
     assign save_start = sol_event && !back_convert_reg;
+
+    // The job's vector, the last good set of its path or its starting vector,
+    // goes to the solver as the job enters the go state.
+    assign sol_take   = !clear && (back_next == BACK_GO) && (back_reg != BACK_GO);
 
     hld_eng_sched_store u_store (
         .clk(clk),
@@ -411,6 +416,7 @@ module hld_eng_sched (
         .sol_ready(sol_ready),
         .acc_vec(acc_vec),
         .sol_vec(sol_vec),
+        .sol_take(sol_take),
         .capture_clear(sol_start && !back_convert_reg),
         .vector_valid(sol_vector_valid && (back_reg == BACK_SOLVE)),
         .vector_index(sol_vector_index),

@@ -34,6 +34,7 @@ module hld_eng_sched_store (
     output wire                       sol_ready,
     output wire [     `HLD_VEC_W-1:0] acc_vec,
     output wire [     `HLD_VEC_W-1:0] sol_vec,
+    input  wire                       sol_take,
 
     // solved vector capture and save
     input wire                          capture_clear,
@@ -174,7 +175,7 @@ module hld_eng_sched_store (
     // Software has the port whenever it asks, tasks use the other clocks
     assign sw_go        = store_req && !sw_busy_reg;
     assign task_port    = !sw_go;
-    assign write_source = doing_save_reg ? solved_reg : sol_vec_reg;
+    assign write_source = doing_save_reg ? solved_reg : acc_vec_reg;
     assign reads_back   = (ret_task_reg != {RET_DEPTH{1'b0}});
     assign start_word   = {load_path_reg, issue_reg};
 
@@ -402,6 +403,9 @@ module hld_eng_sched_store (
     // ------------------------------------------------------------------------
     // Vector registers
     // ------------------------------------------------------------------------
+    // Every load lands in the accumulator vector, a starting vector too, since
+    // a conversion job has no accumulation. The solve vector is copied from it
+    // when the job reaches the solver and then holds through the solve.
     always @(posedge clk) begin
         if (!rst_n) begin
             acc_vec_reg <= {VEC_W{1'b0}};
@@ -409,11 +413,10 @@ module hld_eng_sched_store (
             solved_reg  <= {VEC_W{1'b0}};
         end else begin
             if (ret_task_reg[1] && !clear) begin
-                if (load_vec_reg) begin
-                    sol_vec_reg[ret_index_reg[2*K_W-1-:K_W]*COEF_W+:COEF_W] <= ret_word;
-                end else begin
-                    acc_vec_reg[ret_index_reg[2*K_W-1-:K_W]*COEF_W+:COEF_W] <= ret_word;
-                end
+                acc_vec_reg[ret_index_reg[2*K_W-1-:K_W]*COEF_W+:COEF_W] <= ret_word;
+            end
+            if (sol_take) begin
+                sol_vec_reg <= acc_vec_reg;
             end
             if (capture_clear) begin
                 solved_reg <= {VEC_W{1'b0}};

@@ -275,6 +275,7 @@ class Bench {
 
     Unit cap, align, acc, sol;
     int sol_vector_next = 0;
+    VlWide<48> sol_vec_seen{};
     Script* front_script = nullptr;
     Script* back_script = nullptr;
     long swap_at[kPaths] = {-1, -1, -1, -1};
@@ -397,7 +398,15 @@ class Bench {
                 check(dut->sol_bin == 63, "sol_bin of a conversion");
             } else {
                 check(dut->sol_bin == back_script->acc_bin, "sol_bin is the reached bin");
+                check(vec_equal(dut->sol_vec, back_script->expect_acc),
+                      "sol_vec of a solve is the last good set of its path");
             }
+            sol_vec_seen = dut->sol_vec;
+        } else if (sol.busy && !dut->sol_abort) {
+            // an overrun solve is abandoned at the boundary that brings the next job
+            bool same = true;
+            for (int w = 0; w < 48; ++w) same = same && dut->sol_vec[w] == sol_vec_seen[w];
+            check(same, "sol_vec holds through the solve");
         }
         if (dut->sol_abort) sol.busy = false;
         for (int i = 0; i < kPaths; ++i) {
