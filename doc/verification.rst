@@ -76,8 +76,11 @@ The engine status registers and counters (``JOB_STATUS``, ``LAST_NMSE``,
 ``FAULT_COUNT``, ``MISS_COUNT`` and ``COMPLETE_COUNT``) may change at any
 clock of the slot in which their work ends. A read of one of them is
 therefore compared after the model has processed the next slot boundary,
-and it passes when the design returns the model's value at the read or the
-model's value at the end of that slot. A read sampled in the first 8 clocks
+and it passes when the design returns the model's value at the start of
+that slot, at the read or at the end of that slot. The model publishes the
+results of a capture as soon as the capture ends, so a slot cut short by
+an engine reset still offers them. The fields of ``ENG_STATUS`` are
+compared one by one, because each may change at its own clock. A read sampled in the first 8 clocks
 of a slot belongs to the slot that just ended, so the model's value in the
 last clock of that slot is accepted as well. A mismatch names the register
 and its address, and every engine register gets a failure line of its own.

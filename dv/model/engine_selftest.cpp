@@ -905,7 +905,7 @@ void test_closed_loop(int iterations) {
                 bench.read(path_reg(p, kFaultCount)), bench.read(path_reg(p, kMissCount)));
 
   check(result.aclr_before - result.aclr_after >= 15.0,
-        fmt("ACLR improvement %.1f dB, at least 15", result.aclr_before - result.aclr_after));
+        fmt("closed_loop_aclr: ACLR improvement %.1f dB, at least 15", result.aclr_before - result.aclr_after));
   check(result.nmse_fixed - result.nmse_double <= 1.0,
         fmt("closed_loop_nmse: fixed NMSE %.2f dB within 1 dB of double %.2f dB", result.nmse_fixed, result.nmse_double));
   check(result.faults == result.rollbacks, "no faults other than roll-backs in the healthy loop");

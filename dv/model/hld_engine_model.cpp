@@ -959,6 +959,7 @@ void HldEngineModel::capture_step(const ClockRecord& record, uint32_t clock) {
     if (job.record >= 0) jobs_[job.record].capture_index = tap.index;
     job.have_index = true;
     job.index = tap.index;
+    capture_index_[p] = tap.index;
     capture_start_clock_ = clock;
   }
 
@@ -1016,7 +1017,8 @@ void HldEngineModel::capture_step(const ClockRecord& record, uint32_t clock) {
 
   if (k >= kHldEngBeats - 1 && ko >= kHldEngBeats - 1) {
     capture_end(kHldOutNone, hand_over_clock);
-    c.complete = true;
+    analyse(p);
+    publish_capture(p);
   }
 }
 
@@ -1090,13 +1092,34 @@ void HldEngineModel::end_capture_slot(int path) {
     return;
   }
 
-  // Analysis of a complete capture
-  if (capture_.complete && capture_.path == path) {
-    analyse(path);
-    capture_.complete = false;
+  publish_capture(path);
+
+  // Overrun abort in step 1, with clock_ already the first clock of the next slot
+  if (!job.ended && !job.solve) {
+    if (capture_.active && capture_.path == path) capture_end(kHldOutNone, (int64_t)clock_ + kAbortHandOver);
+    job.ended = true;
+    job.outcome = kHldOutOverrun;
   }
 
-  // Published at the end of the capture slot
+  if (job.ended) {
+    if (job.roll_back) {
+      record_outcome(path, job.outcome);
+      if (job.record >= 0) jobs_[job.record].outcome = job.outcome;
+      if (!arm_next_[path]) arm_next_[path] = true;
+      health_[path].applied = kAppliedGood;
+      job.state = kWaitSwap;
+      return;
+    }
+    finish_job(path, job.outcome, last);
+    return;
+  }
+  job.state = kSolve;
+}
+
+// The status registers may change at any clock of the slot in which their work ends, so the model
+// publishes them as soon as the capture ends and again at the end of the slot.
+void HldEngineModel::publish_capture(int path) {
+  Job& job = job_[path];
   if (job.have_index) capture_index_[path] = job.index;
   if (job.captured) last_capture_bin_ = job.bin;
   if (job.have_nmse) {
@@ -1120,30 +1143,6 @@ void HldEngineModel::end_capture_slot(int path) {
     for (const HldEngEntry& e : job.normal.b) ne_window_[k++] = e;
     normal_ = job.normal;
   }
-
-  // Overrun abort in step 1, with clock_ already the first clock of the next slot
-  if (!job.ended && !job.solve) {
-    if (capture_.active && capture_.path == path) capture_end(kHldOutNone, (int64_t)clock_ + kAbortHandOver);
-    job.ended = true;
-    job.outcome = kHldOutOverrun;
-    if (job.kind == kAdapt && health_[path].applied == kAppliedCandidate) {
-      // overrun leaves the candidate in place
-    }
-  }
-
-  if (job.ended) {
-    if (job.roll_back) {
-      record_outcome(path, job.outcome);
-      if (job.record >= 0) jobs_[job.record].outcome = job.outcome;
-      if (!arm_next_[path]) arm_next_[path] = true;
-      health_[path].applied = kAppliedGood;
-      job.state = kWaitSwap;
-      return;
-    }
-    finish_job(path, job.outcome, last);
-    return;
-  }
-  job.state = kSolve;
 }
 
 void HldEngineModel::end_solve_slot(int path) {

@@ -262,7 +262,6 @@ class HldEngineModel {
 
   struct Capture {
     bool active = false;
-    bool complete = false;
     int path = 0;
     CapturePhase phase = kSettle;
     // taken in the capture start clock
@@ -304,6 +303,7 @@ class HldEngineModel {
   void begin_capture();
   void end_capture_slot(int path);
   void end_solve_slot(int path);
+  void publish_capture(int path);
   void finish_job(int path, int outcome, int last_slot);
   void record_outcome(int path, int outcome);
   void count_miss(int path);

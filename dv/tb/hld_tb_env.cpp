@@ -278,8 +278,9 @@ std::string hld_engine_register(uint32_t addr) {
 // ============================================================================
 // JOB_STATUS, LAST_NMSE, CAPTURE_INDEX, ENG_STATUS, MIN_SLACK, GAIN_REF and
 // the counters may change at any clock of the slot in which their work ends.
-// A read of one of them passes with the model's value at the read or at the
-// end of that slot, so it is compared after the model's next slot boundary.
+// A read of one of them passes with the model's value at the start of that
+// slot, at the read or at its end, field by field, so it is compared after
+// the model's next slot boundary.
 namespace {
 
 const std::vector<uint32_t>& slot_final_list() {
@@ -332,9 +333,10 @@ void HldEnv::slot_check_start(const HldAxiOpPtr& op, uint32_t addr) {
   check.at_read = model->reg_read(addr).data;
   add_forms(&check.accepted, addr, check.at_read);
   check.slot = slot_serial_;
+  int index = slot_final_index(addr);
+  if (!slot_end_values_.empty()) add_forms(&check.accepted, addr, slot_end_values_[size_t(index)]);
 
   // the first clocks of a slot still belong to the slot that just ended
-  int index = slot_final_index(addr);
   if (model->clock_in_slot() < kBoundaryClocks && slot_serial_ > 0 && !slot_end_values_.empty()) {
     check.slot = slot_serial_ - 1;
     add_forms(&check.accepted, addr, slot_last_values_[size_t(index)]);
@@ -371,8 +373,15 @@ void HldEnv::slot_checks_settle() {
       continue;
     }
     if (op.resp != HLD_RESP_OKAY) continue;
-    bool pass = false;
-    for (uint32_t v : check.accepted) pass = pass || ((op.rdata ^ v) & check.mask) == 0;
+    // ENG_STATUS fields change independently
+    std::vector<uint32_t> fields = {check.mask};
+    if (check.addr == HLD_ENG_STATUS) fields = {check.mask & 0xC0u, check.mask & 0x3F00u, check.mask & ~0x3FC0u};
+    bool pass = true;
+    for (uint32_t field : fields) {
+      bool any = false;
+      for (uint32_t v : check.accepted) any = any || ((op.rdata ^ v) & field) == 0;
+      pass = pass && any;
+    }
     if (!pass)
       fail_on(hld_engine_register(check.addr), "read sampled in clock " + std::to_string(check.sampled) + " answered " +
                                                    hld_hex(op.rdata) + ", expected " + hld_hex(check.at_read) +
