@@ -549,14 +549,16 @@ void isolation_run(HldEnv& env, bool faulted, uint32_t late_period, RunRecord* o
       if (slot == 13 && (clock - ep->slot0) % int64_t(ep->cfg.slot_len) == 0) env.obs.set_pa(2, true, 0.7, 1.0);
     };
   }
+  // both runs view the same clocks, so the views compare
+  Trace trace;
+  trace_slots(e, 1, 4, &trace);
   if (late_period) {
     // path 1 waits for a distant boundary after its first candidate
     env.mark_unhealthy(1);
     run_to(e, 5, 100);
     env.wr_ok(HLD_BOUNDARY_PERIOD(1), late_period);
   }
-  Trace trace;
-  trace_slots(e, 1, 15, &trace);
+  trace_slots(e, 5, 15, &trace);
   env.obs.on_clock = nullptr;
   out->slot_len = e.cfg.slot_len;
   for (int p = 0; p < kPaths; p++) {
@@ -574,12 +576,17 @@ void compare_runs(HldEnv& env, const RunRecord& a, const RunRecord& b, int odd_p
   for (int p = 0; p < kPaths; p++) {
     if (p == odd_path) continue;
     size_t n = std::min(a.beats[p].size(), b.beats[p].size()), differ = 0;
+    int64_t first = -1;
     for (size_t k = 0; k < n; k++) {
       const HldDacRecord &x = a.beats[p][k], &y = b.beats[p][k];
-      if (x.s0.i != y.s0.i || x.s0.q != y.s0.q || x.s1.i != y.s1.i || x.s1.q != y.s1.q) differ++;
+      if (x.s0.i != y.s0.i || x.s0.q != y.s0.q || x.s1.i != y.s1.i || x.s1.q != y.s1.q) {
+        if (!differ) first = x.clock;
+        differ++;
+      }
     }
     env.check(differ == 0 && a.beats[p].size() == b.beats[p].size(),
-              path_name(p) + ": " + num(int64_t(differ)) + " DAC beats differ from the run without the faulted path");
+              path_name(p) + ": " + num(int64_t(differ)) + " DAC beats differ from the run without the faulted path, the first in clock " +
+                  num(first) + ", beats " + num(int64_t(a.beats[p].size())) + " and " + num(int64_t(b.beats[p].size())));
     env.check(a.misses[p] == 0 && b.misses[p] == 0, path_name(p) + ": healthy path missed a deadline");
     size_t m = std::min(a.swap_list[p].size(), b.swap_list[p].size());
     env.check(a.swap_list[p].size() == b.swap_list[p].size(), path_name(p) + ": swap count changed by the faulted path");
@@ -588,7 +595,12 @@ void compare_runs(HldEnv& env, const RunRecord& a, const RunRecord& b, int odd_p
       env.check(delay >= 0 && delay <= int64_t(slot_len), path_name(p) + ": swap " + num(int64_t(k)) + " moved by " +
                                                              num(delay) + " clocks, at most one slot allowed");
     }
-    env.check(a.captures[p] == b.captures[p], path_name(p) + ": capture instants changed by the faulted path");
+    if (!env.check(a.captures[p] == b.captures[p], path_name(p) + ": capture instants changed by the faulted path")) {
+      std::string text;
+      for (size_t k = 0; k < std::min(a.captures[p].size(), b.captures[p].size()); k++)
+        if (a.captures[p][k] != b.captures[p][k]) text += " view " + num(int64_t(k)) + ": " + num(a.captures[p][k]) + " / " + num(b.captures[p][k]);
+      env.note(path_name(p) + ": CAPTURE_INDEX views that differ:" + text);
+    }
   }
 }
 
@@ -1459,6 +1471,7 @@ struct RandomPlan {
   EngConfig cfg;
   std::vector<RandomEvent> events;
   uint32_t event_paths = 0;
+  int trace_from = 0;
   int last_slot = 0;
 };
 
@@ -1516,6 +1529,7 @@ RandomPlan random_plan(HldRng& rng) {
       slot = int(period);
     }
   }
+  plan.trace_from = slot + 1;
   plan.last_slot = slot + int(period);
   return plan;
 }
@@ -1607,7 +1621,7 @@ void random_run(HldEnv& env, const RandomPlan& plan, bool path_events, RunRecord
                    num(ev.slot) + " clock " + num(ev.clock));
   }
   Trace trace;
-  trace_slots(e, e.slot_now() + 1, plan.last_slot, &trace);
+  trace_slots(e, plan.trace_from, plan.last_slot, &trace);
   env.obs.on_clock = nullptr;
   for (auto& line : done) env.note(line);
   for (int p = 0; p < kPaths; p++) {
@@ -1628,7 +1642,9 @@ void random_run(HldEnv& env, const RandomPlan& plan, bool path_events, RunRecord
 
 void test_eng_random(HldEnv& env) {
   if (!engine_ready(env)) return;
-  RandomPlan plan = random_plan(env.rng);
+  // a generator of its own, so both runs start from the same harness state
+  HldRng plan_rng(env.seed * 104729 + 17);
+  RandomPlan plan = random_plan(plan_rng);
   RunRecord events, clean;
   random_run(env, plan, true, &events);
   HldEnv twin(env.seed, true, false);
@@ -1645,11 +1661,22 @@ void test_eng_random(HldEnv& env) {
     if ((plan.event_paths >> p) & 1) continue;
     const auto &a = events.beats[p], &b = clean.beats[p];
     size_t n = std::min(a.size(), b.size()), differ = 0;
+    int64_t first = -1;
     for (size_t k = 0; k < n; k++)
-      if (a[k].s0.i != b[k].s0.i || a[k].s0.q != b[k].s0.q || a[k].s1.i != b[k].s1.i || a[k].s1.q != b[k].s1.q) differ++;
+      if (a[k].s0.i != b[k].s0.i || a[k].s0.q != b[k].s0.q || a[k].s1.i != b[k].s1.i || a[k].s1.q != b[k].s1.q) {
+        if (!differ) first = a[k].clock;
+        differ++;
+      }
     env.check(differ == 0 && a.size() == b.size(), path_name(p) + ": " + num(int64_t(differ)) + " of " + num(int64_t(n)) +
-                                                       " DAC beats differ from the run without path events");
-    env.check(events.swap_list[p] == clean.swap_list[p], path_name(p) + ": swap instants moved by the events of other paths");
+                                                       " DAC beats differ from the run without path events, the first in clock " +
+                                                       num(first));
+    if (!env.check(events.swap_list[p] == clean.swap_list[p], path_name(p) + ": swap instants moved by the events of other paths")) {
+      std::string text;
+      for (uint32_t v : events.swap_list[p]) text += " " + num(v);
+      text += " /";
+      for (uint32_t v : clean.swap_list[p]) text += " " + num(v);
+      env.note(path_name(p) + ": SWAP_INDEX with events and without:" + text);
+    }
   }
   std::string paths;
   for (int p = 0; p < kPaths; p++)

@@ -514,12 +514,12 @@ void HldEnv::wr_ok(uint32_t addr, uint32_t data) {
   check(resp == HLD_RESP_OKAY, "write of " + hld_hex(data) + " to " + hld_hex(addr) + " answered " + std::to_string(resp));
 }
 
-// MISS_COUNT of every healthy path, read from the design
+// MISS_COUNT of every healthy path, read from the design. Every path is
+// read, so twin runs with different healthy paths keep the same timing.
 void HldEnv::check_health_counts() {
   for (int p = 0; p < 4; p++) {
-    if (!healthy_[p]) continue;
     uint32_t misses = rd(HLD_MISS_COUNT(p));
-    check(misses == 0, "path " + std::to_string(p) + ": healthy path reads MISS_COUNT " + std::to_string(misses));
+    if (healthy_[p]) check(misses == 0, "path " + std::to_string(p) + ": healthy path reads MISS_COUNT " + std::to_string(misses));
   }
 }
 
