@@ -515,9 +515,11 @@ module hld_eng_regs (
     // ------------------------------------------------------------------------
     // Window reads and store writes
     // ------------------------------------------------------------------------
-    localparam [1:0] PORT_IDLE = 2'd0;
-    localparam [1:0] PORT_WRITE = 2'd1;
-    localparam [1:0] PORT_READ = 2'd2;
+    localparam PORT_W = 2;
+    localparam PART_W = 2;
+    localparam [PORT_W-1:0] PORT_IDLE = 2'd0;
+    localparam [PORT_W-1:0] PORT_WRITE = 2'd1;
+    localparam [PORT_W-1:0] PORT_READ = 2'd2;
 
     // Store writes queue in two entries, the head being the one on the port.
     // The register file performs at most one write every three clocks, a read
@@ -535,8 +537,8 @@ module hld_eng_regs (
     reg  [  STORE_W-1:0] queued_addr_next;
     reg  [   DATA_W-1:0] queued_data_reg;
     reg  [   DATA_W-1:0] queued_data_next;
-    reg  [          1:0] port_reg;
-    reg  [          1:0] port_next;
+    reg  [   PORT_W-1:0] port_reg;
+    reg  [   PORT_W-1:0] port_next;
 
     // a read waits here until it is issued and then until its answer
     reg                  read_wait_reg;
@@ -549,8 +551,8 @@ module hld_eng_regs (
     reg  [  STORE_W-1:0] read_addr_next;
     reg  [NE_ADDR_W-1:0] ne_addr_reg;
     reg  [NE_ADDR_W-1:0] ne_addr_next;
-    reg  [          1:0] ne_part_reg;
-    reg  [          1:0] ne_part_next;
+    reg  [   PART_W-1:0] ne_part_reg;
+    reg  [   PART_W-1:0] ne_part_next;
     reg  [   WAIT_W-1:0] wait_reg;
     reg  [   WAIT_W-1:0] wait_next;
     reg                  ne_busy_reg;
@@ -711,7 +713,7 @@ module hld_eng_regs (
             read_issued_reg    <= 1'b0;
             read_addr_reg      <= {STORE_W{1'b0}};
             ne_addr_reg        <= {NE_ADDR_W{1'b0}};
-            ne_part_reg        <= 2'd0;
+            ne_part_reg        <= {PART_W{1'b0}};
             wait_reg           <= {WAIT_W{1'b0}};
             ne_busy_reg        <= 1'b0;
             store_stale_reg    <= 1'b0;
