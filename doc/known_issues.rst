@@ -30,35 +30,11 @@ them without failing.
 |                                    |                | ``engine_selftest``) -47.4 dB against    |
 |                                    |                | -50.8 dB, for the same cause             |
 +------------------------------------+----------------+------------------------------------------+
-| ``eng_random`` (seeds 1 and 2)     | Failing test,  | An engine reset is among the path        |
-|                                    | testbench      | events and acts on every path, so the    |
-|                                    | weakness       | healthy paths cannot match the twin run  |
-|                                    |                | without events                           |
-+------------------------------------+----------------+------------------------------------------+
-| ``eng_late_swap``                  | Failing test,  | The late run reads its slot rows 1 to 5  |
-|                                    | testbench      | only after slot 5, and both runs stop    |
-|                                    | weakness       | their traffic at different clocks, so    |
-|                                    |                | the last six DAC beats differ. From      |
-|                                    |                | slot 6 on the capture instants of the    |
-|                                    |                | other paths are equal                    |
-+------------------------------------+----------------+------------------------------------------+
-| ``eng_isolation``                  | Failing test,  | Both runs stop their traffic at          |
-|                                    | testbench      | different clocks, so the last six DAC    |
-|                                    | weakness       | beats of every healthy path differ       |
-+------------------------------------+----------------+------------------------------------------+
 | ``eng_refresh``                    | Failing test,  | The harness health check counts the      |
 |                                    | testbench      | refresh interval from the start of       |
 |                                    | weakness       | ADAPT, so the first swap of path 3, due  |
 |                                    |                | in slot 5 by its phase, is taken as a    |
 |                                    |                | missed refresh                           |
-+------------------------------------+----------------+------------------------------------------+
-| ``eng_reset_engine``               | Failing test   | The model takes ``ENG_STATUS`` as one    |
-|                                    |                | value per slot while its fields change   |
-|                                    |                | at different clocks. After some resets   |
-|                                    |                | the design reports a capture of path 0   |
-|                                    |                | or 1 that the model does not expect.     |
-|                                    |                | Not yet decided which side breaks        |
-|                                    |                | section 3.1                              |
 +------------------------------------+----------------+------------------------------------------+
 | Whole-design synthesis and layout  | Not run        | ``make synth`` was run per unit (one     |
 |                                    |                | transmit path, the register file, the    |
