@@ -11,6 +11,7 @@ rtl/engine/hld_eng_capture.v
 rtl/engine/hld_eng_align_mul.v
 rtl/engine/hld_eng_align_lag.v
 rtl/engine/hld_eng_align_peak.v
+rtl/engine/hld_eng_align_hold.v
 rtl/engine/hld_eng_align_filter.v
 rtl/engine/hld_eng_align_gain.v
 rtl/engine/hld_eng_align_error.v

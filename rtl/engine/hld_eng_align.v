@@ -26,6 +26,13 @@ module hld_eng_align (
     output wire [           15:0] gain_out,
     output wire [`HLD_NMSE_W-1:0] nmse,
 
+    // held loop delay of each path
+    input  wire [            `HLD_PATH_SEL_W-1:0] path,
+    input  wire [ `HLD_NUM_PATHS*`HLD_MODE_W-1:0] mode,
+    input  wire [             `HLD_NUM_PATHS-1:0] quarantine_clear,
+    output wire [`HLD_NUM_PATHS*`HLD_DELAY_W-1:0] held_delays,
+    output wire [             `HLD_NUM_PATHS-1:0] held,
+
     // capture buffers, lane 0 and 1 of the transmit and observed windows
     output wire [                  3:0] buf_en,
     output wire [                  3:0] buf_wr,
@@ -43,7 +50,7 @@ module hld_eng_align (
     localparam IQ_W = `HLD_IQ_W;
     localparam INDEX_W = ADDR_W + 1;
     localparam STEP_W = 12;
-    localparam LAG_W = 7;
+    localparam LAG_W = `HLD_LAG_W;
     localparam GROUP_W = 3;
     localparam ACC_W = 43;
     localparam LAG_ENERGY_W = 42;
@@ -64,7 +71,8 @@ module hld_eng_align (
     localparam DIVIDEND_W = CM_W + 6;
     localparam DIVISOR_W = CURVE_W + 2;
     localparam QUOTIENT_W = 5;
-    localparam DELAY_W = 11;
+    localparam DELAY_W = `HLD_DELAY_W;
+    localparam PATH_W = `HLD_PATH_SEL_W;
     localparam WAIT_W = 4;
     localparam NMSE_PROD_W = LOG_W + 11;
 
@@ -163,6 +171,9 @@ module hld_eng_align (
     reg [LAG_W-2:0] whole_next;
     reg [4:0] frac_reg;
     reg [4:0] frac_next;
+    reg [PATH_W-1:0] path_reg;
+    reg [PATH_W-1:0] path_next;
+    reg hold_update;
     reg signed [NMSE_PROD_W-1:0] nmse_product_reg;
     reg signed [NMSE_PROD_W-1:0] nmse_product_next;
 
@@ -404,6 +415,31 @@ module hld_eng_align (
         slope_neg_reg ? delay_base - delay_step : delay_base + delay_step;
 
     // ------------------------------------------------------------------------
+    // Held delay
+    // ------------------------------------------------------------------------
+
+    wire use_held;
+    wire [DELAY_W-1:0] held_delay;
+
+    hld_eng_align_hold u_hold (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .clear           (clear),
+        .mode            (mode),
+        .quarantine_clear(quarantine_clear),
+        .path            (path_reg),
+        .peak_lag        (peak_lag),
+        .update          (hold_update),
+        .estimate        (delay),
+        .use_held        (use_held),
+        .held_delay      (held_delay),
+        .delays          (held_delays),
+        .held            (held)
+    );
+
+    wire [DELAY_W-1:0] delay_used = use_held ? held_delay : delay;
+
+    // ------------------------------------------------------------------------
     // Filter, gain sums and error
     // ------------------------------------------------------------------------
 
@@ -563,6 +599,8 @@ module hld_eng_align (
         slope_neg_next    = slope_neg_reg;
         whole_next        = whole_reg;
         frac_next         = frac_reg;
+        path_next         = path_reg;
+        hold_update       = 1'b0;
         nmse_product_next = nmse_product_reg;
         late_next         = late_reg;
         written_next      = written_reg;
@@ -583,6 +621,7 @@ module hld_eng_align (
                     corr_min_next   = corr_min;
                     gain_ref_next   = gain_ref;
                     gain_latch_next = gain_latch;
+                    path_next       = path;
                     group_next      = {GROUP_W{1'b0}};
                     step_next       = {STEP_W{1'b0}};
                     state_next      = ST_LAG;
@@ -682,9 +721,10 @@ module hld_eng_align (
 
             ST_FRAC_DIV: begin
                 if (div_done || half_den_reg == {CURVE_W{1'b0}}) begin
-                    whole_next = delay[DELAY_W-1:5];
-                    frac_next  = delay[4:0];
-                    state_next = ST_DELAY;
+                    hold_update = ~job_abort;
+                    whole_next  = delay_used[DELAY_W-1:5];
+                    frac_next   = delay_used[4:0];
+                    state_next  = ST_DELAY;
                 end
             end
 
@@ -864,6 +904,7 @@ module hld_eng_align (
             log_u_ready_reg <= 1'b0;
             late_reg        <= 1'b0;
             written_reg     <= {STEP_W{1'b0}};
+            path_reg        <= {PATH_W{1'b0}};
         end else begin
             state_reg       <= state_next;
             busy_reg        <= (state_next != ST_IDLE);
@@ -878,6 +919,7 @@ module hld_eng_align (
             log_u_ready_reg <= log_u_ready_next;
             late_reg        <= late_next;
             written_reg     <= written_next;
+            path_reg        <= path_next;
         end
     end
 

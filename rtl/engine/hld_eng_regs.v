@@ -59,6 +59,10 @@ module hld_eng_regs (
     input wire [             `HLD_NUM_PATHS-1:0] ev_miss,
     input wire [             `HLD_NUM_PATHS-1:0] ev_complete,
 
+    // held loop delays from the alignment
+    input wire [`HLD_NUM_PATHS*`HLD_DELAY_W-1:0] held_delays,
+    input wire [             `HLD_NUM_PATHS-1:0] held,
+
     // coefficient store, held until ack
     output wire        store_req,
     output wire        store_wr,
@@ -113,6 +117,7 @@ module hld_eng_regs (
     localparam [KIND_W-1:0] KIND_NE = 5'd18;
     localparam [KIND_W-1:0] KIND_SOLVE = 5'd19;
     localparam [KIND_W-1:0] KIND_GOOD = 5'd20;
+    localparam [KIND_W-1:0] KIND_ENG_DELAY = 5'd21;
 
     // Global words from 0x0100
     localparam [3:0] WORD_SLOT_LEN = 4'd0;
@@ -145,6 +150,7 @@ module hld_eng_regs (
     localparam [3:0] WORD_QUARANTINE_CLEAR = 4'd10;
     localparam [3:0] WORD_GAIN_REF = 4'd11;
     localparam [3:0] WORD_COMPLETE_COUNT = 4'd12;
+    localparam [3:0] WORD_ENG_DELAY = 4'd13;
 
     // Counter select, event kind times paths plus path
     localparam [1:0] COUNT_FAULT = 2'd0;
@@ -203,6 +209,7 @@ module hld_eng_regs (
                         WORD_QUARANTINE_CLEAR: decode_kind = KIND_QUARANTINE_CLEAR;
                         WORD_GAIN_REF:         decode_kind = KIND_GAIN_REF;
                         WORD_COMPLETE_COUNT:   decode_kind = KIND_COUNT;
+                        WORD_ENG_DELAY:        decode_kind = KIND_ENG_DELAY;
                         default:               decode_kind = KIND_NONE;
                     endcase
                 end else if (addr[11:10] == 2'b01) begin
@@ -489,6 +496,10 @@ module hld_eng_regs (
             KIND_CAPTURE_INDEX: read_word = capture_index[`HLD_INDEX_W*rd_path+:`HLD_INDEX_W];
             KIND_GAIN_REF: read_word[15:0] = gain_ref_reg[16*rd_path+:16];
             KIND_QUARANTINE_CLEAR: read_word = {DATA_W{1'b0}};
+            KIND_ENG_DELAY: begin
+                read_word[`HLD_DELAY_W-1:0]    = held_delays[`HLD_DELAY_W*rd_path+:`HLD_DELAY_W];
+                read_word[`HLD_DELAY_HELD_BIT] = held[rd_path];
+            end
             KIND_NONE: read_error = 1'b1;
             default: read_word = {DATA_W{1'b0}};
         endcase

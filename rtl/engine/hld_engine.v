@@ -79,6 +79,7 @@ module hld_engine (
     localparam LUT_ENTRY_W = `HLD_LUT_ENTRY_W;
     localparam BUF_ADDR_W = `HLD_BUF_ADDR_W;
     localparam BUF_DATA_W = `HLD_BUF_DATA_W;
+    localparam DELAY_W = `HLD_DELAY_W;
     localparam NUM_SLOTS = 4;
 
     // ------------------------------------------------------------------------
@@ -171,6 +172,8 @@ module hld_engine (
     wire [           OUTCOME_W-1:0] align_result;
     wire [                    15:0] align_gain_out;
     wire [              NMSE_W-1:0] align_nmse;
+    wire [   NUM_PATHS*DELAY_W-1:0] held_delays;
+    wire [           NUM_PATHS-1:0] held;
 
     wire                            acc_start;
     wire                            acc_abort;
@@ -365,6 +368,8 @@ module hld_engine (
         .ev_fault        (ev_fault),
         .ev_miss         (ev_miss),
         .ev_complete     (ev_complete),
+        .held_delays     (held_delays),
+        .held            (held),
         .store_req       (store_req),
         .store_wr        (store_wr),
         .store_addr      (store_addr),
@@ -495,24 +500,29 @@ module hld_engine (
     // Alignment
     // ------------------------------------------------------------------------
     hld_eng_align u_align (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .clear     (engine_reset),
-        .start     (align_start),
-        .abort     (align_abort),
-        .busy      (align_busy),
-        .done      (align_done),
-        .result    (align_result),
-        .corr_min  (corr_min),
-        .gain_ref  (align_gain_ref),
-        .gain_latch(align_gain_latch),
-        .gain_out  (align_gain_out),
-        .nmse      (align_nmse),
-        .buf_en    (align_buf_en),
-        .buf_wr    (align_buf_wr),
-        .buf_addr  (align_buf_addr),
-        .buf_wdata (align_buf_wdata),
-        .buf_rdata (buf_rdata)
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .clear           (engine_reset),
+        .start           (align_start),
+        .abort           (align_abort),
+        .busy            (align_busy),
+        .done            (align_done),
+        .result          (align_result),
+        .corr_min        (corr_min),
+        .gain_ref        (align_gain_ref),
+        .gain_latch      (align_gain_latch),
+        .gain_out        (align_gain_out),
+        .nmse            (align_nmse),
+        .path            (cap_path),
+        .mode            (mode),
+        .quarantine_clear(quarantine_clear),
+        .held_delays     (held_delays),
+        .held            (held),
+        .buf_en          (align_buf_en),
+        .buf_wr          (align_buf_wr),
+        .buf_addr        (align_buf_addr),
+        .buf_wdata       (align_buf_wdata),
+        .buf_rdata       (buf_rdata)
     );
 
     // ------------------------------------------------------------------------

@@ -134,6 +134,12 @@
 `define HLD_RAM_WORD_W       39
 `define HLD_RAM_ADDR_W       11
 
+// Alignment fields
+`define HLD_MODE_W           2
+`define HLD_FRAC_W           5
+`define HLD_LAG_W            7
+`define HLD_DELAY_HELD_BIT   16
+
 // Job outcome codes
 `define HLD_OUT_NONE         4'd0
 `define HLD_OUT_COMMITTED    4'd1

@@ -6,6 +6,7 @@ rtl/engine/hld_log_table.v
 rtl/engine/hld_eng_align_mul.v
 rtl/engine/hld_eng_align_lag.v
 rtl/engine/hld_eng_align_peak.v
+rtl/engine/hld_eng_align_hold.v
 rtl/engine/hld_eng_align_filter.v
 rtl/engine/hld_eng_align_error.v
 rtl/engine/hld_eng_align_gain.v

@@ -21,6 +21,13 @@ module hld_align_tb_top (
     output wire [              15:0] gain_out,
     output wire [   `HLD_NMSE_W-1:0] nmse,
 
+    // held loop delay
+    input  wire [            `HLD_PATH_SEL_W-1:0] path,
+    input  wire [ `HLD_NUM_PATHS*`HLD_MODE_W-1:0] mode,
+    input  wire [             `HLD_NUM_PATHS-1:0] quarantine_clear,
+    output wire [`HLD_NUM_PATHS*`HLD_DELAY_W-1:0] held_delays,
+    output wire [             `HLD_NUM_PATHS-1:0] held,
+
     // testbench port to the buffers, used while load_mode is 1
     input  wire                         load_mode,
     input  wire [                  3:0] load_en,
@@ -43,24 +50,29 @@ module hld_align_tb_top (
     wire [4*DATA_W-1:0] buf_rdata;
 
     hld_eng_align u_align (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .clear     (clear),
-        .start     (start),
-        .abort     (job_abort),
-        .busy      (busy),
-        .done      (done),
-        .result    (result),
-        .corr_min  (corr_min),
-        .gain_ref  (gain_ref),
-        .gain_latch(gain_latch),
-        .gain_out  (gain_out),
-        .nmse      (nmse),
-        .buf_en    (buf_en),
-        .buf_wr    (buf_wr),
-        .buf_addr  (buf_addr),
-        .buf_wdata (buf_wdata),
-        .buf_rdata (buf_rdata)
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .clear           (clear),
+        .start           (start),
+        .abort           (job_abort),
+        .busy            (busy),
+        .done            (done),
+        .result          (result),
+        .corr_min        (corr_min),
+        .gain_ref        (gain_ref),
+        .gain_latch      (gain_latch),
+        .gain_out        (gain_out),
+        .nmse            (nmse),
+        .path            (path),
+        .mode            (mode),
+        .quarantine_clear(quarantine_clear),
+        .held_delays     (held_delays),
+        .held            (held),
+        .buf_en          (buf_en),
+        .buf_wr          (buf_wr),
+        .buf_addr        (buf_addr),
+        .buf_wdata       (buf_wdata),
+        .buf_rdata       (buf_rdata)
     );
 
     genvar slot;
