@@ -18,13 +18,27 @@ module hld_align_chk (
     input logic [                  3:0] buf_wr,
     // only the observed slots are decoded
     // verilator lint_off UNUSEDSIGNAL
-    input logic [4*`HLD_BUF_ADDR_W-1:0] buf_addr
+    input logic [4*`HLD_BUF_ADDR_W-1:0] buf_addr,
     // verilator lint_on UNUSEDSIGNAL
+
+    // held loop delay
+    input logic [            `HLD_PATH_SEL_W-1:0] path,
+    input logic [ `HLD_NUM_PATHS*`HLD_MODE_W-1:0] mode,
+    input logic [             `HLD_NUM_PATHS-1:0] quarantine_clear,
+    input logic                                   update,
+    input logic [                 `HLD_LAG_W-1:0] peak_lag,
+    input logic [               `HLD_DELAY_W-1:0] estimate,
+    input logic [               `HLD_DELAY_W-1:0] delay_used,
+    input logic [`HLD_NUM_PATHS*`HLD_DELAY_W-1:0] held_delays,
+    input logic [             `HLD_NUM_PATHS-1:0] held
 );
 
     localparam ADDR_W = `HLD_BUF_ADDR_W;
     localparam INDEX_W = ADDR_W + 1;
     localparam [INDEX_W-1:0] ALIGN_LEN = `HLD_ALIGN_LEN;
+    localparam NUM_PATHS = `HLD_NUM_PATHS;
+    localparam MODE_W = `HLD_MODE_W;
+    localparam DELAY_W = `HLD_DELAY_W;
 
     // ------------------------------------------------------------------------
     // Job shadow
@@ -125,17 +139,142 @@ module hld_align_chk (
                         (!obs1_read || obs1_index > written_max_reg))
     else $error("hld_align_chk: observed word read after it was written");
 
+    // ------------------------------------------------------------------------
+    // Held delay
+    // ------------------------------------------------------------------------
+
+    logic [ NUM_PATHS*MODE_W-1:0] mode_last;
+    logic [NUM_PATHS*DELAY_W-1:0] delays_last;
+    logic [        NUM_PATHS-1:0] held_last;
+    logic                         clear_last;
+    logic [        NUM_PATHS-1:0] change_last;
+    logic [        NUM_PATHS-1:0] quarantine_last;
+    logic [        NUM_PATHS-1:0] mode_change;
+    logic [          DELAY_W-1:0] path_delay;
+    logic                         path_held;
+    logic                         path_cleared;
+    logic                         in_window;
+    int                           held_lag;
+
+    always_ff @(posedge clk) begin
+        mode_last   <= mode;
+        delays_last <= held_delays;
+        held_last   <= held;
+        clear_last  <= clear;
+    end
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            change_last     <= '0;
+            quarantine_last <= '0;
+        end else begin
+            change_last     <= mode_change;
+            quarantine_last <= quarantine_clear;
+        end
+    end
+
+    for (genvar p = 0; p < NUM_PATHS; p++) begin : g_change
+        assign mode_change[p] = (mode[p*MODE_W+:MODE_W] != mode_last[p*MODE_W+:MODE_W]);
+    end
+
+    assign path_delay   = held_delays[path*DELAY_W+:DELAY_W];
+    assign path_held    = held[path];
+    assign path_cleared = clear || quarantine_clear[path] || mode_change[path];
+    assign held_lag     = (int'(path_delay) + 16) / 32;
+    assign in_window    = (int'(peak_lag) - held_lag <= 1) && (held_lag - int'(peak_lag) <= 1);
+
+    // decision of the last clock
+    logic                       decided;
+    logic                       acquired;
+    logic                       kept;
+    logic [`HLD_PATH_SEL_W-1:0] decided_path;
+    logic [        DELAY_W-1:0] decided_delay;
+    logic [        DELAY_W-1:0] decided_estimate;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            decided  <= 1'b0;
+            acquired <= 1'b0;
+            kept     <= 1'b0;
+        end else begin
+            decided  <= update;
+            acquired <= update && !(path_held && in_window) && !path_cleared;
+            kept     <= update && path_held && in_window && !clear;
+        end
+        decided_path     <= path;
+        decided_delay    <= path_delay;
+        decided_estimate <= estimate;
+    end
+
+    logic [DELAY_W-1:0] decided_now;
+
+    assign decided_now = held_delays[decided_path*DELAY_W+:DELAY_W];
+
+    held_delay_used :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        update && path_held && in_window |-> (delay_used == path_delay))
+    else $error("hld_align_chk: held delay not used inside its window");
+
+    estimate_used :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        update && !(path_held && in_window) |-> (delay_used == estimate))
+    else $error("hld_align_chk: estimate not used without a held delay in the window");
+
+    estimate_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        acquired |-> held[decided_path] && (decided_now == decided_estimate))
+    else $error("hld_align_chk: estimate not taken as the held delay");
+
+    held_delay_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) kept |-> (decided_now == decided_delay))
+    else $error("hld_align_chk: held delay changed inside its window");
+
+    reset_clears_all :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        clear_last |-> (held == '0) && (held_delays == '0))
+    else $error("hld_align_chk: engine reset left a held delay");
+
+    quarantine_clear_clears :
+    assert property (@(posedge clk) disable iff (!rst_n) (held & quarantine_last) == '0)
+    else $error("hld_align_chk: QUARANTINE_CLEAR left HELD set");
+
+    mode_change_clears :
+    assert property (@(posedge clk) disable iff (!rst_n) (held & change_last) == '0)
+    else $error("hld_align_chk: a mode change left HELD set");
+
+    for (genvar p = 0; p < NUM_PATHS; p++) begin : g_path
+        held_set_by_update :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            held[p] && !held_last[p] |-> decided && (decided_path == p))
+        else $error("hld_align_chk: HELD set without a capture of the path");
+
+        delay_set_by_update :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            (held_delays[p*DELAY_W+:DELAY_W] != delays_last[p*DELAY_W+:DELAY_W]) && !clear_last
+                |-> decided && (decided_path == p))
+        else $error("hld_align_chk: held delay changed without a capture of the path");
+    end
+
 endmodule
 
 bind hld_eng_align hld_align_chk u_hld_align_chk (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .clear   (clear),
-    .start   (start),
-    .abort   (abort),
-    .busy    (busy),
-    .done    (done),
-    .buf_en  (buf_en),
-    .buf_wr  (buf_wr),
-    .buf_addr(buf_addr)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .clear           (clear),
+    .start           (start),
+    .abort           (abort),
+    .busy            (busy),
+    .done            (done),
+    .buf_en          (buf_en),
+    .buf_wr          (buf_wr),
+    .buf_addr        (buf_addr),
+    .path            (path_reg),
+    .mode            (mode),
+    .quarantine_clear(quarantine_clear),
+    .update          (hold_update),
+    .peak_lag        (peak_lag),
+    .estimate        (delay),
+    .delay_used      (delay_used),
+    .held_delays     (held_delays),
+    .held            (held)
 );

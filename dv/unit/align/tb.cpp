@@ -30,6 +30,10 @@ constexpr uint64_t kDataMask = (uint64_t{1} << kDataWidth) - 1;
 constexpr int kOutNone = 0;
 constexpr int kOutAlignment = 6;
 constexpr long kWatchdog = 40000;
+constexpr int kPaths = 4;
+constexpr int kDelayWidth = 11;
+constexpr int kModeAdapt = 2;
+constexpr int kModeMonitor = 1;
 
 using i128 = __int128;
 
@@ -56,11 +60,33 @@ int bitlen(uint64_t value) {
 // ----------------------------------------------------------------------------
 // Reference model of the alignment
 // ----------------------------------------------------------------------------
+
+// held loop delay DH and flag HELD of every path
+struct Hold {
+    bool held[kPaths] = {false, false, false, false};
+    int delay[kPaths] = {0, 0, 0, 0};
+};
+
+enum class HoldAction { kNone, kAcquire, kKeep, kReacquire };
+
+const char *action_name(HoldAction action) {
+    switch (action) {
+        case HoldAction::kAcquire: return "acquire";
+        case HoldAction::kKeep: return "keep";
+        case HoldAction::kReacquire: return "reacquire";
+        default: return "none";
+    }
+}
+
 struct Reference {
     int outcome = kOutNone;
     int peak = 0;
     int corr_limit = 0;
     int f32 = 0;
+    int estimate = 0;
+    int used = 0;
+    HoldAction action = HoldAction::kNone;
+    Hold hold;
     int whole = 0;
     int frac = 0;
     int shift = 0;
@@ -128,8 +154,9 @@ void cordic(int64_t in_i, int64_t in_q, int64_t gain, int64_t *u_out, int64_t *v
 }
 
 Reference reference(const std::vector<Iq> &u, const std::vector<Iq> &y, int corr_min, int gain_ref,
-                    bool gain_latch) {
+                    bool gain_latch, int path, const Hold &hold) {
     Reference ref;
+    ref.hold = hold;
 
     // lag search
     std::vector<uint64_t> cm(kLags);
@@ -179,8 +206,23 @@ Reference reference(const std::vector<Iq> &u, const std::vector<Iq> &y, int corr
         const int64_t mag = std::min<int64_t>(static_cast<int64_t>(q), 16);
         f32 = static_cast<int>((b > a) ? mag : (b < a) ? -mag : 0);
     }
-    const int dl = 32 * peak + f32;
     ref.f32 = f32;
+    ref.estimate = 32 * peak + f32;
+
+    // held delay
+    int dl = ref.estimate;
+    if (!hold.held[path]) {
+        ref.action = HoldAction::kAcquire;
+        ref.hold.held[path] = true;
+        ref.hold.delay[path] = ref.estimate;
+    } else if (std::abs(peak - ((hold.delay[path] + 16) >> 5)) <= 1) {
+        ref.action = HoldAction::kKeep;
+        dl = hold.delay[path];
+    } else {
+        ref.action = HoldAction::kReacquire;
+        ref.hold.delay[path] = ref.estimate;
+    }
+    ref.used = dl;
     ref.whole = dl >> 5;
     ref.frac = dl & 31;
 
@@ -447,11 +489,66 @@ int main(int argc, char **argv) {
     dut->load_mode = 0;
     dut->load_en = 0;
     dut->load_wr = 0;
+    dut->path = 0;
+    dut->mode = 0;
+    dut->quarantine_clear = 0;
     dut->eval();
     for (int i = 0; i < 4; ++i) bench.tick();
     dut->rst_n = 1;
     bench.tick();
     tally.check(!dut->busy && !dut->done, "align.reset", "busy or done after reset");
+
+    // held delay state of the bench, from the rule alone
+    Hold model;
+    int modes[kPaths] = {0, 0, 0, 0};
+
+    auto hold_matches = [&](std::string *detail) {
+        char text[160];
+        for (int p = 0; p < kPaths; ++p) {
+            const bool held = (dut->held >> p) & 1;
+            const int delay = static_cast<int>((dut->held_delays >> (kDelayWidth * p)) &
+                                               ((1u << kDelayWidth) - 1));
+            if (held != model.held[p] || delay != model.delay[p]) {
+                std::snprintf(text, sizeof text, "path %d HELD %d DH %d, expected HELD %d DH %d",
+                              p, held, delay, model.held[p], model.delay[p]);
+                *detail = text;
+                return false;
+            }
+        }
+        return true;
+    };
+    auto check_hold = [&](const std::string &name) {
+        std::string detail;
+        const bool ok = hold_matches(&detail);
+        tally.check(ok, name, detail);
+        return ok;
+    };
+    check_hold("align.hold.reset");
+
+    // flag clears
+    auto quarantine_clear = [&](int path) {
+        dut->quarantine_clear = 1u << path;
+        bench.tick();
+        dut->quarantine_clear = 0;
+        bench.tick();
+        model.held[path] = false;
+    };
+    auto set_mode = [&](int path, int mode) {
+        uint32_t bus = 0;
+        if (mode != modes[path]) model.held[path] = false;
+        modes[path] = mode;
+        for (int p = 0; p < kPaths; ++p) bus |= static_cast<uint32_t>(modes[p]) << (2 * p);
+        dut->mode = bus;
+        bench.tick();
+        bench.tick();
+    };
+    auto engine_reset = [&]() {
+        dut->clear = 1;
+        bench.tick();
+        dut->clear = 0;
+        bench.tick();
+        model = Hold();
+    };
 
     // runs one job, returns false on a time-out
     auto run_job = [&](const Case &c, long *clocks, int abort_at) {
@@ -488,8 +585,11 @@ int main(int argc, char **argv) {
     long longest = 0;
     int index = 0;
     bool stop = false;
-    auto run_case = [&](const Case &c, const std::vector<Iq> &u, const std::vector<Iq> &y) {
-        const Reference ref = reference(u, y, c.corr_min, c.gain_ref, c.gain_latch);
+    auto run_case = [&](const Case &c, const std::vector<Iq> &u, const std::vector<Iq> &y,
+                        int path) {
+        const Reference ref =
+            reference(u, y, c.corr_min, c.gain_ref, c.gain_latch, path, model);
+        dut->path = path;
 
         std::vector<std::vector<uint64_t>> words(4, std::vector<uint64_t>(kWords));
         for (int k = 0; k < kWords; ++k) {
@@ -519,7 +619,7 @@ int main(int argc, char **argv) {
                     "time-out or access while idle");
         if (!finished) {
             stop = true;
-            return;
+            return ref;
         }
         longest = std::max(longest, clocks);
 
@@ -562,23 +662,119 @@ int main(int argc, char **argv) {
             std::snprintf(detail, sizeof detail, "nmse %d expected %d", nmse, ref.nmse);
             tally.check(nmse == ref.nmse, name + ".nmse", detail);
         }
+        model = ref.hold;
+        check_hold(name + ".hold");
         std::printf(
-            "align: %-18s peak %2d f32 %3d delay %2d+%2d/32 s %2d g (%6ld, %6ld) G %5d "
-            "nmse %6.2f dB result %d, %ld clocks\n",
-            c.name.c_str(), ref.peak, ref.f32, ref.whole, ref.frac, ref.shift, static_cast<long>(ref.gain_re),
-            static_cast<long>(ref.gain_im), ref.gain, ref.nmse / 256.0, ref.outcome, clocks);
+            "align: %-24s path %d peak %2d f32 %3d %-9s delay %2d+%2d/32 s %2d g (%6ld, %6ld) "
+            "G %5d nmse %6.2f dB result %d, %ld clocks\n",
+            c.name.c_str(), path, ref.peak, ref.f32, action_name(ref.action), ref.whole, ref.frac,
+            ref.shift, static_cast<long>(ref.gain_re), static_cast<long>(ref.gain_im), ref.gain,
+            ref.nmse / 256.0, ref.outcome, clocks);
 
         tally.check(!context->gotError(), name + ".assertions", "a bound assertion fired");
         if (context->gotError()) stop = true;
         ++index;
+        return ref;
     };
 
     // fixed cases
     for (const Case &c : kCases) {
         std::vector<Iq> u, y;
         make_signals(c, rng, &u, &y);
-        run_case(c, u, y);
+        run_case(c, u, y, index % kPaths);
         if (stop) break;
+    }
+
+    // held delay, directed
+    // old_delay, when given, is a held delay the capture falls inside of, so an
+    // acquisition shows that its flag was cleared
+    auto run_delay = [&](const std::string &name, double delay, int path, HoldAction action,
+                         int old_delay) {
+        Case c = kCases[0];
+        c.name = name;
+        c.delay = delay;
+        std::vector<Iq> u, y;
+        make_signals(c, rng, &u, &y);
+        const Reference ref = run_case(c, u, y, path);
+
+        // the stimulus must give the step the case is named for
+        char detail[160];
+        std::snprintf(detail, sizeof detail, "reference gives %s, peak %d, estimate %d",
+                      action_name(ref.action), ref.peak, ref.estimate);
+        bool exercised = (ref.outcome == kOutNone) && (ref.action == action);
+        if (action == HoldAction::kKeep) exercised = exercised && (ref.estimate != ref.used);
+        if (old_delay >= 0) {
+            exercised = exercised && (std::abs(ref.peak - ((old_delay + 16) >> 5)) <= 1) &&
+                        (ref.estimate != old_delay);
+        }
+        tally.check(exercised, "align." + name + ".stimulus", detail);
+        return ref;
+    };
+    constexpr int kNoWindow = -1;
+
+    if (!stop) {
+        const int path = 2;
+        const int other = 1;
+        quarantine_clear(path);
+        quarantine_clear(other);
+        check_hold("align.hold.start");
+        // peak at a given distance from the held lag
+        auto run_offset = [&](const std::string &name, double delay, HoldAction action,
+                              int offset) {
+            const int held_lag = (model.delay[path] + 16) >> 5;
+            const Reference ref = run_delay(name, delay, path, action, kNoWindow);
+            tally.check(ref.peak - held_lag == offset, "align." + name + ".offset",
+                        "peak " + std::to_string(ref.peak) + " held lag " +
+                            std::to_string(held_lag));
+        };
+        run_delay("hold_acquire", 20.3, path, HoldAction::kAcquire, kNoWindow);
+        run_offset("hold_keep_above", 21.2, HoldAction::kKeep, 1);
+        run_offset("hold_keep_below", 19.4, HoldAction::kKeep, -1);
+        run_offset("hold_reacquire", 24.6, HoldAction::kReacquire, 5);
+        run_offset("hold_keep_after", 25.7, HoldAction::kKeep, 1);
+        run_offset("hold_reacquire_above", 27.1, HoldAction::kReacquire, 2);
+        run_offset("hold_reacquire_below", 24.9, HoldAction::kReacquire, -2);
+        run_delay("hold_other_path", 40.2, other, HoldAction::kAcquire, kNoWindow);
+
+        // QUARANTINE_CLEAR of one path leaves the other held
+        int old_delay = model.delay[path];
+        quarantine_clear(path);
+        check_hold("align.hold.quarantine_clear");
+        run_delay("hold_after_quarantine", 25.4, path, HoldAction::kAcquire, old_delay);
+        run_delay("hold_other_kept", 40.9, other, HoldAction::kKeep, kNoWindow);
+
+        // a change of the effective mode clears, the same mode does not
+        old_delay = model.delay[path];
+        set_mode(path, kModeAdapt);
+        check_hold("align.hold.mode_change");
+        run_delay("hold_after_mode", 24.7, path, HoldAction::kAcquire, old_delay);
+        set_mode(path, kModeAdapt);
+        run_delay("hold_same_mode", 25.3, path, HoldAction::kKeep, kNoWindow);
+        old_delay = model.delay[path];
+        set_mode(path, kModeMonitor);
+        run_delay("hold_after_mode_back", 25.5, path, HoldAction::kAcquire, old_delay);
+        old_delay = model.delay[other];
+        set_mode(other, kModeMonitor);
+        check_hold("align.hold.mode_other");
+        run_delay("hold_after_mode_other", 40.6, other, HoldAction::kAcquire, old_delay);
+
+        // engine reset clears every flag and delay
+        old_delay = model.delay[other];
+        engine_reset();
+        check_hold("align.hold.engine_reset");
+        run_delay("hold_after_reset", 41.1, other, HoldAction::kAcquire, old_delay);
+
+        // so does rst_n
+        run_delay("hold_before_rst", 24.3, path, HoldAction::kAcquire, kNoWindow);
+        run_delay("hold_keep_before_rst", 24.9, path, HoldAction::kKeep, kNoWindow);
+        old_delay = model.delay[path];
+        dut->rst_n = 0;
+        for (int i = 0; i < 4; ++i) bench.tick();
+        dut->rst_n = 1;
+        bench.tick();
+        model = Hold();
+        check_hold("align.hold.rst_n");
+        run_delay("hold_after_rst", 24.6, path, HoldAction::kAcquire, old_delay);
     }
 
     // weak-peak limit met exactly and missed by one
@@ -588,13 +784,14 @@ int main(int argc, char **argv) {
         c.noise = 2000.0 + 3000.0 * trial;
         std::vector<Iq> u, y;
         make_signals(c, rng, &u, &y);
-        const int limit = reference(u, y, 0, c.gain_ref, c.gain_latch).corr_limit;
+        const int path = static_cast<int>(rng() % kPaths);
+        const int limit = reference(u, y, 0, c.gain_ref, c.gain_latch, path, model).corr_limit;
         c.corr_min = limit;
         c.name = "limit_pass_" + std::to_string(trial);
-        run_case(c, u, y);
+        run_case(c, u, y, path);
         c.corr_min = limit + 1;
         c.name = "limit_fail_" + std::to_string(trial);
-        if (!stop) run_case(c, u, y);
+        if (!stop) run_case(c, u, y, path);
     }
 
     // random cases across the lag window
@@ -614,7 +811,7 @@ int main(int argc, char **argv) {
         c.junk = (rng() & 1) != 0;
         std::vector<Iq> u, y;
         make_signals(c, rng, &u, &y);
-        run_case(c, u, y);
+        run_case(c, u, y, static_cast<int>(rng() % kPaths));
     }
 
 
@@ -637,6 +834,8 @@ int main(int argc, char **argv) {
         }
         tally.check(stray == 0, "align.clear", "activity after clear");
         (void)clocks;
+        model = Hold();
+        check_hold("align.clear.hold");
     }
 
     std::printf("align: longest alignment %ld clocks\n", longest);
