@@ -152,7 +152,6 @@ module hld_align_chk (
     logic [        NUM_PATHS-1:0] mode_change;
     logic [          DELAY_W-1:0] path_delay;
     logic                         path_held;
-    logic                         path_cleared;
     logic                         in_window;
     int                           held_lag;
 
@@ -177,11 +176,10 @@ module hld_align_chk (
         assign mode_change[p] = (mode[p*MODE_W+:MODE_W] != mode_last[p*MODE_W+:MODE_W]);
     end
 
-    assign path_delay   = held_delays[path*DELAY_W+:DELAY_W];
-    assign path_held    = held[path];
-    assign path_cleared = clear || quarantine_clear[path] || mode_change[path];
-    assign held_lag     = (int'(path_delay) + 16) / 32;
-    assign in_window    = (int'(peak_lag) - held_lag <= 1) && (held_lag - int'(peak_lag) <= 1);
+    assign path_delay = held_delays[path*DELAY_W+:DELAY_W];
+    assign path_held  = held[path];
+    assign held_lag   = (int'(path_delay) + 16) / 32;
+    assign in_window  = (int'(peak_lag) - held_lag <= 1) && (held_lag - int'(peak_lag) <= 1);
 
     // decision of the last clock
     logic                       decided;
@@ -198,7 +196,7 @@ module hld_align_chk (
             kept     <= 1'b0;
         end else begin
             decided  <= update;
-            acquired <= update && !(path_held && in_window) && !path_cleared;
+            acquired <= update && !(path_held && in_window) && !clear;
             kept     <= update && path_held && in_window && !clear;
         end
         decided_path     <= path;
@@ -206,9 +204,11 @@ module hld_align_chk (
         decided_estimate <= estimate;
     end
 
-    logic [DELAY_W-1:0] decided_now;
+    logic [  DELAY_W-1:0] decided_now;
+    logic [NUM_PATHS-1:0] acquired_path;
 
-    assign decided_now = held_delays[decided_path*DELAY_W+:DELAY_W];
+    assign decided_now   = held_delays[decided_path*DELAY_W+:DELAY_W];
+    assign acquired_path = acquired ? (NUM_PATHS'(1) << decided_path) : '0;
 
     held_delay_used :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -229,18 +229,25 @@ module hld_align_chk (
     assert property (@(posedge clk) disable iff (!rst_n) kept |-> (decided_now == decided_delay))
     else $error("hld_align_chk: held delay changed inside its window");
 
+    // Every clear shows in its own clock, and only a capture sets the flag
+    // again in the clock after it.
     reset_clears_all :
     assert property (@(posedge clk) disable iff (!rst_n)
-        clear_last |-> (held == '0) && (held_delays == '0))
+        clear |-> (held == '0) && (held_delays == '0))
     else $error("hld_align_chk: engine reset left a held delay");
 
     quarantine_clear_clears :
-    assert property (@(posedge clk) disable iff (!rst_n) (held & quarantine_last) == '0)
+    assert property (@(posedge clk) disable iff (!rst_n) (held & quarantine_clear) == '0)
     else $error("hld_align_chk: QUARANTINE_CLEAR left HELD set");
 
     mode_change_clears :
-    assert property (@(posedge clk) disable iff (!rst_n) (held & change_last) == '0)
+    assert property (@(posedge clk) disable iff (!rst_n) (held & mode_change) == '0)
     else $error("hld_align_chk: a mode change left HELD set");
+
+    cleared_stays_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (held & (quarantine_last | change_last) & ~acquired_path) == '0)
+    else $error("hld_align_chk: HELD set again after a clear without a capture");
 
     for (genvar p = 0; p < NUM_PATHS; p++) begin : g_path
         held_set_by_update :
@@ -250,7 +257,8 @@ module hld_align_chk (
 
         delay_set_by_update :
         assert property (@(posedge clk) disable iff (!rst_n)
-            (held_delays[p*DELAY_W+:DELAY_W] != delays_last[p*DELAY_W+:DELAY_W]) && !clear_last
+            (held_delays[p*DELAY_W+:DELAY_W] != delays_last[p*DELAY_W+:DELAY_W]) &&
+                !clear && !clear_last
                 |-> decided && (decided_path == p))
         else $error("hld_align_chk: held delay changed without a capture of the path");
     end

@@ -39,16 +39,28 @@ module hld_eng_align_hold (
     // Held delays and flags
     // ------------------------------------------------------------------------
 
-    reg     [NUM_PATHS*DELAY_W-1:0] delay_reg;
-    reg     [        NUM_PATHS-1:0] held_reg;
-    reg     [ NUM_PATHS*MODE_W-1:0] mode_seen_reg;
+    reg  [NUM_PATHS*DELAY_W-1:0] delay_reg;
+    reg  [        NUM_PATHS-1:0] held_reg;
+    reg  [ NUM_PATHS*MODE_W-1:0] mode_seen_reg;
+    wire [        NUM_PATHS-1:0] flag_clear;
+    wire [        NUM_PATHS-1:0] held_now;
 
-    wire                            acquire = update & ~use_held;
+    wire                         acquire = update & ~use_held;
 
-    integer                         p;
+    genvar path_index;
+    integer p;
 
-    // A clear in the clock of an acquisition wins, so the next capture of
-    // the path acquires again.
+    // A clear shows in the clock of its pulse or mode change, and a capture
+    // deciding in that clock already sees the flag cleared.
+    generate
+        for (path_index = 0; path_index < NUM_PATHS; path_index = path_index + 1) begin : g_clear
+            assign flag_clear[path_index] = quarantine_clear[path_index] |
+                (mode[path_index*MODE_W+:MODE_W] != mode_seen_reg[path_index*MODE_W+:MODE_W]);
+        end
+    endgenerate
+
+    assign held_now = held_reg & ~flag_clear;
+
     always @(posedge clk) begin
         if (!rst_n || clear) begin
             delay_reg     <= {(NUM_PATHS * DELAY_W) {1'b0}};
@@ -56,14 +68,11 @@ module hld_eng_align_hold (
             mode_seen_reg <= {(NUM_PATHS * MODE_W) {1'b0}};
         end else begin
             mode_seen_reg <= mode;
+            held_reg      <= held_now;
             for (p = 0; p < NUM_PATHS; p = p + 1) begin
                 if (acquire && (path == p[`HLD_PATH_SEL_W-1:0])) begin
                     delay_reg[p*DELAY_W+:DELAY_W] <= estimate;
                     held_reg[p]                   <= 1'b1;
-                end
-                if (quarantine_clear[p] ||
-                    (mode[p*MODE_W+:MODE_W] != mode_seen_reg[p*MODE_W+:MODE_W])) begin
-                    held_reg[p] <= 1'b0;
                 end
             end
         end
@@ -92,9 +101,10 @@ module hld_eng_align_hold (
         window_reg <= (lag_offset >= -WINDOW) && (lag_offset <= WINDOW);
     end
 
-    assign use_held   = held_reg[path] & window_reg;
+    // The engine reset shows as the reset values from its first clock
+    assign use_held   = held_now[path] & window_reg;
     assign held_delay = path_delay;
-    assign delays     = delay_reg;
-    assign held       = held_reg;
+    assign delays     = clear ? {(NUM_PATHS * DELAY_W) {1'b0}} : delay_reg;
+    assign held       = clear ? {NUM_PATHS{1'b0}} : held_now;
 
 endmodule

@@ -10,16 +10,16 @@ module hld_align_tb_top (
     input wire clear,
 
     // alignment job
-    input  wire                      start,
-    input  wire                      job_abort,
-    output wire                      busy,
-    output wire                      done,
-    output wire [`HLD_OUTCOME_W-1:0] result,
-    input  wire [              15:0] corr_min,
-    input  wire [              15:0] gain_ref,
-    input  wire                      gain_latch,
-    output wire [              15:0] gain_out,
-    output wire [   `HLD_NMSE_W-1:0] nmse,
+    input  wire                       start,
+    input  wire                       job_abort,
+    output wire                       busy,
+    output wire                       done,
+    output wire [ `HLD_OUTCOME_W-1:0] result,
+    input  wire [`HLD_CORR_MIN_W-1:0] corr_min,
+    input  wire [    `HLD_GAIN_W-1:0] gain_ref,
+    input  wire                       gain_latch,
+    output wire [    `HLD_GAIN_W-1:0] gain_out,
+    output wire [    `HLD_NMSE_W-1:0] nmse,
 
     // held loop delay
     input  wire [            `HLD_PATH_SEL_W-1:0] path,
@@ -29,25 +29,27 @@ module hld_align_tb_top (
     output wire [             `HLD_NUM_PATHS-1:0] held,
 
     // testbench port to the buffers, used while load_mode is 1
-    input  wire                         load_mode,
-    input  wire [                  3:0] load_en,
-    input  wire                         load_wr,
-    input  wire [  `HLD_BUF_ADDR_W-1:0] load_addr,
-    input  wire [4*`HLD_BUF_DATA_W-1:0] load_wdata,
-    output wire [4*`HLD_BUF_DATA_W-1:0] load_rdata,
+    input  wire                                      load_mode,
+    input  wire [                `HLD_BUF_SLOTS-1:0] load_en,
+    input  wire                                      load_wr,
+    input  wire [               `HLD_BUF_ADDR_W-1:0] load_addr,
+    input  wire [`HLD_BUF_SLOTS*`HLD_BUF_DATA_W-1:0] load_wdata,
+    output wire [`HLD_BUF_SLOTS*`HLD_BUF_DATA_W-1:0] load_rdata,
 
-    // alignment accesses, for counting
-    output wire [3:0] access_en
+    // alignment accesses, for counting, and the held delay decision
+    output wire [`HLD_BUF_SLOTS-1:0] access_en,
+    output wire                      decision
 );
 
     localparam ADDR_W = `HLD_BUF_ADDR_W;
     localparam DATA_W = `HLD_BUF_DATA_W;
+    localparam NUM_SLOTS = `HLD_BUF_SLOTS;
 
-    wire [         3:0] buf_en;
-    wire [         3:0] buf_wr;
-    wire [4*ADDR_W-1:0] buf_addr;
-    wire [4*DATA_W-1:0] buf_wdata;
-    wire [4*DATA_W-1:0] buf_rdata;
+    wire [       NUM_SLOTS-1:0] buf_en;
+    wire [       NUM_SLOTS-1:0] buf_wr;
+    wire [NUM_SLOTS*ADDR_W-1:0] buf_addr;
+    wire [NUM_SLOTS*DATA_W-1:0] buf_wdata;
+    wire [NUM_SLOTS*DATA_W-1:0] buf_rdata;
 
     hld_eng_align u_align (
         .clk             (clk),
@@ -77,7 +79,7 @@ module hld_align_tb_top (
 
     genvar slot;
     generate
-        for (slot = 0; slot < 4; slot = slot + 1) begin : g_slot
+        for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin : g_slot
             wire ram_en = load_mode ? load_en[slot] : buf_en[slot];
             wire ram_wr = load_mode ? load_wr : buf_wr[slot];
             wire [ADDR_W-1:0] ram_addr = load_mode ? load_addr : buf_addr[slot*ADDR_W+:ADDR_W];
@@ -100,5 +102,6 @@ module hld_align_tb_top (
 
     assign load_rdata = buf_rdata;
     assign access_en  = buf_en;
+    assign decision   = u_align.hold_update;
 
 endmodule

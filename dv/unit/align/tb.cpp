@@ -364,7 +364,9 @@ class Bench {
 
     Vhld_align_tb_top *dut() { return dut_.get(); }
 
+    // inputs settle before the edge, so the checker samples them as driven
     void tick() {
+        dut_->eval();
         dut_->clk = 1;
         dut_->eval();
         dut_->clk = 0;
@@ -526,12 +528,15 @@ int main(int argc, char **argv) {
     check_hold("align.hold.reset");
 
     // flag clears
+    // flag clears, each seen in its own clock
     auto quarantine_clear = [&](int path) {
         dut->quarantine_clear = 1u << path;
+        dut->eval();
+        model.held[path] = false;
+        check_hold("align.hold.quarantine_clear_clock");
         bench.tick();
         dut->quarantine_clear = 0;
         bench.tick();
-        model.held[path] = false;
     };
     auto set_mode = [&](int path, int mode) {
         uint32_t bus = 0;
@@ -539,16 +544,24 @@ int main(int argc, char **argv) {
         modes[path] = mode;
         for (int p = 0; p < kPaths; ++p) bus |= static_cast<uint32_t>(modes[p]) << (2 * p);
         dut->mode = bus;
+        dut->eval();
+        check_hold("align.hold.mode_change_clock");
         bench.tick();
         bench.tick();
     };
     auto engine_reset = [&]() {
         dut->clear = 1;
+        dut->eval();
+        model = Hold();
+        check_hold("align.hold.engine_reset_clock");
         bench.tick();
         dut->clear = 0;
         bench.tick();
-        model = Hold();
     };
+
+    // QUARANTINE_CLEAR of this path in the clock of the held delay decision
+    int clear_at_decision = -1;
+    int decision_clears = 0;
 
     // runs one job, returns false on a time-out
     auto run_job = [&](const Case &c, long *clocks, int abort_at) {
@@ -560,7 +573,14 @@ int main(int argc, char **argv) {
         dut->start = 0;
         long count = 1;
         long accesses_idle = 0;
+        decision_clears = 0;
         while (!dut->done) {
+            const bool pulse = (clear_at_decision >= 0) && dut->decision;
+            if (pulse) {
+                dut->quarantine_clear = 1u << clear_at_decision;
+                dut->eval();
+                ++decision_clears;
+            }
             if (abort_at >= 0 && count == abort_at) {
                 dut->job_abort = 1;
                 bench.tick();
@@ -575,6 +595,7 @@ int main(int argc, char **argv) {
             }
             if (!dut->busy) ++accesses_idle;
             bench.tick();
+            dut->quarantine_clear = 0;
             ++count;
             if (count > kWatchdog) return false;
         }
@@ -757,6 +778,15 @@ int main(int argc, char **argv) {
         set_mode(other, kModeMonitor);
         check_hold("align.hold.mode_other");
         run_delay("hold_after_mode_other", 40.6, other, HoldAction::kAcquire, old_delay);
+
+        // a clear in the clock of the decision is seen by that capture
+        old_delay = model.delay[path];
+        model.held[path] = false;
+        clear_at_decision = path;
+        run_delay("hold_clear_at_decision", 25.8, path, HoldAction::kAcquire, old_delay);
+        clear_at_decision = -1;
+        tally.check(decision_clears == 1, "align.hold_clear_at_decision.pulse",
+                    std::to_string(decision_clears) + " clears at the decision");
 
         // engine reset clears every flag and delay
         old_delay = model.delay[other];
