@@ -2,11 +2,13 @@
 // hld_ram_1r1w.v : one-read one-write RAM wrapper
 // ============================================================================
 
+`include "hld_defs.vh"
+
 // Read data appears two clocks after a read enable: one in the array, one in
 // the output register. The output register holds when rd_en is low.
 module hld_ram_1r1w #(
-    parameter ADDR_W = 7,
-    parameter DATA_W = 36
+    parameter ADDR_W = `HLD_REGFILE_ADDR_W,
+    parameter DATA_W = `HLD_LUT_ENTRY_W
 ) (
     input  wire              clk,
     input  wire              wr_en,
@@ -36,8 +38,8 @@ module hld_ram_1r1w #(
     // ------------------------------------------------------------------------
     // ASAP7 register file macro
     // ------------------------------------------------------------------------
-    localparam MACRO_ADDR_W = 7;
-    localparam MACRO_DATA_W = 64;
+    localparam MACRO_ADDR_W = `HLD_REGFILE_ADDR_W;
+    localparam MACRO_DATA_W = `HLD_REGFILE_DATA_W;
 
     generate
         if (ADDR_W <= MACRO_ADDR_W && DATA_W <= MACRO_DATA_W) begin : g_macro

@@ -2,11 +2,13 @@
 // hld_ram_sp.v : single-port RAM wrapper
 // ============================================================================
 
+`include "hld_defs.vh"
+
 // Read data appears two clocks after an access: one in the array, one in the
 // output register. Write and read share the port.
 module hld_ram_sp #(
-    parameter ADDR_W = 11,
-    parameter DATA_W = 39
+    parameter ADDR_W = `HLD_RAM_ADDR_W,
+    parameter DATA_W = `HLD_RAM_WORD_W
 ) (
     input  wire              clk,
     input  wire              en,
@@ -33,8 +35,8 @@ module hld_ram_sp #(
     // ------------------------------------------------------------------------
     // ASAP7 SRAM macro
     // ------------------------------------------------------------------------
-    localparam MACRO_ADDR_W = 11;
-    localparam MACRO_DATA_W = 39;
+    localparam MACRO_ADDR_W = `HLD_RAM_ADDR_W;
+    localparam MACRO_DATA_W = `HLD_RAM_WORD_W;
 
     generate
         if (ADDR_W == MACRO_ADDR_W && DATA_W <= MACRO_DATA_W) begin : g_macro

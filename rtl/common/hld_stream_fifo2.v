@@ -19,7 +19,8 @@ module hld_stream_fifo2 #(
     output wire [WIDTH-1:0] m_tdata
 );
 
-    localparam COUNT_W = 2;
+    localparam DEPTH = 2;
+    localparam COUNT_W = $clog2(DEPTH + 1);
     localparam [COUNT_W-1:0] COUNT_EMPTY = 2'd0;
     localparam [COUNT_W-1:0] COUNT_ONE = 2'd1;
     localparam [COUNT_W-1:0] COUNT_FULL = 2'd2;

@@ -20,11 +20,11 @@ module hld_eng_align (
     output wire [`HLD_OUTCOME_W-1:0] result,
 
     // configuration and gain reference
-    input  wire [           15:0] corr_min,
-    input  wire [           15:0] gain_ref,
-    input  wire                   gain_latch,
-    output wire [           15:0] gain_out,
-    output wire [`HLD_NMSE_W-1:0] nmse,
+    input  wire [`HLD_CORR_MIN_W-1:0] corr_min,
+    input  wire [    `HLD_GAIN_W-1:0] gain_ref,
+    input  wire                       gain_latch,
+    output wire [    `HLD_GAIN_W-1:0] gain_out,
+    output wire [    `HLD_NMSE_W-1:0] nmse,
 
     // held loop delay of each path
     input  wire [            `HLD_PATH_SEL_W-1:0] path,
@@ -34,11 +34,11 @@ module hld_eng_align (
     output wire [             `HLD_NUM_PATHS-1:0] held,
 
     // capture buffers, lane 0 and 1 of the transmit and observed windows
-    output wire [                  3:0] buf_en,
-    output wire [                  3:0] buf_wr,
-    output wire [4*`HLD_BUF_ADDR_W-1:0] buf_addr,
-    output wire [4*`HLD_BUF_DATA_W-1:0] buf_wdata,
-    input  wire [4*`HLD_BUF_DATA_W-1:0] buf_rdata
+    output wire [                `HLD_BUF_SLOTS-1:0] buf_en,
+    output wire [                `HLD_BUF_SLOTS-1:0] buf_wr,
+    output wire [`HLD_BUF_SLOTS*`HLD_BUF_ADDR_W-1:0] buf_addr,
+    output wire [`HLD_BUF_SLOTS*`HLD_BUF_DATA_W-1:0] buf_wdata,
+    input  wire [`HLD_BUF_SLOTS*`HLD_BUF_DATA_W-1:0] buf_rdata
 );
 
     // ------------------------------------------------------------------------
@@ -48,6 +48,10 @@ module hld_eng_align (
     localparam ADDR_W = `HLD_BUF_ADDR_W;
     localparam DATA_W = `HLD_BUF_DATA_W;
     localparam IQ_W = `HLD_IQ_W;
+    localparam NUM_SLOTS = `HLD_BUF_SLOTS;
+    localparam CORR_MIN_W = `HLD_CORR_MIN_W;
+    localparam GAIN_REF_W = `HLD_GAIN_W;
+    localparam FRAC_W = `HLD_FRAC_W;
     localparam INDEX_W = ADDR_W + 1;
     localparam STEP_W = 12;
     localparam LAG_W = `HLD_LAG_W;
@@ -64,7 +68,7 @@ module hld_eng_align (
     localparam GAIN_W = 18;
     localparam LOG_W = 14;
     localparam NMSE_W = `HLD_NMSE_W;
-    localparam MUL_A_W = 32;
+    localparam MUL_A_W = 2 * CORR_MIN_W;
     localparam MUL_B_W = 52;
     localparam MUL_P_W = MUL_A_W + MUL_B_W;
     localparam CURVE_W = CM_W + 1;
@@ -77,7 +81,16 @@ module hld_eng_align (
     localparam NMSE_PROD_W = LOG_W + 11;
 
     localparam NUM_GROUP_LAGS = 16;
-    localparam [GROUP_W-1:0] LAST_GROUP = 3'd4;
+    localparam GROUP_SHIFT = 4;
+    localparam CM_SHIFT = 32;
+    localparam SLOPE_SHIFT = 6;
+    localparam integer LAST_GROUP_INDEX = (`HLD_CORR_LAGS - 1) / NUM_GROUP_LAGS;
+    localparam [GROUP_W-1:0] LAST_GROUP = LAST_GROUP_INDEX[GROUP_W-1:0];
+    localparam [GROUP_W-1:0] TX_ENERGY_GROUP = 0;
+    localparam integer OBS_ENERGY_INDEX = 32 / NUM_GROUP_LAGS;
+    localparam [GROUP_W-1:0] OBS_ENERGY_GROUP = OBS_ENERGY_INDEX[GROUP_W-1:0];
+    localparam integer LAST_LAG_INDEX = NUM_GROUP_LAGS - 1;
+    localparam [GROUP_SHIFT-1:0] LAST_GROUP_LAG = LAST_LAG_INDEX[GROUP_SHIFT-1:0];
     localparam [LAG_W-1:0] MAX_LAG = `HLD_CORR_LAGS - 1;
     localparam [LAG_W-1:0] MIN_PEAK = 7'd4;
     localparam [LAG_W-1:0] MAX_PEAK = 7'd60;
@@ -88,7 +101,8 @@ module hld_eng_align (
     localparam [STEP_W-1:0] ALIGN_LEN = `HLD_ALIGN_LEN;
     localparam [STEP_W-1:0] FILTER_BACK = 3;
     localparam [QUOTIENT_W-1:0] FRAC_LIMIT = 5'd16;
-    localparam [9:0] DB_PER_OCTAVE = 10'd771;
+    localparam DB_W = 10;
+    localparam [DB_W-1:0] DB_PER_OCTAVE = 771;
     localparam signed [NMSE_PROD_W-9:0] NMSE_MAX = 32767;
     localparam signed [NMSE_PROD_W-9:0] NMSE_MIN = -32768;
 
@@ -137,8 +151,8 @@ module hld_eng_align (
     reg done_next;
     reg [`HLD_OUTCOME_W-1:0] result_reg;
     reg [`HLD_OUTCOME_W-1:0] result_next;
-    reg [15:0] gain_out_reg;
-    reg [15:0] gain_out_next;
+    reg [GAIN_REF_W-1:0] gain_out_reg;
+    reg [GAIN_REF_W-1:0] gain_out_next;
     reg [NMSE_W-1:0] nmse_reg;
     reg [NMSE_W-1:0] nmse_next;
 
@@ -153,13 +167,13 @@ module hld_eng_align (
     reg log_u_ready_reg;
     reg log_u_ready_next;
 
-    reg [15:0] corr_min_reg;
-    reg [15:0] corr_min_next;
-    reg [15:0] gain_ref_reg;
-    reg [15:0] gain_ref_next;
+    reg [CORR_MIN_W-1:0] corr_min_reg;
+    reg [CORR_MIN_W-1:0] corr_min_next;
+    reg [GAIN_REF_W-1:0] gain_ref_reg;
+    reg [GAIN_REF_W-1:0] gain_ref_next;
     reg gain_latch_reg;
     reg gain_latch_next;
-    reg [31:0] corr_square_reg;
+    reg [2*CORR_MIN_W-1:0] corr_square_reg;
 
     reg [CURVE_W-1:0] half_den_reg;
     reg [CURVE_W-1:0] half_den_next;
@@ -169,8 +183,8 @@ module hld_eng_align (
     reg slope_neg_next;
     reg [LAG_W-2:0] whole_reg;
     reg [LAG_W-2:0] whole_next;
-    reg [4:0] frac_reg;
-    reg [4:0] frac_next;
+    reg [FRAC_W-1:0] frac_reg;
+    reg [FRAC_W-1:0] frac_next;
     reg [PATH_W-1:0] path_reg;
     reg [PATH_W-1:0] path_next;
     reg hold_update;
@@ -217,7 +231,7 @@ module hld_eng_align (
     wire gain_done;
     wire signed [GAIN_W-1:0] gain_re;
     wire signed [GAIN_W-1:0] gain_im;
-    wire [15:0] gain_used;
+    wire [GAIN_REF_W-1:0] gain_used;
     wire log_e_done;
     wire log_u_done;
     wire [LOG_W-1:0] log_e;
@@ -235,7 +249,7 @@ module hld_eng_align (
     // Lag group g pairs u(n) with y(n + 16g .. n + 16g + 15), so the observed
     // stream runs 15 samples ahead of the transmit stream. The filter pass
     // runs the observed stream Li - 3 + 7 samples ahead.
-    wire [LAG_W-1:0] group_lag = {group_reg, 4'b0000};
+    wire [LAG_W-1:0] group_lag = {group_reg, {GROUP_SHIFT{1'b0}}};
     wire [STEP_W-1:0] lag_obs_index = {{(STEP_W - LAG_W) {1'b0}}, group_lag} + step_reg;
     wire [STEP_W-1:0] lag_tx_index = step_reg - LAG_PRIME;
     wire [STEP_W-1:0] pass_obs_index = ({{(STEP_W - LAG_W + 1) {1'b0}}, whole_reg} - FILTER_BACK) +
@@ -279,10 +293,12 @@ module hld_eng_align (
             tag_tx_lane_reg <= {tag_tx_lane_reg[TAG_DEPTH-1:0], tx_index[0]};
             tag_pair_reg <= {tag_pair_reg[TAG_DEPTH-1:0], read_request & tx_valid};
             tag_tx_energy_reg <= {
-                tag_tx_energy_reg[TAG_DEPTH-1:0], lag_request & tx_valid & (group_reg == 3'd0)
+                tag_tx_energy_reg[TAG_DEPTH-1:0],
+                lag_request & tx_valid & (group_reg == TX_ENERGY_GROUP)
             };
             tag_obs_energy_reg <= {
-                tag_obs_energy_reg[TAG_DEPTH-1:0], lag_request & tx_valid & (group_reg == 3'd2)
+                tag_obs_energy_reg[TAG_DEPTH-1:0],
+                lag_request & tx_valid & (group_reg == OBS_ENERGY_GROUP)
             };
         end
     end
@@ -291,11 +307,11 @@ module hld_eng_align (
     // Read data
     // ------------------------------------------------------------------------
 
-    reg     [IQ_W-1:0] rdata_reg[0:3];
+    reg     [IQ_W-1:0] rdata_reg[0:NUM_SLOTS-1];
 
     integer            slot;
     always @(posedge clk) begin
-        for (slot = 0; slot < 4; slot = slot + 1) begin
+        for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
             rdata_reg[slot] <= buf_rdata[slot*DATA_W+:IQ_W];
         end
     end
@@ -342,7 +358,7 @@ module hld_eng_align (
         .rst_n    (rst_n),
         .clear    (unit_clear),
         .lag_valid(unload_valid),
-        .lag      (group_lag + {3'b000, step_reg[3:0]}),
+        .lag      (group_lag + {{GROUP_W{1'b0}}, step_reg[GROUP_SHIFT-1:0]}),
         .lag_re   (lag_re),
         .lag_im   (lag_im),
         .peak_lag (peak_lag),
@@ -367,7 +383,7 @@ module hld_eng_align (
     wire [        EU_W-1:0] eu = tx_energy_full[LAG_ENERGY_W-1:ENERGY_DROP];
     wire [        EU_W-1:0] ey = obs_energy_full[LAG_ENERGY_W-1:ENERGY_DROP];
 
-    wire                    peak_weak = ({peak_cm, 32'h0000_0000} < mul_product);
+    wire                    peak_weak = ({peak_cm, {CM_SHIFT{1'b0}}} < mul_product);
 
     hld_eng_align_mul #(
         .A_W(MUL_A_W),
@@ -386,7 +402,7 @@ module hld_eng_align (
         .product(mul_product)
     );
 
-    wire [DIVIDEND_W-1:0] frac_dividend = {slope_mag_reg[CM_W-1:0], 6'b000000} +
+    wire [DIVIDEND_W-1:0] frac_dividend = {slope_mag_reg[CM_W-1:0], {SLOPE_SHIFT{1'b0}}} +
         {{(DIVIDEND_W - CURVE_W - 1) {1'b0}}, half_den_reg, 1'b0};
     wire [DIVISOR_W-1:0] frac_divisor = {half_den_reg, 2'b00};
 
@@ -409,7 +425,7 @@ module hld_eng_align (
     );
 
     wire [QUOTIENT_W-1:0] frac_mag = (div_quotient > FRAC_LIMIT) ? FRAC_LIMIT : div_quotient;
-    wire [DELAY_W-1:0] delay_base = {peak_lag[LAG_W-2:0], 5'b00000};
+    wire [DELAY_W-1:0] delay_base = {peak_lag[LAG_W-2:0], {FRAC_W{1'b0}}};
     wire [DELAY_W-1:0] delay_step = {{(DELAY_W - QUOTIENT_W) {1'b0}}, frac_mag};
     wire [DELAY_W-1:0] delay = (half_den_reg == {CURVE_W{1'b0}}) ? delay_base :
         slope_neg_reg ? delay_base - delay_step : delay_base + delay_step;
@@ -647,10 +663,10 @@ module hld_eng_align (
             end
 
             ST_UNLOAD: begin
-                unload       = 1'b1;
-                unload_valid = (group_lag + {3'b000, step_reg[3:0]}) <= MAX_LAG;
-                step_next    = step_reg + 1'b1;
-                if (step_reg[3:0] == 4'd15) begin
+                unload = 1'b1;
+                unload_valid = (group_lag + {{GROUP_W{1'b0}}, step_reg[GROUP_SHIFT-1:0]}) <= MAX_LAG;
+                step_next = step_reg + 1'b1;
+                if (step_reg[GROUP_SHIFT-1:0] == LAST_GROUP_LAG) begin
                     step_next = {STEP_W{1'b0}};
                     if (group_reg == LAST_GROUP) begin
                         wait_next  = PEAK_DRAIN;
@@ -722,8 +738,8 @@ module hld_eng_align (
             ST_FRAC_DIV: begin
                 if (div_done || half_den_reg == {CURVE_W{1'b0}}) begin
                     hold_update = ~job_abort;
-                    whole_next  = delay_used[DELAY_W-1:5];
-                    frac_next   = delay_used[4:0];
+                    whole_next  = delay_used[DELAY_W-1:FRAC_W];
+                    frac_next   = delay_used[FRAC_W-1:0];
                     state_next  = ST_DELAY;
                 end
             end
@@ -840,21 +856,21 @@ module hld_eng_align (
     // Buffer requests
     // ------------------------------------------------------------------------
 
-    reg  [       3:0] buf_en_reg;
-    reg  [       3:0] buf_wr_reg;
-    reg  [ADDR_W-1:0] buf_addr_reg                                                 [0:3];
-    reg  [DATA_W-1:0] write_data_reg;
+    reg [NUM_SLOTS-1:0] buf_en_reg;
+    reg [NUM_SLOTS-1:0] buf_wr_reg;
+    reg [ADDR_W-1:0] buf_addr_reg[0:NUM_SLOTS-1];
+    reg [DATA_W-1:0] write_data_reg;
 
-    wire              issue_read = read_request & ~job_abort & ~clear;
-    wire              issue_write = error_pass & write_valid & ~job_abort & ~clear;
+    wire issue_read = read_request & ~job_abort & ~clear;
+    wire issue_write = error_pass & write_valid & ~job_abort & ~clear;
     wire [ADDR_W-1:0] obs_word = obs_index[INDEX_W-1:1];
     wire [ADDR_W-1:0] tx_word = tx_index[INDEX_W-1:1];
     wire [ADDR_W-1:0] write_word = written_reg[INDEX_W-1:1];
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            buf_en_reg <= 4'b0000;
-            buf_wr_reg <= 4'b0000;
+            buf_en_reg <= {NUM_SLOTS{1'b0}};
+            buf_wr_reg <= {NUM_SLOTS{1'b0}};
         end else begin
             buf_en_reg[SLOT_TX0]  <= issue_read & tx_valid & ~tx_index[0];
             buf_en_reg[SLOT_TX1]  <= issue_read & tx_valid & tx_index[0];
@@ -895,7 +911,7 @@ module hld_eng_align (
             busy_reg        <= 1'b0;
             done_reg        <= 1'b0;
             result_reg      <= `HLD_OUT_NONE;
-            gain_out_reg    <= 16'd0;
+            gain_out_reg    <= {GAIN_REF_W{1'b0}};
             nmse_reg        <= {NMSE_W{1'b0}};
             step_reg        <= {STEP_W{1'b0}};
             group_reg       <= {GROUP_W{1'b0}};

@@ -46,6 +46,7 @@ module hld_eng_align_error #(
     localparam GPROD_W = GAIN_W + SAMPLE_W;
     localparam GSUM_W = GPROD_W + 1;
     localparam ROUND_SHIFT = 15;
+    localparam ERROR_LAT = 3;
     localparam signed [GSUM_W-1:0] ROUND_HALF = 1 <<< (ROUND_SHIFT - 1);
     localparam SHIFTED_W = GSUM_W - ROUND_SHIFT;
     localparam ESQ_W = 2 * ERROR_W - 1;
@@ -137,7 +138,7 @@ module hld_eng_align_error #(
     // Error
     // ------------------------------------------------------------------------
 
-    reg        [          2:0] error_stage_reg;
+    reg        [ERROR_LAT-1:0] error_stage_reg;
     reg signed [  GPROD_W-1:0] g_ii_reg;
     reg signed [  GPROD_W-1:0] g_qq_reg;
     reg signed [  GPROD_W-1:0] g_iq_reg;
@@ -157,9 +158,9 @@ module hld_eng_align_error #(
 
     always @(posedge clk) begin
         if (!rst_n || clear || restart) begin
-            error_stage_reg <= 3'b000;
+            error_stage_reg <= {ERROR_LAT{1'b0}};
         end else begin
-            error_stage_reg <= {error_stage_reg[1:0], in_valid & error_pass};
+            error_stage_reg <= {error_stage_reg[ERROR_LAT-2:0], in_valid & error_pass};
         end
     end
 
@@ -223,7 +224,7 @@ module hld_eng_align_error #(
         if (!rst_n || clear || restart) begin
             error_square_reg <= 1'b0;
         end else begin
-            error_square_reg <= error_stage_reg[2];
+            error_square_reg <= error_stage_reg[ERROR_LAT-1];
         end
     end
 
@@ -240,7 +241,7 @@ module hld_eng_align_error #(
     assign corr_im        = corr_im_reg;
     assign aligned_energy = aligned_energy_reg;
     assign tx_energy      = tx_energy_reg;
-    assign error_valid    = error_stage_reg[2];
+    assign error_valid    = error_stage_reg[ERROR_LAT-1];
     assign error_value    = {error_q_reg, error_i_reg};
     assign error_energy   = error_energy_reg;
 

@@ -10,7 +10,7 @@ module hld_eng_align_filter (
     input wire clear,
 
     // fraction in 1/32 sample, held for a whole pass
-    input wire [4:0] frac,
+    input wire [`HLD_FRAC_W-1:0] frac,
 
     // one observed sample per shift; the transmit sample rides along
     input wire                 shift,
@@ -26,6 +26,7 @@ module hld_eng_align_filter (
 
     localparam SAMPLE_W = `HLD_SAMPLE_W;
     localparam NUM_TAPS = 8;
+    localparam FILTER_LAT = 4;
     localparam COEF_W = 17;
     localparam PROD_W = COEF_W + SAMPLE_W;
     localparam SUM_W = PROD_W + 3;
@@ -54,11 +55,11 @@ module hld_eng_align_filter (
     // Sample window
     // ------------------------------------------------------------------------
 
-    reg     [`HLD_IQ_W-1:0] window_reg[0:NUM_TAPS-1];
-    reg     [`HLD_IQ_W-1:0] tx_reg    [         0:3];
-    reg     [          3:0] valid_reg;
+    reg     [ `HLD_IQ_W-1:0] window_reg[  0:NUM_TAPS-1];
+    reg     [ `HLD_IQ_W-1:0] tx_reg    [0:FILTER_LAT-1];
+    reg     [FILTER_LAT-1:0] valid_reg;
 
-    integer                 index;
+    integer                  index;
     always @(posedge clk) begin
         if (shift) begin
             for (index = 0; index < NUM_TAPS - 1; index = index + 1) begin
@@ -67,16 +68,16 @@ module hld_eng_align_filter (
             window_reg[NUM_TAPS-1] <= obs_sample;
         end
         tx_reg[0] <= tx_sample;
-        for (index = 1; index < 4; index = index + 1) begin
+        for (index = 1; index < FILTER_LAT; index = index + 1) begin
             tx_reg[index] <= tx_reg[index-1];
         end
     end
 
     always @(posedge clk) begin
         if (!rst_n || clear) begin
-            valid_reg <= 4'b0000;
+            valid_reg <= {FILTER_LAT{1'b0}};
         end else begin
-            valid_reg <= {valid_reg[2:0], shift & tap_valid};
+            valid_reg <= {valid_reg[FILTER_LAT-2:0], shift & tap_valid};
         end
     end
 
@@ -181,8 +182,8 @@ module hld_eng_align_filter (
         };
     end
 
-    assign out_valid   = valid_reg[3];
+    assign out_valid   = valid_reg[FILTER_LAT-1];
     assign out_aligned = aligned_reg;
-    assign out_tx      = tx_reg[3];
+    assign out_tx      = tx_reg[FILTER_LAT-1];
 
 endmodule

@@ -2,6 +2,8 @@
 // hld_eng_align_gain.v : loop gain from the gain correlation
 // ============================================================================
 
+`include "hld_defs.vh"
+
 module hld_eng_align_gain #(
     parameter CORR_W   = 44,
     parameter ENERGY_W = 43,
@@ -11,17 +13,17 @@ module hld_eng_align_gain #(
     input wire rst_n,
     input wire clear,
 
-    input wire                       start,
-    input wire signed [  CORR_W-1:0] corr_re,
-    input wire signed [  CORR_W-1:0] corr_im,
-    input wire        [ENERGY_W-1:0] aligned_energy,
-    input wire        [        15:0] gain_ref,
-    input wire                       gain_latch,
+    input wire                          start,
+    input wire signed [     CORR_W-1:0] corr_re,
+    input wire signed [     CORR_W-1:0] corr_im,
+    input wire        [   ENERGY_W-1:0] aligned_energy,
+    input wire        [`HLD_GAIN_W-1:0] gain_ref,
+    input wire                          gain_latch,
 
-    output wire                     done,
-    output wire signed [GAIN_W-1:0] gain_re,
-    output wire signed [GAIN_W-1:0] gain_im,
-    output wire        [      15:0] gain_used
+    output wire                          done,
+    output wire signed [     GAIN_W-1:0] gain_re,
+    output wire signed [     GAIN_W-1:0] gain_im,
+    output wire        [`HLD_GAIN_W-1:0] gain_used
 );
 
     localparam FIT_W = 18;
@@ -30,13 +32,19 @@ module hld_eng_align_gain #(
     localparam UV_W = 20;
     localparam ITER_W = 4;
     localparam XM_W = 19;
-    localparam KINV = 39797;
-    localparam MUL_A_W = 16;
+    localparam GAIN_REF_W = `HLD_GAIN_W;
+    localparam KINV_W = 16;
+    localparam [KINV_W-1:0] KINV = `HLD_CORDIC_KINV;
+    localparam SEED_W = GAIN_REF_W + KINV_W;
+    localparam SEED_SHIFT = 16;
+    localparam SEED_U_W = SEED_W - SEED_SHIFT;
+    localparam [SEED_W-1:0] SEED_HALF = 1 << (SEED_SHIFT - 1);
+    localparam MUL_A_W = GAIN_REF_W;
     localparam MUL_B_W = XM_W;
     localparam PRODUCT_W = MUL_A_W + MUL_B_W;
     localparam DIVIDEND_W = 61;
     localparam DIVISOR_W = ENERGY_W + 1;
-    localparam QUOTIENT_W = 16;
+    localparam QUOTIENT_W = GAIN_REF_W;
 
     localparam STATE_W = 3;
     localparam [STATE_W-1:0] ST_IDLE = 3'd0;
@@ -78,9 +86,9 @@ module hld_eng_align_gain #(
     reg signed [UV_W-1:0] v_next;
     reg negate_reg;
     reg negate_next;
-    reg [15:0] gain_used_reg;
-    reg [15:0] gain_used_next;
-    reg [31:0] seed_product_reg;
+    reg [GAIN_REF_W-1:0] gain_used_reg;
+    reg [GAIN_REF_W-1:0] gain_used_next;
+    reg [SEED_W-1:0] seed_product_reg;
     reg signed [GAIN_W-1:0] gain_re_reg;
     reg signed [GAIN_W-1:0] gain_re_next;
     reg signed [GAIN_W-1:0] gain_im_reg;
@@ -115,12 +123,12 @@ module hld_eng_align_gain #(
     // Seed of U, (G * 39797 + 2^15) >> 16
     // ------------------------------------------------------------------------
 
-    wire [15:0] kinv = KINV;
+    wire [KINV_W-1:0] kinv = KINV;
     // the low half is rounded away
     // verilator lint_off UNUSEDSIGNAL
-    wire [31:0] seed_rounded = seed_product_reg + 32'h0000_8000;
+    wire [SEED_W-1:0] seed_rounded = seed_product_reg + SEED_HALF;
     // verilator lint_on UNUSEDSIGNAL
-    wire [15:0] seed_u = seed_rounded[31:16];
+    wire [SEED_U_W-1:0] seed_u = seed_rounded[SEED_W-1:SEED_SHIFT];
 
     always @(posedge clk) begin
         seed_product_reg <= gain_used_reg * kinv;
@@ -236,7 +244,7 @@ module hld_eng_align_gain #(
                 if (!seed_wait_reg) begin
                     x_next      = start_negative ? -start_x : start_x;
                     y_next      = start_negative ? -start_y : start_y;
-                    u_next      = {{(UV_W - 16) {1'b0}}, seed_u};
+                    u_next      = {{(UV_W - SEED_U_W) {1'b0}}, seed_u};
                     v_next      = {UV_W{1'b0}};
                     negate_next = start_negative;
                     iter_next   = {ITER_W{1'b0}};
@@ -311,7 +319,7 @@ module hld_eng_align_gain #(
             seed_wait_reg <= 1'b0;
             iter_reg      <= {ITER_W{1'b0}};
             shift_reg     <= {SHIFT_W{1'b0}};
-            gain_used_reg <= 16'd0;
+            gain_used_reg <= {GAIN_REF_W{1'b0}};
         end else begin
             state_reg     <= state_next;
             done_reg      <= done_next;

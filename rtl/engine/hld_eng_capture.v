@@ -25,11 +25,11 @@ module hld_eng_capture (
     output wire [ `HLD_NUM_PATHS-1:0] holding,
 
     // configuration
-    input wire [11:0] settle,
-    input wire [11:0] obs_offset,
-    input wire [15:0] tx_power_min,
-    input wire [15:0] obs_power_min,
-    input wire [ 9:0] sat_limit,
+    input wire [    `HLD_SETTLE_W-1:0] settle,
+    input wire [`HLD_OBS_OFFSET_W-1:0] obs_offset,
+    input wire [ `HLD_POWER_MIN_W-1:0] tx_power_min,
+    input wire [ `HLD_POWER_MIN_W-1:0] obs_power_min,
+    input wire [ `HLD_SAT_LIMIT_W-1:0] sat_limit,
 
     // transmit taps and swap state of every path
     input wire [             `HLD_NUM_PATHS-1:0] tap_adv,
@@ -44,11 +44,11 @@ module hld_eng_capture (
     output wire [`HLD_PATH_SEL_W-1:0] obs_path_sel,
 
     // capture buffers, lane 0 and 1 of the transmit and observed windows
-    output wire [                  3:0] buf_en,
-    output wire [                  3:0] buf_wr,
-    output wire [4*`HLD_BUF_ADDR_W-1:0] buf_addr,
-    output wire [4*`HLD_BUF_DATA_W-1:0] buf_wdata,
-    input  wire [4*`HLD_BUF_DATA_W-1:0] buf_rdata
+    output wire [                `HLD_BUF_SLOTS-1:0] buf_en,
+    output wire [                `HLD_BUF_SLOTS-1:0] buf_wr,
+    output wire [`HLD_BUF_SLOTS*`HLD_BUF_ADDR_W-1:0] buf_addr,
+    output wire [`HLD_BUF_SLOTS*`HLD_BUF_DATA_W-1:0] buf_wdata,
+    input  wire [`HLD_BUF_SLOTS*`HLD_BUF_DATA_W-1:0] buf_rdata
 );
 
     // ------------------------------------------------------------------------
@@ -62,9 +62,12 @@ module hld_eng_capture (
     localparam OUTCOME_W = `HLD_OUTCOME_W;
     localparam ADDR_W = `HLD_BUF_ADDR_W;
     localparam DATA_W = `HLD_BUF_DATA_W;
-    localparam NUM_SLOTS = 4;
-    localparam COUNT_W = 12;
-    localparam SEG_ADDR_W = 8;
+    localparam NUM_SLOTS = `HLD_BUF_SLOTS;
+    localparam COUNT_W = `HLD_SETTLE_W;
+    localparam POWER_MIN_W = `HLD_POWER_MIN_W;
+    localparam SAT_LIMIT_W = `HLD_SAT_LIMIT_W;
+    localparam STATE_W = 2;
+    localparam SEG_ADDR_W = $clog2(`HLD_SEGMENT_SAMPLES / 2);
     localparam CHECK_LAT = 5;
 
     localparam [ADDR_W-1:0] LAST_BEAT = {ADDR_W{1'b1}};
@@ -72,10 +75,10 @@ module hld_eng_capture (
     localparam [SEG_ADDR_W-1:0] SEG_LAST = {SEG_ADDR_W{1'b1}};
     localparam [COUNT_W-1:0] COUNT_ZERO = {COUNT_W{1'b0}};
 
-    localparam [1:0] STATE_IDLE = 2'd0;
-    localparam [1:0] STATE_ARM = 2'd1;
-    localparam [1:0] STATE_SETTLE = 2'd2;
-    localparam [1:0] STATE_RUN = 2'd3;
+    localparam [STATE_W-1:0] STATE_IDLE = 2'd0;
+    localparam [STATE_W-1:0] STATE_ARM = 2'd1;
+    localparam [STATE_W-1:0] STATE_SETTLE = 2'd2;
+    localparam [STATE_W-1:0] STATE_RUN = 2'd3;
 
     // ------------------------------------------------------------------------
     // Tap and observation registers
@@ -115,38 +118,38 @@ module hld_eng_capture (
     // ------------------------------------------------------------------------
     // Job state
     // ------------------------------------------------------------------------
-    reg  [           1:0] state_reg;
-    reg  [           1:0] state_next;
-    reg  [PATH_SEL_W-1:0] path_next;
-    reg  [   COUNT_W-1:0] settle_left_reg;
-    reg  [   COUNT_W-1:0] settle_left_next;
-    reg  [   COUNT_W-1:0] obs_wait_reg;
-    reg  [   COUNT_W-1:0] obs_wait_next;
-    reg                   tx_open_reg;
-    reg                   tx_open_next;
-    reg                   obs_open_reg;
-    reg                   obs_open_next;
-    reg  [    ADDR_W-1:0] tx_addr_reg;
-    reg  [    ADDR_W-1:0] tx_addr_next;
-    reg  [    ADDR_W-1:0] obs_addr_reg;
-    reg  [    ADDR_W-1:0] obs_addr_next;
+    reg  [    STATE_W-1:0] state_reg;
+    reg  [    STATE_W-1:0] state_next;
+    reg  [ PATH_SEL_W-1:0] path_next;
+    reg  [    COUNT_W-1:0] settle_left_reg;
+    reg  [    COUNT_W-1:0] settle_left_next;
+    reg  [    COUNT_W-1:0] obs_wait_reg;
+    reg  [    COUNT_W-1:0] obs_wait_next;
+    reg                    tx_open_reg;
+    reg                    tx_open_next;
+    reg                    obs_open_reg;
+    reg                    obs_open_next;
+    reg  [     ADDR_W-1:0] tx_addr_reg;
+    reg  [     ADDR_W-1:0] tx_addr_next;
+    reg  [     ADDR_W-1:0] obs_addr_reg;
+    reg  [     ADDR_W-1:0] obs_addr_next;
 
-    reg  [          15:0] tx_power_min_reg;
-    reg  [          15:0] obs_power_min_reg;
-    reg  [           9:0] sat_limit_reg;
+    reg  [POWER_MIN_W-1:0] tx_power_min_reg;
+    reg  [POWER_MIN_W-1:0] obs_power_min_reg;
+    reg  [SAT_LIMIT_W-1:0] sat_limit_reg;
 
-    wire                  settled;
-    wire                  first_beat;
-    wire                  tx_window;
-    wire                  tx_gap;
-    wire                  tx_write;
-    wire                  obs_phase;
-    wire                  obs_window;
-    wire                  obs_gap;
-    wire                  obs_write;
-    wire                  final_beat;
-    wire                  finish;
-    wire                  ending;
+    wire                   settled;
+    wire                   first_beat;
+    wire                   tx_window;
+    wire                   tx_gap;
+    wire                   tx_write;
+    wire                   obs_phase;
+    wire                   obs_window;
+    wire                   obs_gap;
+    wire                   obs_write;
+    wire                   final_beat;
+    wire                   finish;
+    wire                   ending;
 
     // Transmit window, from the first advance with no swap armed once settled
     assign settled    = (settle_left_reg == COUNT_ZERO);
@@ -232,9 +235,9 @@ module hld_eng_capture (
     // Limits are latched for the whole job
     always @(posedge clk) begin
         if (!rst_n || clear) begin
-            tx_power_min_reg  <= 16'd0;
-            obs_power_min_reg <= 16'd0;
-            sat_limit_reg     <= 10'd0;
+            tx_power_min_reg  <= {POWER_MIN_W{1'b0}};
+            obs_power_min_reg <= {POWER_MIN_W{1'b0}};
+            sat_limit_reg     <= {SAT_LIMIT_W{1'b0}};
         end else if (start) begin
             tx_power_min_reg  <= tx_power_min;
             obs_power_min_reg <= obs_power_min;

@@ -18,8 +18,8 @@ module hld_eng_capture_seg #(
     input wire                   seg_last,
     input wire [`HLD_BEAT_W-1:0] beat_data,
 
-    input wire [15:0] power_min,
-    input wire [ 9:0] sat_limit,
+    input wire [`HLD_POWER_MIN_W-1:0] power_min,
+    input wire [`HLD_SAT_LIMIT_W-1:0] sat_limit,
 
     output wire low_power,
     output wire saturated
@@ -37,7 +37,8 @@ module hld_eng_capture_seg #(
     localparam BEAT_W = LANE_W + 1;
     localparam SUM_W = BEAT_W + 8;
     localparam POWER_SHIFT = 25;
-    localparam SAT_W = 10;
+    localparam SAT_W = `HLD_SAT_LIMIT_W;
+    localparam SAT_BEAT_W = 2;
     localparam STAGES = 3;
 
     localparam signed [SAMPLE_W-1:0] FULL_POS = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
@@ -109,9 +110,9 @@ module hld_eng_capture_seg #(
     // ------------------------------------------------------------------------
     reg  [NUM_LANES*LANE_W-1:0] lane_power_reg;
     wire [NUM_LANES*LANE_W-1:0] lane_power_next;
-    reg  [                 1:0] sat_beat_reg;
-    wire [                 1:0] sat_beat_next;
-    reg  [                 1:0] sat_beat_late_reg;
+    reg  [      SAT_BEAT_W-1:0] sat_beat_reg;
+    wire [      SAT_BEAT_W-1:0] sat_beat_next;
+    reg  [      SAT_BEAT_W-1:0] sat_beat_late_reg;
     reg  [          BEAT_W-1:0] beat_power_reg;
     wire [          BEAT_W-1:0] beat_power_next;
 
@@ -147,10 +148,10 @@ module hld_eng_capture_seg #(
         if (en_reg[3]) begin
             if (first_reg[3]) begin
                 power_sum_next = {{(SUM_W - BEAT_W) {1'b0}}, beat_power_reg};
-                sat_count_next = {{(SAT_W - 2) {1'b0}}, sat_beat_late_reg};
+                sat_count_next = {{(SAT_W - SAT_BEAT_W) {1'b0}}, sat_beat_late_reg};
             end else begin
                 power_sum_next = power_sum_reg + {{(SUM_W - BEAT_W) {1'b0}}, beat_power_reg};
-                sat_count_next = sat_count_reg + {{(SAT_W - 2) {1'b0}}, sat_beat_late_reg};
+                sat_count_next = sat_count_reg + {{(SAT_W - SAT_BEAT_W) {1'b0}}, sat_beat_late_reg};
             end
         end
     end

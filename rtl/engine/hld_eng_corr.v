@@ -27,10 +27,10 @@ module hld_eng_corr (
     output wire [`HLD_LUT_ADDR_W-1:0] highest_bin,
 
     // configuration
-    input wire [                                       5:0] num_basis,
+    input wire [                      `HLD_NUM_BASIS_W-1:0] num_basis,
     input wire [       `HLD_MAX_BASIS*`HLD_BASIS_CFG_W-1:0] basis,
     input wire [`HLD_DPD_NUM_TERMS*`HLD_ENG_TERM_CFG_W-1:0] term_cfg,
-    input wire [                                      15:0] mu,
+    input wire [                             `HLD_MU_W-1:0] mu,
 
     // applied set, basis j at [48j+47:48j] as {im, re}
     input wire [     `HLD_VEC_W-1:0] applied_vec,
@@ -47,33 +47,51 @@ module hld_eng_corr (
     output wire [`HLD_NE_DATA_W-1:0] ne_b_data,
 
     // capture buffers, lane 0 and 1 of the transmit and observed windows
-    output wire [                  3:0] buf_en,
-    output wire [                  3:0] buf_wr,
-    output wire [4*`HLD_BUF_ADDR_W-1:0] buf_addr,
-    output wire [4*`HLD_BUF_DATA_W-1:0] buf_wdata,
-    input  wire [4*`HLD_BUF_DATA_W-1:0] buf_rdata
+    output wire [                `HLD_BUF_SLOTS-1:0] buf_en,
+    output wire [                `HLD_BUF_SLOTS-1:0] buf_wr,
+    output wire [`HLD_BUF_SLOTS*`HLD_BUF_ADDR_W-1:0] buf_addr,
+    output wire [`HLD_BUF_SLOTS*`HLD_BUF_DATA_W-1:0] buf_wdata,
+    input  wire [`HLD_BUF_SLOTS*`HLD_BUF_DATA_W-1:0] buf_rdata
 );
 
     localparam ADDR_W = `HLD_BUF_ADDR_W;
     localparam DATA_W = `HLD_BUF_DATA_W;
     localparam IQ_W = `HLD_IQ_W;
-    localparam Z_W = 19;
-    localparam MACS = 16;
-    localparam CFG_W = 7;
-    localparam ACC_W = 96;
+    localparam SAMPLE_W = `HLD_SAMPLE_W;
+    localparam NUM_SLOTS = `HLD_BUF_SLOTS;
+    localparam NUM_BASIS_W = `HLD_NUM_BASIS_W;
+    localparam INDEX_W = `HLD_BASIS_INDEX_W;
+    localparam BASIS_CFG_W = `HLD_BASIS_CFG_W;
+    localparam TERM_SEL_W = `HLD_DPD_TERM_W;
+    localparam TERM_CFG_W = `HLD_ENG_TERM_CFG_W;
+    localparam POWER_W = `HLD_BASIS_POWER_W;
+    localparam BIN_W = `HLD_LUT_ADDR_W;
+    localparam Z_W = `HLD_TARGET_W;
+    localparam MACS = `HLD_CORR_MACS;
+    localparam DELAY_W = `HLD_DPD_DELAY_W;
+    localparam MAC_COUNT_W = `HLD_CORR_MAC_COUNT_W;
+    localparam PASS_W = `HLD_CORR_PASS_W;
+    localparam TAG_W = `HLD_CORR_TAG_W;
+    localparam HIST_DEPTH = `HLD_HIST_DEPTH;
+    localparam POWERS = `HLD_RPOW_POWERS;
+    localparam R_W = `HLD_RPOW_W;
+    localparam CFG_W = POWER_W + TERM_CFG_W;
+    localparam ACC_W = 2 * `HLD_ACC_W;
     localparam GEN_LAT = 3;
     localparam MAC_LAT = 3;
     localparam READ_LAT = 3;
-    localparam [ADDR_W-1:0] LAST_WORD = 11'd1983;
-    localparam [ADDR_W:0] FIRST_N = 12'd3;
-    localparam [ADDR_W:0] LAST_N = 12'd3967;
+    localparam integer LAST_WORD_INDEX = `HLD_ALIGN_LEN / 2 - 1;
+    localparam [ADDR_W-1:0] LAST_WORD = LAST_WORD_INDEX[ADDR_W-1:0];
+    localparam [ADDR_W:0] FIRST_N = 3;
+    localparam [ADDR_W:0] LAST_N = `HLD_ALIGN_LEN - 1;
 
     // job states
-    localparam [2:0] ST_IDLE = 3'd0;
-    localparam [2:0] ST_SETUP = 3'd1;
-    localparam [2:0] ST_WAIT = 3'd2;
-    localparam [2:0] ST_STREAM = 3'd3;
-    localparam [2:0] ST_DRAIN = 3'd4;
+    localparam STATE_W = 3;
+    localparam [STATE_W-1:0] ST_IDLE = 3'd0;
+    localparam [STATE_W-1:0] ST_SETUP = 3'd1;
+    localparam [STATE_W-1:0] ST_WAIT = 3'd2;
+    localparam [STATE_W-1:0] ST_STREAM = 3'd3;
+    localparam [STATE_W-1:0] ST_DRAIN = 3'd4;
 
     // tag bits
     localparam TAG_VALID = 0;
@@ -84,26 +102,26 @@ module hld_eng_corr (
     // ------------------------------------------------------------------------
     // Job state
     // ------------------------------------------------------------------------
-    reg [2:0] state_reg;
-    reg [2:0] state_next;
+    reg [STATE_W-1:0] state_reg;
+    reg [STATE_W-1:0] state_next;
     reg busy_reg;
     reg done_reg;
     reg phase_reg;
     reg first_pass_reg;
     reg z_ready_reg;
-    reg [5:0] pass_reg;
+    reg [PASS_W-1:0] pass_reg;
     reg [ADDR_W-1:0] word_reg;
-    reg [4:0] cfg_q_reg;
-    reg [4:0] cfg_count_reg;
+    reg [MAC_COUNT_W-1:0] cfg_q_reg;
+    reg [MAC_COUNT_W-1:0] cfg_count_reg;
     reg cfg_z_pass_reg;
-    reg [5:0] hr_reg;
+    reg [BIN_W-1:0] hr_reg;
 
     wire store_busy;
     wire target_done;
     wire pass_end;
     wire stop = abort || clear;
-    wire setup_done = (cfg_q_reg == MACS[4:0]) && !store_busy;
-    wire       job_end = (state_reg == ST_SETUP) && setup_done && (cfg_count_reg == 5'd0)
+    wire setup_done = (cfg_q_reg == MACS[MAC_COUNT_W-1:0]) && !store_busy;
+    wire       job_end = (state_reg == ST_SETUP) && setup_done && (cfg_count_reg == {MAC_COUNT_W{1'b0}})
                        && !first_pass_reg;
     wire job_start = start && !busy_reg && !stop;
     wire pass_rd = (state_reg == ST_STREAM) && !phase_reg;
@@ -152,7 +170,7 @@ module hld_eng_corr (
             phase_reg      <= 1'b0;
             first_pass_reg <= 1'b0;
             z_ready_reg    <= 1'b0;
-            pass_reg       <= 6'd0;
+            pass_reg       <= {PASS_W{1'b0}};
             word_reg       <= {ADDR_W{1'b0}};
         end else begin
             state_reg <= state_next;
@@ -162,7 +180,7 @@ module hld_eng_corr (
                 busy_reg       <= 1'b1;
                 first_pass_reg <= 1'b1;
                 z_ready_reg    <= 1'b0;
-                pass_reg       <= 6'd0;
+                pass_reg       <= {PASS_W{1'b0}};
             end else if (job_end) begin
                 busy_reg <= 1'b0;
             end
@@ -175,7 +193,7 @@ module hld_eng_corr (
                 word_reg <= word_reg + {{(ADDR_W - 1) {1'b0}}, 1'b1};
             end
             if (store_start) begin
-                pass_reg       <= pass_reg + 6'd1;
+                pass_reg       <= pass_reg + 1'b1;
                 first_pass_reg <= 1'b0;
             end
         end
@@ -184,42 +202,42 @@ module hld_eng_corr (
     // ------------------------------------------------------------------------
     // Entry walker, A row by row then B
     // ------------------------------------------------------------------------
-    reg  [4:0] walk_i_reg;
-    reg  [4:0] walk_j_reg;
-    reg        walk_b_reg;
-    reg        walk_end_reg;
+    reg  [INDEX_W-1:0] walk_i_reg;
+    reg  [INDEX_W-1:0] walk_j_reg;
+    reg                walk_b_reg;
+    reg                walk_end_reg;
 
-    wire [4:0] last_basis = num_basis[4:0] - 5'd1;
-    wire       walk_step = (state_reg == ST_SETUP) && (cfg_q_reg != MACS[4:0]);
-    wire       walk_valid = !walk_end_reg;
+    wire [INDEX_W-1:0] last_basis = num_basis[INDEX_W-1:0] - 1'b1;
+    wire               walk_step = (state_reg == ST_SETUP) && (cfg_q_reg != MACS[MAC_COUNT_W-1:0]);
+    wire               walk_valid = !walk_end_reg;
 
     always @(posedge clk) begin
         if (!rst_n || stop) begin
-            walk_i_reg   <= 5'd0;
-            walk_j_reg   <= 5'd0;
+            walk_i_reg   <= {INDEX_W{1'b0}};
+            walk_j_reg   <= {INDEX_W{1'b0}};
             walk_b_reg   <= 1'b0;
             walk_end_reg <= 1'b1;
         end else if (job_start) begin
-            walk_i_reg   <= 5'd0;
-            walk_j_reg   <= 5'd0;
+            walk_i_reg   <= {INDEX_W{1'b0}};
+            walk_j_reg   <= {INDEX_W{1'b0}};
             walk_b_reg   <= 1'b0;
-            walk_end_reg <= (num_basis == 6'd0);
+            walk_end_reg <= (num_basis == {NUM_BASIS_W{1'b0}});
         end else if (walk_step && walk_valid) begin
             if (walk_b_reg) begin
-                walk_i_reg <= walk_i_reg + 5'd1;
+                walk_i_reg <= walk_i_reg + 1'b1;
                 if (walk_i_reg == last_basis) begin
                     walk_end_reg <= 1'b1;
                 end
             end else if (walk_j_reg == last_basis) begin
                 if (walk_i_reg == last_basis) begin
                     walk_b_reg <= 1'b1;
-                    walk_i_reg <= 5'd0;
+                    walk_i_reg <= {INDEX_W{1'b0}};
                 end else begin
-                    walk_i_reg <= walk_i_reg + 5'd1;
-                    walk_j_reg <= walk_i_reg + 5'd1;
+                    walk_i_reg <= walk_i_reg + 1'b1;
+                    walk_j_reg <= walk_i_reg + 1'b1;
                 end
             end else begin
-                walk_j_reg <= walk_j_reg + 5'd1;
+                walk_j_reg <= walk_j_reg + 1'b1;
             end
         end
     end
@@ -228,12 +246,12 @@ module hld_eng_corr (
     // Pass configuration, {power, env delay, sig delay} per operand
     // ------------------------------------------------------------------------
     function [CFG_W-1:0] decode;
-        input [5:0] basis_entry;
-        input [`HLD_DPD_NUM_TERMS*`HLD_ENG_TERM_CFG_W-1:0] terms;
-        reg [3:0] term_bits;
+        input [BASIS_CFG_W-1:0] basis_entry;
+        input [`HLD_DPD_NUM_TERMS*TERM_CFG_W-1:0] terms;
+        reg [TERM_CFG_W-1:0] term_bits;
         begin
-            term_bits = terms[4*basis_entry[2:0]+:4];
-            decode    = {basis_entry[5:3], term_bits[3:2], term_bits[1:0]};
+            term_bits = terms[TERM_CFG_W*basis_entry[TERM_SEL_W-1:0]+:TERM_CFG_W];
+            decode    = {basis_entry[BASIS_CFG_W-1:TERM_SEL_W], term_bits};
         end
     endfunction
 
@@ -244,19 +262,19 @@ module hld_eng_corr (
 
     always @(posedge clk) begin
         if (!rst_n || stop) begin
-            cfg_q_reg      <= 5'd0;
-            cfg_count_reg  <= 5'd0;
+            cfg_q_reg      <= {MAC_COUNT_W{1'b0}};
+            cfg_count_reg  <= {MAC_COUNT_W{1'b0}};
             cfg_z_pass_reg <= 1'b0;
             cfg_valid_reg  <= {MACS{1'b0}};
         end else if (job_start || store_start) begin
-            cfg_q_reg      <= 5'd0;
-            cfg_count_reg  <= 5'd0;
+            cfg_q_reg      <= {MAC_COUNT_W{1'b0}};
+            cfg_count_reg  <= {MAC_COUNT_W{1'b0}};
             cfg_z_pass_reg <= 1'b0;
         end else if (walk_step) begin
-            cfg_q_reg                     <= cfg_q_reg + 5'd1;
-            cfg_valid_reg[cfg_q_reg[3:0]] <= walk_valid;
+            cfg_q_reg                                 <= cfg_q_reg + 1'b1;
+            cfg_valid_reg[cfg_q_reg[MAC_COUNT_W-2:0]] <= walk_valid;
             if (walk_valid) begin
-                cfg_count_reg <= cfg_count_reg + 5'd1;
+                cfg_count_reg <= cfg_count_reg + 1'b1;
                 if (walk_b_reg) begin
                     cfg_z_pass_reg <= 1'b1;
                 end
@@ -266,9 +284,13 @@ module hld_eng_corr (
 
     always @(posedge clk) begin
         if (walk_step) begin
-            cfg_left_reg[CFG_W*cfg_q_reg[3:0]+:CFG_W]  <= decode(basis[6*walk_i_reg+:6], term_cfg);
-            cfg_right_reg[CFG_W*cfg_q_reg[3:0]+:CFG_W] <= decode(basis[6*walk_j_reg+:6], term_cfg);
-            cfg_z_reg[cfg_q_reg[3:0]]                  <= walk_b_reg;
+            cfg_left_reg[CFG_W*cfg_q_reg[MAC_COUNT_W-2:0]+:CFG_W] <= decode(
+                basis[BASIS_CFG_W*walk_i_reg+:BASIS_CFG_W], term_cfg
+            );
+            cfg_right_reg[CFG_W*cfg_q_reg[MAC_COUNT_W-2:0]+:CFG_W] <= decode(
+                basis[BASIS_CFG_W*walk_j_reg+:BASIS_CFG_W], term_cfg
+            );
+            cfg_z_reg[cfg_q_reg[MAC_COUNT_W-2:0]] <= walk_b_reg;
         end
     end
 
@@ -281,7 +303,7 @@ module hld_eng_corr (
     reg     [   2*Z_W-1:0] hold_z_reg;
     reg     [    ADDR_W:0] hold_n_reg;
     reg                    hold_valid_reg;
-    reg     [         3:0] s_tag_reg;
+    reg     [   TAG_W-1:0] s_tag_reg;
     reg     [    IQ_W-1:0] s_u_reg;
     reg     [   2*Z_W-1:0] s_z_reg;
     integer                stage;
@@ -298,7 +320,7 @@ module hld_eng_corr (
         if (!rst_n || stop) begin
             read_tag_reg   <= {READ_LAT{1'b0}};
             hold_valid_reg <= 1'b0;
-            s_tag_reg      <= 4'd0;
+            s_tag_reg      <= {TAG_W{1'b0}};
         end else begin
             read_tag_reg         <= {read_tag_reg[READ_LAT-2:0], pass_rd};
             hold_valid_reg       <= read_valid;
@@ -329,12 +351,12 @@ module hld_eng_corr (
     // ------------------------------------------------------------------------
     // Sample history
     // ------------------------------------------------------------------------
-    wire [       3:0] hist_tag;
-    wire [4*IQ_W-1:0] u_hist;
-    wire [4*8*17-1:0] r_hist;
-    wire [ 2*Z_W-1:0] hist_z;
-    wire              idx_valid;
-    wire [       5:0] idx;
+    wire [                TAG_W-1:0] hist_tag;
+    wire [      HIST_DEPTH*IQ_W-1:0] u_hist;
+    wire [HIST_DEPTH*POWERS*R_W-1:0] r_hist;
+    wire [                2*Z_W-1:0] hist_z;
+    wire                             idx_valid;
+    wire [                BIN_W-1:0] idx;
 
     hld_eng_corr_stream u_stream (
         .clk      (clk),
@@ -356,9 +378,9 @@ module hld_eng_corr (
     // ------------------------------------------------------------------------
     always @(posedge clk) begin
         if (!rst_n || clear) begin
-            hr_reg <= 6'd0;
+            hr_reg <= {BIN_W{1'b0}};
         end else if (job_start) begin
-            hr_reg <= 6'd0;
+            hr_reg <= {BIN_W{1'b0}};
         end else if (busy_reg && idx_valid && (idx > hr_reg)) begin
             hr_reg <= idx;
         end
@@ -367,14 +389,14 @@ module hld_eng_corr (
     // ------------------------------------------------------------------------
     // Tag and target alignment to the generator outputs
     // ------------------------------------------------------------------------
-    reg [        3:0] gen_tag_reg  [0:GEN_LAT-1];
+    reg [  TAG_W-1:0] gen_tag_reg  [0:GEN_LAT-1];
     reg [  2*Z_W-1:0] gen_z_reg    [0:GEN_LAT-1];
     reg [MAC_LAT-1:0] end_line_reg;
 
     always @(posedge clk) begin
         if (!rst_n || stop) begin
             for (tag_stage = 0; tag_stage < GEN_LAT; tag_stage = tag_stage + 1) begin
-                gen_tag_reg[tag_stage] <= 4'd0;
+                gen_tag_reg[tag_stage] <= {TAG_W{1'b0}};
             end
             end_line_reg <= {MAC_LAT{1'b0}};
         end else begin
@@ -393,7 +415,7 @@ module hld_eng_corr (
         end
     end
 
-    wire [      3:0] mac_tag = gen_tag_reg[GEN_LAT-1];
+    wire [TAG_W-1:0] mac_tag = gen_tag_reg[GEN_LAT-1];
     wire [2*Z_W-1:0] mac_z = gen_z_reg[GEN_LAT-1];
 
     assign pass_end = end_line_reg[MAC_LAT-1];
@@ -411,17 +433,17 @@ module hld_eng_corr (
             wire [IQ_W-1:0] left_phi;
             wire [IQ_W-1:0] right_phi;
             wire [2*Z_W-1:0] right_ext = {
-                {(Z_W - 16) {right_phi[31]}},
-                right_phi[31:16],
-                {(Z_W - 16) {right_phi[15]}},
-                right_phi[15:0]
+                {(Z_W - SAMPLE_W) {right_phi[IQ_W-1]}},
+                right_phi[IQ_W-1:SAMPLE_W],
+                {(Z_W - SAMPLE_W) {right_phi[SAMPLE_W-1]}},
+                right_phi[SAMPLE_W-1:0]
             };
 
             hld_eng_corr_gen u_left (
                 .clk      (clk),
-                .sig_delay(left_cfg[1:0]),
-                .env_delay(left_cfg[3:2]),
-                .power    (left_cfg[6:4]),
+                .sig_delay(left_cfg[DELAY_W-1:0]),
+                .env_delay(left_cfg[TERM_CFG_W-1:DELAY_W]),
+                .power    (left_cfg[CFG_W-1:TERM_CFG_W]),
                 .u_hist   (u_hist),
                 .r_hist   (r_hist),
                 .phi      (left_phi)
@@ -429,9 +451,9 @@ module hld_eng_corr (
 
             hld_eng_corr_gen u_right (
                 .clk      (clk),
-                .sig_delay(right_cfg[1:0]),
-                .env_delay(right_cfg[3:2]),
-                .power    (right_cfg[6:4]),
+                .sig_delay(right_cfg[DELAY_W-1:0]),
+                .env_delay(right_cfg[TERM_CFG_W-1:DELAY_W]),
+                .power    (right_cfg[CFG_W-1:TERM_CFG_W]),
                 .u_hist   (u_hist),
                 .r_hist   (r_hist),
                 .phi      (right_phi)
@@ -468,7 +490,7 @@ module hld_eng_corr (
         .clk        (clk),
         .rst_n      (rst_n),
         .clear      (clear),
-        .start      (job_start && (num_basis != 6'd0)),
+        .start      (job_start && (num_basis != {NUM_BASIS_W{1'b0}})),
         .abort      (abort),
         .phase      (phase_reg),
         .busy       (target_busy),
@@ -514,29 +536,31 @@ module hld_eng_corr (
     // ------------------------------------------------------------------------
     // Buffer port registers
     // ------------------------------------------------------------------------
-    wire [3:0] en_next = {
+    wire [NUM_SLOTS-1:0] en_next = {
         pass_obs || ((target_obs_rd || target_obs_wr) && target_lane),
         pass_obs || ((target_obs_rd || target_obs_wr) && !target_lane),
         pass_rd || (target_tx_rd && target_lane),
         pass_rd || (target_tx_rd && !target_lane)
     };
-    wire [3:0] wr_next = {target_obs_wr && target_lane, target_obs_wr && !target_lane, 2'b00};
+    wire [NUM_SLOTS-1:0] wr_next = {
+        target_obs_wr && target_lane, target_obs_wr && !target_lane, 2'b00
+    };
     wire [ADDR_W-1:0] tx_addr_next = pass_rd ? word_reg : target_addr;
     wire [ADDR_W-1:0] obs_addr_next = pass_obs ? word_reg : target_addr;
 
-    reg [3:0] buf_en_reg;
-    reg [3:0] buf_wr_reg;
+    reg [NUM_SLOTS-1:0] buf_en_reg;
+    reg [NUM_SLOTS-1:0] buf_wr_reg;
     reg [ADDR_W-1:0] tx_addr_reg;
     reg [ADDR_W-1:0] obs_addr_reg;
     reg [DATA_W-1:0] buf_wdata_reg;
 
     always @(posedge clk) begin
         if (!rst_n || stop || job_end) begin
-            buf_en_reg <= 4'd0;
-            buf_wr_reg <= 4'd0;
+            buf_en_reg <= {NUM_SLOTS{1'b0}};
+            buf_wr_reg <= {NUM_SLOTS{1'b0}};
         end else begin
-            buf_en_reg <= busy_reg ? en_next : 4'd0;
-            buf_wr_reg <= busy_reg ? wr_next : 4'd0;
+            buf_en_reg <= busy_reg ? en_next : {NUM_SLOTS{1'b0}};
+            buf_wr_reg <= busy_reg ? wr_next : {NUM_SLOTS{1'b0}};
         end
     end
 

@@ -10,20 +10,21 @@
 module hld_eng_corr_gen (
     input wire clk,
 
-    input wire [1:0] sig_delay,
-    input wire [1:0] env_delay,
-    input wire [2:0] power,
+    input wire [  `HLD_DPD_DELAY_W-1:0] sig_delay,
+    input wire [  `HLD_DPD_DELAY_W-1:0] env_delay,
+    input wire [`HLD_BASIS_POWER_W-1:0] power,
 
-    input  wire [4*`HLD_IQ_W-1:0] u_hist,
-    input  wire [     4*8*17-1:0] r_hist,
-    output wire [  `HLD_IQ_W-1:0] phi
+    input  wire [                   `HLD_HIST_DEPTH*`HLD_IQ_W-1:0] u_hist,
+    input  wire [`HLD_HIST_DEPTH*`HLD_RPOW_POWERS*`HLD_RPOW_W-1:0] r_hist,
+    output wire [                                   `HLD_IQ_W-1:0] phi
 );
 
     localparam IQ_W = `HLD_IQ_W;
-    localparam R_W = 17;
-    localparam PROD_W = 34;
+    localparam SAMPLE_W = `HLD_SAMPLE_W;
+    localparam R_W = `HLD_RPOW_W;
+    localparam PROD_W = SAMPLE_W + R_W + 1;
     localparam FRAC_W = 15;
-    localparam [PROD_W-1:0] HALF = 34'd16384;
+    localparam [PROD_W-1:0] HALF = 1 << (FRAC_W - 1);
 
     // ------------------------------------------------------------------------
     // Operand select
@@ -39,12 +40,12 @@ module hld_eng_corr_gen (
     // ------------------------------------------------------------------------
     // Products
     // ------------------------------------------------------------------------
-    wire signed [      15:0] u_re = u_sel_reg[15:0];
-    wire signed [      15:0] u_im = u_sel_reg[31:16];
-    wire signed [     R_W:0] r_value = {1'b0, r_sel_reg};
+    wire signed [SAMPLE_W-1:0] u_re = u_sel_reg[SAMPLE_W-1:0];
+    wire signed [SAMPLE_W-1:0] u_im = u_sel_reg[IQ_W-1:SAMPLE_W];
+    wire signed [       R_W:0] r_value = {1'b0, r_sel_reg};
 
-    reg signed  [PROD_W-1:0] prod_re_reg;
-    reg signed  [PROD_W-1:0] prod_im_reg;
+    reg signed  [  PROD_W-1:0] prod_re_reg;
+    reg signed  [  PROD_W-1:0] prod_im_reg;
 
     always @(posedge clk) begin
         prod_re_reg <= u_re * r_value;
@@ -63,7 +64,7 @@ module hld_eng_corr_gen (
     reg  [  IQ_W-1:0] phi_reg;
 
     always @(posedge clk) begin
-        phi_reg <= {round_im[FRAC_W+15:FRAC_W], round_re[FRAC_W+15:FRAC_W]};
+        phi_reg <= {round_im[FRAC_W+SAMPLE_W-1:FRAC_W], round_re[FRAC_W+SAMPLE_W-1:FRAC_W]};
     end
 
     assign phi = phi_reg;

@@ -14,16 +14,17 @@ module hld_eng_corr_mac (
     input wire                       acc_en,
     input wire                       acc_first,
     input wire [      `HLD_IQ_W-1:0] left,
-    input wire [2*`HLD_SAMPLE_W+5:0] right,
+    input wire [2*`HLD_TARGET_W-1:0] right,
 
-    output wire [95:0] acc
+    output wire [2*`HLD_ACC_W-1:0] acc
 );
 
-    localparam LEFT_W = 16;
-    localparam RIGHT_W = 19;
+    localparam LEFT_W = `HLD_SAMPLE_W;
+    localparam RIGHT_W = `HLD_TARGET_W;
     localparam PROD_W = LEFT_W + RIGHT_W;
     localparam SUM_W = PROD_W + 1;
-    localparam ACC_W = 48;
+    localparam ACC_W = `HLD_ACC_W;
+    localparam LAT = 2;
 
     // ------------------------------------------------------------------------
     // Partial products
@@ -59,16 +60,16 @@ module hld_eng_corr_mac (
     // ------------------------------------------------------------------------
     // Tags
     // ------------------------------------------------------------------------
-    reg [1:0] en_reg;
-    reg [1:0] first_reg;
+    reg [LAT-1:0] en_reg;
+    reg [LAT-1:0] first_reg;
 
     always @(posedge clk) begin
         if (!rst_n || clear) begin
-            en_reg    <= 2'b00;
-            first_reg <= 2'b00;
+            en_reg    <= {LAT{1'b0}};
+            first_reg <= {LAT{1'b0}};
         end else begin
-            en_reg    <= {en_reg[0], acc_en};
-            first_reg <= {first_reg[0], acc_first};
+            en_reg    <= {en_reg[LAT-2:0], acc_en};
+            first_reg <= {first_reg[LAT-2:0], acc_first};
         end
     end
 
@@ -78,11 +79,11 @@ module hld_eng_corr_mac (
     reg signed  [ACC_W-1:0] acc_re_reg;
     reg signed  [ACC_W-1:0] acc_im_reg;
 
-    wire signed [ACC_W-1:0] base_re = first_reg[1] ? {ACC_W{1'b0}} : acc_re_reg;
-    wire signed [ACC_W-1:0] base_im = first_reg[1] ? {ACC_W{1'b0}} : acc_im_reg;
+    wire signed [ACC_W-1:0] base_re = first_reg[LAT-1] ? {ACC_W{1'b0}} : acc_re_reg;
+    wire signed [ACC_W-1:0] base_im = first_reg[LAT-1] ? {ACC_W{1'b0}} : acc_im_reg;
 
     always @(posedge clk) begin
-        if (en_reg[1]) begin
+        if (en_reg[LAT-1]) begin
             acc_re_reg <= base_re + {{(ACC_W - SUM_W) {sum_re_reg[SUM_W-1]}}, sum_re_reg};
             acc_im_reg <= base_im + {{(ACC_W - SUM_W) {sum_im_reg[SUM_W-1]}}, sum_im_reg};
         end

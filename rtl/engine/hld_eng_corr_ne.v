@@ -13,12 +13,12 @@ module hld_eng_corr_ne (
     input wire clear,
 
     // store of one pass, accumulator q at [96q+95:96q] as {im, re}
-    input  wire             store_cancel,
-    input  wire             store_start,
-    input  wire [      4:0] store_count,
-    input  wire [      5:0] store_pass,
-    input  wire [16*96-1:0] acc_bus,
-    output wire             store_busy,
+    input  wire                                   store_cancel,
+    input  wire                                   store_start,
+    input  wire [      `HLD_CORR_MAC_COUNT_W-1:0] store_count,
+    input  wire [           `HLD_CORR_PASS_W-1:0] store_pass,
+    input  wire [`HLD_CORR_MACS*2*`HLD_ACC_W-1:0] acc_bus,
+    output wire                                   store_busy,
 
     // read ports
     input  wire                      ne_a_req,
@@ -35,10 +35,15 @@ module hld_eng_corr_ne (
     localparam DATA_W = `HLD_BUF_DATA_W;
     localparam NE_ADDR_W = `HLD_NE_ADDR_W;
     localparam NE_DATA_W = `HLD_NE_DATA_W;
-    localparam ACC_W = 48;
-    localparam MANT_W = 32;
-    localparam EXP_W = 8;
+    localparam ACC_W = `HLD_ACC_W;
+    localparam MANT_W = `HLD_NE_MANT_W;
+    localparam EXP_W = `HLD_NE_EXP_W;
     localparam HALF_W = MANT_W + EXP_W / 2;
+    localparam COUNT_W = `HLD_CORR_MAC_COUNT_W;
+    localparam SEL_W = COUNT_W - 1;
+    localparam PASS_W = `HLD_CORR_PASS_W;
+    localparam NUM_PORTS = 2;
+    localparam [EXP_W-1:0] EXP_BIAS = MANT_W - 2;
 
     // ------------------------------------------------------------------------
     // Block floating point
@@ -65,7 +70,7 @@ module hld_eng_corr_ne (
             shift = {EXP_W{1'b0}};
             for (bit_index = MANT_W - 1; bit_index < ACC_W - 1; bit_index = bit_index + 1) begin
                 if (magnitude[bit_index]) begin
-                    shift = bit_index[EXP_W-1:0] - (MANT_W[EXP_W-1:0] - 8'd2);
+                    shift = bit_index[EXP_W-1:0] - EXP_BIAS;
                 end
             end
             shifted_re = $signed(value_re) >>> shift;
@@ -77,14 +82,14 @@ module hld_eng_corr_ne (
     // ------------------------------------------------------------------------
     // Store pipeline: select, normalize, two word writes
     // ------------------------------------------------------------------------
-    reg  [          4:0] issue_q_reg;
-    reg  [          4:0] count_reg;
-    reg  [          5:0] pass_reg;
+    reg  [  COUNT_W-1:0] issue_q_reg;
+    reg  [  COUNT_W-1:0] count_reg;
+    reg  [   PASS_W-1:0] pass_reg;
     reg                  sel_valid_reg;
-    reg  [          3:0] sel_q_reg;
+    reg  [    SEL_W-1:0] sel_q_reg;
     reg  [  2*ACC_W-1:0] sel_acc_reg;
     reg                  norm_valid_reg;
-    reg  [          3:0] norm_q_reg;
+    reg  [    SEL_W-1:0] norm_q_reg;
     reg                  norm_half_reg;
     reg  [NE_DATA_W-1:0] norm_reg;
 
@@ -94,16 +99,16 @@ module hld_eng_corr_ne (
 
     always @(posedge clk) begin
         if (!rst_n || clear || store_cancel) begin
-            issue_q_reg    <= 5'd0;
-            count_reg      <= 5'd0;
-            pass_reg       <= 6'd0;
+            issue_q_reg    <= {COUNT_W{1'b0}};
+            count_reg      <= {COUNT_W{1'b0}};
+            pass_reg       <= {PASS_W{1'b0}};
             sel_valid_reg  <= 1'b0;
-            sel_q_reg      <= 4'd0;
+            sel_q_reg      <= {SEL_W{1'b0}};
             norm_valid_reg <= 1'b0;
-            norm_q_reg     <= 4'd0;
+            norm_q_reg     <= {SEL_W{1'b0}};
             norm_half_reg  <= 1'b0;
         end else if (store_start) begin
-            issue_q_reg   <= 5'd0;
+            issue_q_reg   <= {COUNT_W{1'b0}};
             count_reg     <= store_count;
             pass_reg      <= store_pass;
             sel_valid_reg <= 1'b0;
@@ -113,9 +118,9 @@ module hld_eng_corr_ne (
                 norm_q_reg     <= sel_q_reg;
                 norm_half_reg  <= 1'b0;
                 sel_valid_reg  <= issue_more;
-                sel_q_reg      <= issue_q_reg[3:0];
+                sel_q_reg      <= issue_q_reg[SEL_W-1:0];
                 if (issue_more) begin
-                    issue_q_reg <= issue_q_reg + 5'd1;
+                    issue_q_reg <= issue_q_reg + 1'b1;
                 end
             end else if (write_grant) begin
                 norm_half_reg <= 1'b1;
@@ -126,7 +131,7 @@ module hld_eng_corr_ne (
     always @(posedge clk) begin
         if (norm_take) begin
             norm_reg    <= normalize(sel_acc_reg);
-            sel_acc_reg <= acc_bus[2*ACC_W*issue_q_reg[3:0]+:2*ACC_W];
+            sel_acc_reg <= acc_bus[2*ACC_W*issue_q_reg[SEL_W-1:0]+:2*ACC_W];
         end
     end
 
@@ -136,47 +141,47 @@ module hld_eng_corr_ne (
     // Read requests
     // ------------------------------------------------------------------------
     // Per port: pending words to issue, then in flight until the ack clock.
-    reg  [          1:0] pend_reg;
-    reg  [          1:0] word_reg;
-    reg  [          1:0] flight_reg;
-    reg  [          1:0] ack_reg;
+    reg  [NUM_PORTS-1:0] pend_reg;
+    reg  [NUM_PORTS-1:0] word_reg;
+    reg  [NUM_PORTS-1:0] flight_reg;
+    reg  [NUM_PORTS-1:0] ack_reg;
     reg  [NE_ADDR_W-1:0] addr_a_reg;
     reg  [NE_ADDR_W-1:0] addr_b_reg;
 
-    wire [          1:0] req = {ne_b_req, ne_a_req};
-    wire [          1:0] port_free = ~(pend_reg | flight_reg | ack_reg);
+    wire [NUM_PORTS-1:0] req = {ne_b_req, ne_a_req};
+    wire [NUM_PORTS-1:0] port_free = ~(pend_reg | flight_reg | ack_reg);
     wire                 grant_a = pend_reg[0];
     wire                 grant_b = pend_reg[1] && !grant_a;
-    wire [          1:0] grant = {grant_b, grant_a};
-    wire [          1:0] last_word = grant & word_reg;
+    wire [NUM_PORTS-1:0] grant = {grant_b, grant_a};
+    wire [NUM_PORTS-1:0] last_word = grant & word_reg;
 
     assign write_grant = norm_valid_reg && !grant_a && !grant_b;
 
     // ------------------------------------------------------------------------
     // Read data tags, two clocks behind the access
     // ------------------------------------------------------------------------
-    reg  [1:0] tag1_port_reg;
-    reg        tag1_word_reg;
-    reg  [1:0] tag2_port_reg;
-    reg        tag2_word_reg;
+    reg  [NUM_PORTS-1:0] tag1_port_reg;
+    reg                  tag1_word_reg;
+    reg  [NUM_PORTS-1:0] tag2_port_reg;
+    reg                  tag2_word_reg;
 
     // The engine reset drops the request of the solver port only. The window
     // port belongs to software and is answered through the engine reset.
-    wire [1:0] port_keep;
-    wire [1:0] port_acked;
+    wire [NUM_PORTS-1:0] port_keep;
+    wire [NUM_PORTS-1:0] port_acked;
 
     assign port_keep  = clear ? 2'b10 : 2'b11;
-    assign port_acked = tag2_port_reg & {2{tag2_word_reg}};
+    assign port_acked = tag2_port_reg & {NUM_PORTS{tag2_word_reg}};
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            pend_reg      <= 2'b00;
-            word_reg      <= 2'b00;
-            flight_reg    <= 2'b00;
-            ack_reg       <= 2'b00;
-            tag1_port_reg <= 2'b00;
+            pend_reg      <= {NUM_PORTS{1'b0}};
+            word_reg      <= {NUM_PORTS{1'b0}};
+            flight_reg    <= {NUM_PORTS{1'b0}};
+            ack_reg       <= {NUM_PORTS{1'b0}};
+            tag1_port_reg <= {NUM_PORTS{1'b0}};
             tag1_word_reg <= 1'b0;
-            tag2_port_reg <= 2'b00;
+            tag2_port_reg <= {NUM_PORTS{1'b0}};
             tag2_word_reg <= 1'b0;
         end else begin
             pend_reg      <= ((pend_reg & ~last_word) | (req & port_free)) & port_keep;
@@ -221,10 +226,16 @@ module hld_eng_corr_ne (
         end
         if (norm_half_reg) begin
             ram_wdata = {
-                3'b000, norm_reg[NE_DATA_W-1:NE_DATA_W-EXP_W/2], norm_reg[2*MANT_W-1:MANT_W]
+                {(DATA_W - HALF_W) {1'b0}},
+                norm_reg[NE_DATA_W-1:NE_DATA_W-EXP_W/2],
+                norm_reg[2*MANT_W-1:MANT_W]
             };
         end else begin
-            ram_wdata = {3'b000, norm_reg[2*MANT_W+EXP_W/2-1:2*MANT_W], norm_reg[MANT_W-1:0]};
+            ram_wdata = {
+                {(DATA_W - HALF_W) {1'b0}},
+                norm_reg[2*MANT_W+EXP_W/2-1:2*MANT_W],
+                norm_reg[MANT_W-1:0]
+            };
         end
     end
 

@@ -12,43 +12,46 @@ module hld_eng_corr_stream (
     input wire clear,
 
     // one sample per clock
-    input wire [                3:0] in_tag,
+    input wire [`HLD_CORR_TAG_W-1:0] in_tag,
     input wire [      `HLD_IQ_W-1:0] in_u,
-    input wire [2*`HLD_SAMPLE_W+5:0] in_z,
+    input wire [2*`HLD_TARGET_W-1:0] in_z,
 
     // magnitude index for the highest bin
     output wire                       idx_valid,
     output wire [`HLD_LUT_ADDR_W-1:0] idx,
 
     // history, delay d of u at [32d+31:32d], R[idx(n-d)][p] at [17(8d+p)+16:17(8d+p)]
-    output wire [                3:0] hist_tag,
-    output wire [    4*`HLD_IQ_W-1:0] u_hist,
-    output wire [         4*8*17-1:0] r_hist,
-    output wire [2*`HLD_SAMPLE_W+5:0] z_out
+    output wire [                             `HLD_CORR_TAG_W-1:0] hist_tag,
+    output wire [                   `HLD_HIST_DEPTH*`HLD_IQ_W-1:0] u_hist,
+    output wire [`HLD_HIST_DEPTH*`HLD_RPOW_POWERS*`HLD_RPOW_W-1:0] r_hist,
+    output wire [                             2*`HLD_TARGET_W-1:0] z_out
 );
 
     localparam IQ_W = `HLD_IQ_W;
-    localparam Z_W = 2 * `HLD_SAMPLE_W + 6;
-    localparam TAG_W = 4;
-    localparam POWERS = 8;
-    localparam R_W = 17;
-    localparam DEPTH = 4;
+    localparam SAMPLE_W = `HLD_SAMPLE_W;
+    localparam Z_W = 2 * `HLD_TARGET_W;
+    localparam TAG_W = `HLD_CORR_TAG_W;
+    localparam POWERS = `HLD_RPOW_POWERS;
+    localparam POWER_W = `HLD_BASIS_POWER_W;
+    localparam R_W = `HLD_RPOW_W;
+    localparam DEPTH = `HLD_HIST_DEPTH;
+    localparam BIN_W = `HLD_LUT_ADDR_W;
     localparam MAG_W = 14;
-    localparam SQ_W = 31;
+    localparam SQ_W = 2 * SAMPLE_W - 1;
     localparam ROOT_STAGES = 3;
     localparam LINE_W = TAG_W + IQ_W + Z_W;
 
     // ------------------------------------------------------------------------
     // Squares
     // ------------------------------------------------------------------------
-    wire signed [     15:0] in_re = in_u[15:0];
-    wire signed [     15:0] in_im = in_u[31:16];
-    wire signed [     31:0] sq_re_full = in_re * in_re;
-    wire signed [     31:0] sq_im_full = in_im * in_im;
+    wire signed [  SAMPLE_W-1:0] in_re = in_u[SAMPLE_W-1:0];
+    wire signed [  SAMPLE_W-1:0] in_im = in_u[IQ_W-1:SAMPLE_W];
+    wire signed [2*SAMPLE_W-1:0] sq_re_full = in_re * in_re;
+    wire signed [2*SAMPLE_W-1:0] sq_im_full = in_im * in_im;
 
-    reg         [   SQ_W:0] sq_re_reg;
-    reg         [   SQ_W:0] sq_im_reg;
-    reg         [MAG_W-1:0] mag_reg;
+    reg         [        SQ_W:0] sq_re_reg;
+    reg         [        SQ_W:0] sq_im_reg;
+    reg         [     MAG_W-1:0] mag_reg;
 
     always @(posedge clk) begin
         sq_re_reg <= sq_re_full;
@@ -70,7 +73,7 @@ module hld_eng_corr_stream (
     // ------------------------------------------------------------------------
     // Magnitude index
     // ------------------------------------------------------------------------
-    wire [5:0] root;
+    wire [BIN_W-1:0] root;
 
     hld_dpd_isqrt #(
         .IN_W(MAG_W)
@@ -130,7 +133,7 @@ module hld_eng_corr_stream (
         for (p = 0; p < POWERS; p = p + 1) begin : g_power
             hld_rpow_table u_rpow (
                 .bin  (root),
-                .power(p[2:0]),
+                .power(p[POWER_W-1:0]),
                 .value(r_now[R_W*p+:R_W])
             );
         end

@@ -20,85 +20,104 @@ module hld_eng_corr_target (
     output wire done,
 
     // configuration
-    input wire [                                       5:0] num_basis,
+    input wire [                      `HLD_NUM_BASIS_W-1:0] num_basis,
     input wire [       `HLD_MAX_BASIS*`HLD_BASIS_CFG_W-1:0] basis,
     input wire [`HLD_DPD_NUM_TERMS*`HLD_ENG_TERM_CFG_W-1:0] term_cfg,
-    input wire [                                      15:0] mu,
+    input wire [                             `HLD_MU_W-1:0] mu,
     input wire [                            `HLD_VEC_W-1:0] applied_vec,
     input wire [                       `HLD_LUT_ADDR_W-1:0] applied_bin,
 
     // buffer requests, same slot order as the capture buffers
-    output wire                         tx_rd,
-    output wire                         obs_rd,
-    output wire                         obs_wr,
-    output wire                         lane,
-    output wire [  `HLD_BUF_ADDR_W-1:0] addr,
-    output wire [  `HLD_BUF_DATA_W-1:0] wdata,
+    output wire                                      tx_rd,
+    output wire                                      obs_rd,
+    output wire                                      obs_wr,
+    output wire                                      lane,
+    output wire [               `HLD_BUF_ADDR_W-1:0] addr,
+    output wire [               `HLD_BUF_DATA_W-1:0] wdata,
     // Only u of the transmit words and e of the observed words are read.
     // verilator lint_off UNUSEDSIGNAL
-    input  wire [4*`HLD_BUF_DATA_W-1:0] buf_rdata
+    input  wire [`HLD_BUF_SLOTS*`HLD_BUF_DATA_W-1:0] buf_rdata
     // verilator lint_on UNUSEDSIGNAL
 );
 
     localparam ADDR_W = `HLD_BUF_ADDR_W;
     localparam DATA_W = `HLD_BUF_DATA_W;
     localparam IQ_W = `HLD_IQ_W;
-    localparam N_W = 12;
-    localparam [N_W-1:0] FIRST_N = 12'd3;
-    localparam [N_W-1:0] LAST_N = 12'd3967;
+    localparam SAMPLE_W = `HLD_SAMPLE_W;
+    localparam NUM_BASIS_W = `HLD_NUM_BASIS_W;
+    localparam CADENCE_W = NUM_BASIS_W + 1;
+    localparam INDEX_W = `HLD_BASIS_INDEX_W;
+    localparam BASIS_CFG_W = `HLD_BASIS_CFG_W;
+    localparam TERM_SEL_W = `HLD_DPD_TERM_W;
+    localparam TERM_CFG_W = `HLD_ENG_TERM_CFG_W;
+    localparam DELAY_W = `HLD_DPD_DELAY_W;
+    localparam POWER_W = `HLD_BASIS_POWER_W;
+    localparam BIN_W = `HLD_LUT_ADDR_W;
+    localparam MU_W = `HLD_MU_W;
+    localparam N_W = ADDR_W + 1;
+    localparam [N_W-1:0] FIRST_N = 3;
+    localparam [N_W-1:0] LAST_N = `HLD_ALIGN_LEN - 1;
     localparam E_W = 18;
-    localparam Z_W = 19;
+    localparam Z_W = `HLD_TARGET_W;
     localparam COEF_W = `HLD_COEF_W;
-    localparam SQ_W = 31;
+    localparam SQ_W = 2 * SAMPLE_W - 1;
     localparam MAG_W = 14;
-    localparam R_W = 17;
-    localparam PHI_W = 16;
+    localparam R_W = `HLD_RPOW_W;
+    localparam PHI_W = SAMPLE_W;
+    localparam PHI_PROD_W = SAMPLE_W + R_W + 1;
     localparam CPROD_W = COEF_W + PHI_W;
     localparam CSUM_W = CPROD_W + 1;
-    localparam ACC_W = 48;
-    localparam XA_W = ACC_W - 16;
-    localparam MU_PROD_W = 35;
+    localparam ACC_W = `HLD_ACC_W;
+    localparam XA_SHIFT = 16;
+    localparam XA_W = ACC_W - XA_SHIFT;
+    localparam ROUND_SHIFT = 15;
+    localparam MU_PROD_W = E_W + MU_W + 1;
+    localparam TAG_W = 3;
     localparam FETCH_LAT = 3;
     localparam INDEX_LAT = 5;
-    localparam [ACC_W-1:0] XA_HALF = 48'd32768;
-    localparam [MU_PROD_W-1:0] MU_HALF = 35'd16384;
-    localparam [Z_W:0] Z_MAX = 20'sd262143;
-    localparam [Z_W:0] Z_MIN = -20'sd262144;
+    localparam [ACC_W-1:0] XA_HALF = 1 << (XA_SHIFT - 1);
+    localparam [MU_PROD_W-1:0] MU_HALF = 1 << (ROUND_SHIFT - 1);
+    localparam [PHI_PROD_W-1:0] PHI_HALF = 1 << (ROUND_SHIFT - 1);
+    localparam [Z_W:0] Z_MAX = (1 << (Z_W - 1)) - 1;
+    localparam [Z_W:0] Z_MIN = -(1 << (Z_W - 1));
+    localparam [CADENCE_W-1:0] MIN_CADENCE = 2;
 
     // ------------------------------------------------------------------------
     // Cadence
     // ------------------------------------------------------------------------
-    wire [    5:0] cadence_odd = {num_basis[5:1], 1'b0} + {4'd0, num_basis[0], 1'b0};
-    wire [    6:0] cadence = (num_basis < 6'd2) ? 7'd2 : {1'b0, cadence_odd};
-    wire [    5:0] last_j = num_basis - 6'd1;
+    wire [NUM_BASIS_W-1:0] cadence_odd = {num_basis[NUM_BASIS_W-1:1], 1'b0} +
+        {{(NUM_BASIS_W - 2) {1'b0}}, num_basis[0], 1'b0};
+    wire [CADENCE_W-1:0] cadence = (num_basis < MIN_CADENCE[NUM_BASIS_W-1:0]) ? MIN_CADENCE :
+        {1'b0, cadence_odd};
+    wire [NUM_BASIS_W-1:0] last_j = num_basis - 1'b1;
 
-    reg            run_reg;
-    reg            done_reg;
-    reg            aligned_reg;
-    reg  [    6:0] tick_reg;
-    reg  [N_W-1:0] fetch_n_reg;
-    reg            fetching_reg;
+    reg run_reg;
+    reg done_reg;
+    reg aligned_reg;
+    reg [CADENCE_W-1:0] tick_reg;
+    reg [N_W-1:0] fetch_n_reg;
+    reg fetching_reg;
 
-    wire           fetch = run_reg && fetching_reg && aligned_reg && (tick_reg == 7'd0);
+    wire fetch = run_reg && fetching_reg && aligned_reg && (tick_reg == {CADENCE_W{1'b0}});
 
     always @(posedge clk) begin
         if (!rst_n || clear || abort) begin
             run_reg      <= 1'b0;
             aligned_reg  <= 1'b0;
-            tick_reg     <= 7'd0;
+            tick_reg     <= {CADENCE_W{1'b0}};
             fetch_n_reg  <= {N_W{1'b0}};
             fetching_reg <= 1'b0;
         end else if (start) begin
             run_reg      <= 1'b1;
             aligned_reg  <= 1'b0;
-            tick_reg     <= 7'd0;
+            tick_reg     <= {CADENCE_W{1'b0}};
             fetch_n_reg  <= {N_W{1'b0}};
             fetching_reg <= 1'b1;
         end else if (run_reg) begin
             if (!aligned_reg) begin
                 aligned_reg <= !phase;
             end else begin
-                tick_reg <= (tick_reg == cadence - 7'd1) ? 7'd0 : tick_reg + 7'd1;
+                tick_reg <= (tick_reg == cadence - 1'b1) ? {CADENCE_W{1'b0}} : tick_reg + 1'b1;
             end
             if (fetch) begin
                 fetch_n_reg <= fetch_n_reg + {{(N_W - 1) {1'b0}}, 1'b1};
@@ -168,18 +187,18 @@ module hld_eng_corr_target (
     // ------------------------------------------------------------------------
     // Squares and step term
     // ------------------------------------------------------------------------
-    wire signed [         15:0] s_re = s_u_reg[15:0];
-    wire signed [         15:0] s_im = s_u_reg[31:16];
-    wire signed [         31:0] sq_re_full = s_re * s_re;
-    wire signed [         31:0] sq_im_full = s_im * s_im;
-    wire signed [      E_W-1:0] e_re = s_e_reg[E_W-1:0];
-    wire signed [      E_W-1:0] e_im = s_e_reg[2*E_W-1:E_W];
-    wire signed [         16:0] mu_value = {1'b0, mu};
+    wire signed [  SAMPLE_W-1:0] s_re = s_u_reg[SAMPLE_W-1:0];
+    wire signed [  SAMPLE_W-1:0] s_im = s_u_reg[IQ_W-1:SAMPLE_W];
+    wire signed [2*SAMPLE_W-1:0] sq_re_full = s_re * s_re;
+    wire signed [2*SAMPLE_W-1:0] sq_im_full = s_im * s_im;
+    wire signed [       E_W-1:0] e_re = s_e_reg[E_W-1:0];
+    wire signed [       E_W-1:0] e_im = s_e_reg[2*E_W-1:E_W];
+    wire signed [        MU_W:0] mu_value = {1'b0, mu};
 
-    reg         [       SQ_W:0] sq_re_reg;
-    reg         [       SQ_W:0] sq_im_reg;
-    reg signed  [MU_PROD_W-1:0] mu_re_reg;
-    reg signed  [MU_PROD_W-1:0] mu_im_reg;
+    reg         [        SQ_W:0] sq_re_reg;
+    reg         [        SQ_W:0] sq_im_reg;
+    reg signed  [ MU_PROD_W-1:0] mu_re_reg;
+    reg signed  [ MU_PROD_W-1:0] mu_im_reg;
 
     always @(posedge clk) begin
         sq_re_reg <= sq_re_full;
@@ -205,14 +224,16 @@ module hld_eng_corr_target (
     reg  [    2*Z_W-1:0] step_reg;
 
     always @(posedge clk) begin
-        mag_reg  <= mag_sum[SQ_W:SQ_W-MAG_W+1];
-        step_reg <= {mu_im_round[Z_W+14:15], mu_re_round[Z_W+14:15]};
+        mag_reg <= mag_sum[SQ_W:SQ_W-MAG_W+1];
+        step_reg <= {
+            mu_im_round[Z_W+ROUND_SHIFT-1:ROUND_SHIFT], mu_re_round[Z_W+ROUND_SHIFT-1:ROUND_SHIFT]
+        };
     end
 
     // ------------------------------------------------------------------------
     // Magnitude index
     // ------------------------------------------------------------------------
-    wire [5:0] root;
+    wire [BIN_W-1:0] root;
 
     hld_dpd_isqrt #(
         .IN_W(MAG_W)
@@ -254,7 +275,7 @@ module hld_eng_corr_target (
     wire              hist_load = idx_tag_reg[INDEX_LAT-1];
     wire [   N_W-1:0] hist_n = idx_line_reg[INDEX_LAT-1][IQ_W+N_W-1:IQ_W];
     wire [  IQ_W-1:0] hist_u = idx_line_reg[INDEX_LAT-1][IQ_W-1:0];
-    wire [       5:0] hist_idx = (root > applied_bin) ? applied_bin : root;
+    wire [ BIN_W-1:0] hist_idx = (root > applied_bin) ? applied_bin : root;
 
     // ------------------------------------------------------------------------
     // History of u, the clamped index and the step term
@@ -274,49 +295,49 @@ module hld_eng_corr_target (
     // ------------------------------------------------------------------------
     // Basis loop, one term per clock from the history load on
     // ------------------------------------------------------------------------
-    reg        loop_reg;
-    reg  [5:0] j_reg;
+    reg loop_reg;
+    reg [NUM_BASIS_W-1:0] j_reg;
 
-    wire       loop_start = hist_load && (hist_n >= FIRST_N) && (num_basis != 6'd0);
-    wire       loop_issue = loop_start || loop_reg;
-    wire [5:0] j_now = loop_start ? 6'd0 : j_reg;
-    wire       loop_last = loop_issue && (j_now == last_j);
+    wire loop_start = hist_load && (hist_n >= FIRST_N) && (num_basis != {NUM_BASIS_W{1'b0}});
+    wire loop_issue = loop_start || loop_reg;
+    wire [NUM_BASIS_W-1:0] j_now = loop_start ? {NUM_BASIS_W{1'b0}} : j_reg;
+    wire loop_last = loop_issue && (j_now == last_j);
 
     always @(posedge clk) begin
         if (!rst_n || clear || abort) begin
             loop_reg <= 1'b0;
-            j_reg    <= 6'd0;
+            j_reg    <= {NUM_BASIS_W{1'b0}};
         end else begin
             loop_reg <= loop_issue && !loop_last;
-            j_reg    <= j_now + 6'd1;
+            j_reg    <= j_now + 1'b1;
         end
     end
 
     // ------------------------------------------------------------------------
     // T0: basis decode
     // ------------------------------------------------------------------------
-    wire [         5:0] basis_cfg = basis[6*j_now[4:0]+:6];
-    wire [         3:0] term_bits = term_cfg[4*basis_cfg[2:0]+:4];
+    wire [BASIS_CFG_W-1:0] basis_cfg = basis[BASIS_CFG_W*j_now[INDEX_W-1:0]+:BASIS_CFG_W];
+    wire [ TERM_CFG_W-1:0] term_bits = term_cfg[TERM_CFG_W*basis_cfg[TERM_SEL_W-1:0]+:TERM_CFG_W];
 
-    reg  [         2:0] t0_tag_reg;
-    reg  [         1:0] t0_sig_reg;
-    reg  [         1:0] t0_env_reg;
-    reg  [         2:0] t0_power_reg;
-    reg  [2*COEF_W-1:0] t0_coef_reg;
+    reg  [      TAG_W-1:0] t0_tag_reg;
+    reg  [    DELAY_W-1:0] t0_sig_reg;
+    reg  [    DELAY_W-1:0] t0_env_reg;
+    reg  [    POWER_W-1:0] t0_power_reg;
+    reg  [   2*COEF_W-1:0] t0_coef_reg;
 
     always @(posedge clk) begin
         if (!rst_n || clear || abort) begin
-            t0_tag_reg <= 3'b000;
+            t0_tag_reg <= {TAG_W{1'b0}};
         end else begin
-            t0_tag_reg <= {loop_last, j_now == 6'd0, loop_issue};
+            t0_tag_reg <= {loop_last, j_now == {NUM_BASIS_W{1'b0}}, loop_issue};
         end
     end
 
     always @(posedge clk) begin
-        t0_sig_reg   <= term_bits[1:0];
-        t0_env_reg   <= term_bits[3:2];
-        t0_power_reg <= basis_cfg[5:3];
-        t0_coef_reg  <= applied_vec[2*COEF_W*j_now[4:0]+:2*COEF_W];
+        t0_sig_reg   <= term_bits[DELAY_W-1:0];
+        t0_env_reg   <= term_bits[TERM_CFG_W-1:DELAY_W];
+        t0_power_reg <= basis_cfg[BASIS_CFG_W-1:TERM_SEL_W];
+        t0_coef_reg  <= applied_vec[2*COEF_W*j_now[INDEX_W-1:0]+:2*COEF_W];
     end
 
     // ------------------------------------------------------------------------
@@ -330,7 +351,7 @@ module hld_eng_corr_target (
         .value(r_value)
     );
 
-    reg [         2:0] t1_tag_reg;
+    reg [   TAG_W-1:0] t1_tag_reg;
     reg [    IQ_W-1:0] t1_u_reg;
     reg [     R_W-1:0] t1_r_reg;
     reg [2*COEF_W-1:0] t1_coef_reg;
@@ -338,7 +359,7 @@ module hld_eng_corr_target (
 
     always @(posedge clk) begin
         if (!rst_n || clear || abort) begin
-            t1_tag_reg <= 3'b000;
+            t1_tag_reg <= {TAG_W{1'b0}};
         end else begin
             t1_tag_reg <= t0_tag_reg;
         end
@@ -354,19 +375,19 @@ module hld_eng_corr_target (
     // ------------------------------------------------------------------------
     // T2: phiF products
     // ------------------------------------------------------------------------
-    wire signed [        15:0] t1_re = t1_u_reg[15:0];
-    wire signed [        15:0] t1_im = t1_u_reg[31:16];
-    wire signed [       R_W:0] t1_r = {1'b0, t1_r_reg};
+    wire signed [  SAMPLE_W-1:0] t1_re = t1_u_reg[SAMPLE_W-1:0];
+    wire signed [  SAMPLE_W-1:0] t1_im = t1_u_reg[IQ_W-1:SAMPLE_W];
+    wire signed [         R_W:0] t1_r = {1'b0, t1_r_reg};
 
-    reg         [         2:0] t2_tag_reg;
-    reg signed  [        33:0] t2_re_reg;
-    reg signed  [        33:0] t2_im_reg;
-    reg         [2*COEF_W-1:0] t2_coef_reg;
-    reg         [   2*Z_W-1:0] t2_step_reg;
+    reg         [     TAG_W-1:0] t2_tag_reg;
+    reg signed  [PHI_PROD_W-1:0] t2_re_reg;
+    reg signed  [PHI_PROD_W-1:0] t2_im_reg;
+    reg         [  2*COEF_W-1:0] t2_coef_reg;
+    reg         [     2*Z_W-1:0] t2_step_reg;
 
     always @(posedge clk) begin
         if (!rst_n || clear || abort) begin
-            t2_tag_reg <= 3'b000;
+            t2_tag_reg <= {TAG_W{1'b0}};
         end else begin
             t2_tag_reg <= t1_tag_reg;
         end
@@ -384,25 +405,28 @@ module hld_eng_corr_target (
     // ------------------------------------------------------------------------
     // Only bits 30:15 of the rounded products carry phiF.
     // verilator lint_off UNUSEDSIGNAL
-    wire [        33:0] t2_re_round = t2_re_reg + 34'd16384;
-    wire [        33:0] t2_im_round = t2_im_reg + 34'd16384;
+    wire [PHI_PROD_W-1:0] t2_re_round = t2_re_reg + PHI_HALF;
+    wire [PHI_PROD_W-1:0] t2_im_round = t2_im_reg + PHI_HALF;
     // verilator lint_on UNUSEDSIGNAL
 
-    reg  [         2:0] t3_tag_reg;
-    reg  [ 2*PHI_W-1:0] t3_phi_reg;
-    reg  [2*COEF_W-1:0] t3_coef_reg;
-    reg  [   2*Z_W-1:0] t3_step_reg;
+    reg  [     TAG_W-1:0] t3_tag_reg;
+    reg  [   2*PHI_W-1:0] t3_phi_reg;
+    reg  [  2*COEF_W-1:0] t3_coef_reg;
+    reg  [     2*Z_W-1:0] t3_step_reg;
 
     always @(posedge clk) begin
         if (!rst_n || clear || abort) begin
-            t3_tag_reg <= 3'b000;
+            t3_tag_reg <= {TAG_W{1'b0}};
         end else begin
             t3_tag_reg <= t2_tag_reg;
         end
     end
 
     always @(posedge clk) begin
-        t3_phi_reg  <= {t2_im_round[30:15], t2_re_round[30:15]};
+        t3_phi_reg <= {
+            t2_im_round[PHI_W+ROUND_SHIFT-1:ROUND_SHIFT],
+            t2_re_round[PHI_W+ROUND_SHIFT-1:ROUND_SHIFT]
+        };
         t3_coef_reg <= t2_coef_reg;
         t3_step_reg <= t2_step_reg;
     end
@@ -415,7 +439,7 @@ module hld_eng_corr_target (
     wire signed [  PHI_W-1:0] f_re = t3_phi_reg[PHI_W-1:0];
     wire signed [  PHI_W-1:0] f_im = t3_phi_reg[2*PHI_W-1:PHI_W];
 
-    reg         [        2:0] t4_tag_reg;
+    reg         [  TAG_W-1:0] t4_tag_reg;
     reg signed  [CPROD_W-1:0] t4_rr_reg;
     reg signed  [CPROD_W-1:0] t4_ii_reg;
     reg signed  [CPROD_W-1:0] t4_ri_reg;
@@ -424,7 +448,7 @@ module hld_eng_corr_target (
 
     always @(posedge clk) begin
         if (!rst_n || clear || abort) begin
-            t4_tag_reg <= 3'b000;
+            t4_tag_reg <= {TAG_W{1'b0}};
         end else begin
             t4_tag_reg <= t3_tag_reg;
         end
@@ -441,14 +465,14 @@ module hld_eng_corr_target (
     // ------------------------------------------------------------------------
     // T5: complex product
     // ------------------------------------------------------------------------
-    reg        [       2:0] t5_tag_reg;
+    reg        [ TAG_W-1:0] t5_tag_reg;
     reg signed [CSUM_W-1:0] t5_re_reg;
     reg signed [CSUM_W-1:0] t5_im_reg;
     reg        [ 2*Z_W-1:0] t5_step_reg;
 
     always @(posedge clk) begin
         if (!rst_n || clear || abort) begin
-            t5_tag_reg <= 3'b000;
+            t5_tag_reg <= {TAG_W{1'b0}};
         end else begin
             t5_tag_reg <= t4_tag_reg;
         end
@@ -511,8 +535,8 @@ module hld_eng_corr_target (
     end
 
     always @(posedge clk) begin
-        xa_re_reg   <= xa_re_round[ACC_W-1:16];
-        xa_im_reg   <= xa_im_round[ACC_W-1:16];
+        xa_re_reg   <= xa_re_round[ACC_W-1:XA_SHIFT];
+        xa_im_reg   <= xa_im_round[ACC_W-1:XA_SHIFT];
         step_re_reg <= t6_step_reg[Z_W-1:0];
         step_im_reg <= t6_step_reg[2*Z_W-1:Z_W];
     end

@@ -27,18 +27,18 @@ module hld_eng_solver (
     output wire [`HLD_LUT_ADDR_W-1:0] result_bin,
 
     // configuration
-    input wire [                                       5:0] num_basis,
+    input wire [                      `HLD_NUM_BASIS_W-1:0] num_basis,
     input wire [       `HLD_MAX_BASIS*`HLD_BASIS_CFG_W-1:0] basis,
     input wire [`HLD_DPD_NUM_TERMS*`HLD_ENG_TERM_CFG_W-1:0] term_cfg,
-    input wire [                                      15:0] lambda,
+    input wire [                         `HLD_LAMBDA_W-1:0] lambda,
 
     // starting vector, basis j at [48j+47:48j] as {im, re}
     input wire [`HLD_VEC_W-1:0] vector_in,
 
     // solved vector, one basis entry per valid
-    output wire                     vector_valid,
-    output wire [              4:0] vector_index,
-    output wire [2*`HLD_COEF_W-1:0] vector_data,
+    output wire                          vector_valid,
+    output wire [`HLD_BASIS_INDEX_W-1:0] vector_index,
+    output wire [     2*`HLD_COEF_W-1:0] vector_data,
 
     // normal equation reads
     output wire                      ne_req,
@@ -62,24 +62,42 @@ module hld_eng_solver (
     // ------------------------------------------------------------------------
     localparam NB = `HLD_MAX_BASIS;
     localparam NE_W = `HLD_NE_ADDR_W;
-    localparam WORD_W = 39;
-    localparam RAM_ADDR_W = 11;
-    localparam EXP_W = 9;
-    localparam SHIFT_W = 11;
-    localparam EB_W = 10;
+    localparam NUM_BASIS_W = `HLD_NUM_BASIS_W;
+    localparam INDEX_W = `HLD_BASIS_INDEX_W;
+    localparam BIN_W = `HLD_LUT_ADDR_W;
+    localparam LAMBDA_W = `HLD_LAMBDA_W;
+    localparam ADDR_PAD = NE_W - NUM_BASIS_W;
+    localparam WORD_W = `HLD_RAM_WORD_W;
+    localparam RAM_ADDR_W = `HLD_RAM_ADDR_W;
+    localparam EXP_W = `HLD_SOLVER_EXP_W;
+    localparam SHIFT_W = `HLD_SOLVER_SHIFT_W;
+    localparam EB_W = `HLD_SOLVER_EB_W;
     localparam ACC_W = 50;
     localparam NUM_W = 52;
-    localparam OPA_W = 40;
-    localparam OPB_W = 48;
-    localparam PROD_W = 88;
+    localparam OPA_W = `HLD_SOLVER_OPA_W;
+    localparam OPB_W = `HLD_SOLVER_OPB_W;
+    localparam PROD_W = OPA_W + OPB_W;
     localparam INV_W = 46;
     localparam ROOT_W = 31;
+    localparam SCALE_SHIFT = 30;
+    localparam LAMBDA_SHIFT = 14;
+    localparam SCALED_W = PROD_W - SCALE_SHIFT;
+    localparam WIDE_W = 64;
+    localparam FACTOR_BITS = 31;
+    localparam SOLVE_BITS = 38;
+    localparam CN_SHIFT = 14;
+    localparam DIVIDEND_W = 61;
+    localparam [DIVIDEND_W-1:0] INV_DIVIDEND = {1'b1, {(DIVIDEND_W - 1) {1'b0}}};
+    localparam PHASE_W = 2;
+    localparam KIND_W = 2;
+    localparam OP_W = 2;
+    localparam READ_LAT = 2;
     localparam COEF_W = `HLD_COEF_W;
-    localparam [5:0] MAX_N = 6'd32;
+    localparam [NUM_BASIS_W-1:0] MAX_N = `HLD_MAX_BASIS;
 
     // states
     localparam ST_W = 5;
-    localparam [ST_W-1:0] ST_IDLE = 5'd0;
+    localparam [ST_W-1:0] ST_IDLE = {INDEX_W{1'b0}};
     localparam [ST_W-1:0] ST_FRONT = 5'd1;
     localparam [ST_W-1:0] ST_ROW = 5'd2;
     localparam [ST_W-1:0] ST_ISSUE = 5'd3;
@@ -97,18 +115,18 @@ module hld_eng_solver (
     localparam [ST_W-1:0] ST_DONE = 5'd15;
 
     // phases of the factor and substitution
-    localparam [1:0] PH_CHOL = 2'd0;
-    localparam [1:0] PH_FWD = 2'd1;
-    localparam [1:0] PH_BWD = 2'd2;
+    localparam [PHASE_W-1:0] PH_CHOL = 2'd0;
+    localparam [PHASE_W-1:0] PH_FWD = 2'd1;
+    localparam [PHASE_W-1:0] PH_BWD = 2'd2;
 
     // data kinds of a row read
-    localparam [1:0] KIND_DOT = 2'd0;
-    localparam [1:0] KIND_CACHE = 2'd1;
-    localparam [1:0] KIND_EXTRA = 2'd2;
+    localparam [KIND_W-1:0] KIND_DOT = 2'd0;
+    localparam [KIND_W-1:0] KIND_CACHE = 2'd1;
+    localparam [KIND_W-1:0] KIND_EXTRA = 2'd2;
 
     // multiplier operations
-    localparam [1:0] OP_DOT = 2'd0;
-    localparam [1:0] OP_SCALE = 2'd1;
+    localparam [OP_W-1:0] OP_DOT = 2'd0;
+    localparam [OP_W-1:0] OP_SCALE = 2'd1;
 
     localparam MUL_LAT = 5;
 
@@ -116,28 +134,39 @@ module hld_eng_solver (
     // Exact shifts
     // ------------------------------------------------------------------------
 
+    localparam [SHIFT_W-1:0] RIGHT_LIMIT = WORD_W + 1;
+    localparam [SHIFT_W-1:0] LEFT_LIMIT = COEF_W - 1;
+    localparam [WIDE_W-1:0] WIDE_ONE = 1;
+    localparam [SCALED_W-1:0] FACTOR_LIMIT = {
+        {(SCALED_W - FACTOR_BITS) {1'b0}}, {FACTOR_BITS{1'b1}}
+    };
+    localparam [SCALED_W-1:0] SOLVE_LIMIT = {{(SCALED_W - SOLVE_BITS) {1'b0}}, {SOLVE_BITS{1'b1}}};
+    localparam [SHIFT_W-1:0] CN_OFFSET = CN_SHIFT;
+    localparam [WIDE_W-1:0] WIDE_OUT = {2'b01, {(WIDE_W - 2) {1'b0}}};
+
     // cn = x << r, or rounded x >> -r, top bit flags a value outside 24 bits
     function [COEF_W:0] round_coef;
         input [WORD_W-1:0] value;
         input [SHIFT_W-1:0] amount;
         reg [SHIFT_W-1:0] right;
-        reg [       63:0] wide;
+        reg [ WIDE_W-1:0] wide;
         begin
             if (amount[SHIFT_W-1]) begin
                 right = ~amount + 1'b1;
-                if (right >= 11'd40) begin
-                    wide = 64'd0;
+                if (right >= RIGHT_LIMIT) begin
+                    wide = {WIDE_W{1'b0}};
                 end else begin
-                    wide = $signed({{25{value[WORD_W-1]}}, value} + (64'd1 << (right - 11'd1))) >>>
-                        right;
+                    wide = $signed({{(WIDE_W - WORD_W) {value[WORD_W-1]}}, value} +
+                                   (WIDE_ONE << (right - 1'b1))) >>> right;
                 end
-            end else if (amount > 11'd23) begin
-                wide = (value == {WORD_W{1'b0}}) ? 64'd0 : 64'h4000_0000_0000_0000;
+            end else if (amount > LEFT_LIMIT) begin
+                wide = (value == {WORD_W{1'b0}}) ? {WIDE_W{1'b0}} : WIDE_OUT;
             end else begin
-                wide = {{25{value[WORD_W-1]}}, value} << amount;
+                wide = {{(WIDE_W - WORD_W) {value[WORD_W-1]}}, value} << amount;
             end
             round_coef = {
-                (wide[63:COEF_W-1] != {41{1'b0}}) && (wide[63:COEF_W-1] != {41{1'b1}}),
+                (wide[WIDE_W-1:COEF_W-1] != {(WIDE_W - COEF_W + 1) {1'b0}}) &&
+                    (wide[WIDE_W-1:COEF_W-1] != {(WIDE_W - COEF_W + 1) {1'b1}}),
                 wide[COEF_W-1:0]
             };
         end
@@ -148,10 +177,10 @@ module hld_eng_solver (
     // ------------------------------------------------------------------------
     reg [ST_W-1:0] state_reg;
     reg [ST_W-1:0] state_next;
-    reg [5:0] count_reg;
-    reg [5:0] count_next;
-    reg [5:0] bin_hr_reg;
-    reg [5:0] bin_hr_next;
+    reg [NUM_BASIS_W-1:0] count_reg;
+    reg [NUM_BASIS_W-1:0] count_next;
+    reg [BIN_W-1:0] bin_hr_reg;
+    reg [BIN_W-1:0] bin_hr_next;
     reg [NE_W-1:0] na_reg;
     reg [NE_W-1:0] na_next;
     reg [`HLD_OUTCOME_W-1:0] result_reg;
@@ -160,18 +189,18 @@ module hld_eng_solver (
     reg done_next;
 
     // loop indices
-    reg [5:0] row_reg;
-    reg [5:0] row_next;
-    reg [5:0] col_reg;
-    reg [5:0] col_next;
-    reg [5:0] pair_reg;
-    reg [5:0] pair_next;
+    reg [NUM_BASIS_W-1:0] row_reg;
+    reg [NUM_BASIS_W-1:0] row_next;
+    reg [NUM_BASIS_W-1:0] col_reg;
+    reg [NUM_BASIS_W-1:0] col_next;
+    reg [NUM_BASIS_W-1:0] pair_reg;
+    reg [NUM_BASIS_W-1:0] pair_next;
     reg comp_reg;
     reg comp_next;
     reg [NE_W-1:0] diag_reg;
     reg [NE_W-1:0] diag_next;
-    reg [1:0] phase_reg;
-    reg [1:0] phase_next;
+    reg [PHASE_W-1:0] phase_reg;
+    reg [PHASE_W-1:0] phase_next;
     reg loading_reg;
     reg loading_next;
 
@@ -184,12 +213,12 @@ module hld_eng_solver (
     reg has_extra_next;
     reg unit_stride_reg;
     reg unit_stride_next;
-    reg [5:0] pairs_reg;
-    reg [5:0] pairs_next;
-    reg [4:0] slot_reg;
-    reg [4:0] slot_next;
-    reg [1:0] kind_reg;
-    reg [1:0] kind_next;
+    reg [NUM_BASIS_W-1:0] pairs_reg;
+    reg [NUM_BASIS_W-1:0] pairs_next;
+    reg [INDEX_W-1:0] slot_reg;
+    reg [INDEX_W-1:0] slot_next;
+    reg [KIND_W-1:0] kind_reg;
+    reg [KIND_W-1:0] kind_next;
 
     // scaling and results
     reg [SHIFT_W-1:0] amount_reg;
@@ -209,14 +238,14 @@ module hld_eng_solver (
     reg root_start_next;
     reg div_start_reg;
     reg div_start_next;
-    reg [1:0] op_kind_reg;
-    reg [1:0] op_kind_next;
+    reg [OP_W-1:0] op_kind_reg;
+    reg [OP_W-1:0] op_kind_next;
 
     // vector output
     reg vector_valid_reg;
     reg vector_valid_next;
-    reg [4:0] vector_index_reg;
-    reg [4:0] vector_index_next;
+    reg [INDEX_W-1:0] vector_index_reg;
+    reg [INDEX_W-1:0] vector_index_next;
     reg [2*COEF_W-1:0] vector_data_reg;
     reg [2*COEF_W-1:0] vector_data_next;
 
@@ -228,7 +257,7 @@ module hld_eng_solver (
     // array writes
     reg inv_wr;
     reg cache_wr;
-    reg [4:0] cache_widx;
+    reg [INDEX_W-1:0] cache_widx;
     reg [WORD_W-1:0] cache_wre;
     reg [WORD_W-1:0] cache_wim;
     reg vector_load;
@@ -241,10 +270,10 @@ module hld_eng_solver (
     wire [WORD_W-1:0] ram_rdata;
 
     // read pipeline
-    reg [1:0] rd_valid_reg;
-    reg [1:0] rd_kind_reg[0:1];
-    reg [1:0] rd_comp_reg;
-    reg [4:0] rd_slot_reg[0:1];
+    reg [READ_LAT-1:0] rd_valid_reg;
+    reg [KIND_W-1:0] rd_kind_reg[0:READ_LAT-1];
+    reg [READ_LAT-1:0] rd_comp_reg;
+    reg [INDEX_W-1:0] rd_slot_reg[0:READ_LAT-1];
     reg rd_issue;
 
     // multiplier operands and tags
@@ -282,7 +311,7 @@ module hld_eng_solver (
     reg conv_start;
     wire conv_done;
     wire conv_fault;
-    wire [4:0] conv_idx;
+    wire [INDEX_W-1:0] conv_idx;
     wire [COEF_W-1:0] conv_coef_re = cache_re_reg[conv_idx][COEF_W-1:0];
     wire [COEF_W-1:0] conv_coef_im = cache_im_reg[conv_idx][COEF_W-1:0];
     wire conv_ram_en;
@@ -293,29 +322,32 @@ module hld_eng_solver (
     // ------------------------------------------------------------------------
     // Derived values
     // ------------------------------------------------------------------------
-    wire [5:0] count_limit = (num_basis > MAX_N) ? MAX_N : num_basis;
-    wire [5:0] last_index = count_reg - 6'd1;
+    wire [NUM_BASIS_W-1:0] count_limit = (num_basis > MAX_N) ? MAX_N : num_basis;
+    wire [NUM_BASIS_W-1:0] last_index = count_reg - 1'b1;
     // The product is even, so its low bit is dropped.
     // verilator lint_off UNUSEDSIGNAL
-    wire [11:0] na_product = {6'd0, count_limit} * ({6'd0, count_limit} + 12'd1);
+    wire [2*NUM_BASIS_W-1:0] na_product = {{NUM_BASIS_W{1'b0}}, count_limit} *
+        ({{NUM_BASIS_W{1'b0}}, count_limit} + 1'b1);
     // verilator lint_on UNUSEDSIGNAL
     wire pipe_busy = (|rd_valid_reg) | op_valid_reg | (|mul_valid_reg);
 
     // products after the fixed-point shift
-    wire [PROD_W-31:0] prod0_shift = product0[PROD_W-1:30];
-    wire [PROD_W-31:0] prod1_shift = product1[PROD_W-1:30];
+    wire [SCALED_W-1:0] prod0_shift = product0[PROD_W-1:SCALE_SHIFT];
+    wire [SCALED_W-1:0] prod1_shift = product1[PROD_W-1:SCALE_SHIFT];
     wire [ACC_W-1:0] p0 = prod0_shift[ACC_W-1:0];
     wire [ACC_W-1:0] p1 = prod1_shift[ACC_W-1:0];
 
     // factor row and pivot
-    wire [NUM_W-1:0] lambda_wide = {{(NUM_W - 30) {1'b0}}, lambda, 14'd0};
+    wire [NUM_W-1:0] lambda_wide = {
+        {(NUM_W - LAMBDA_W - LAMBDA_SHIFT) {1'b0}}, lambda, {LAMBDA_SHIFT{1'b0}}
+    };
     wire [NUM_W-1:0] hold_re_wide = {{(NUM_W - WORD_W) {hold_re_reg[WORD_W-1]}}, hold_re_reg};
     wire [NUM_W-1:0] hold_im_wide = {{(NUM_W - WORD_W) {hold_im_reg[WORD_W-1]}}, hold_im_reg};
     wire [NUM_W-1:0] acc_re_wide = {{(NUM_W - ACC_W) {acc_re_reg[ACC_W-1]}}, acc_re_reg};
     wire [NUM_W-1:0] acc_im_wide = {{(NUM_W - ACC_W) {acc_im_reg[ACC_W-1]}}, acc_im_reg};
     wire [NUM_W-1:0] pivot = hold_re_wide + lambda_wide - acc_re_wide;
-    wire [WORD_W-1:0] cache_row_re = cache_re_reg[row_reg[4:0]];
-    wire [WORD_W-1:0] cache_row_im = cache_im_reg[row_reg[4:0]];
+    wire [WORD_W-1:0] cache_row_re = cache_re_reg[row_reg[INDEX_W-1:0]];
+    wire [WORD_W-1:0] cache_row_im = cache_im_reg[row_reg[INDEX_W-1:0]];
     wire [NUM_W-1:0] base_re = (phase_reg == PH_BWD) ?
         {{(NUM_W - WORD_W) {cache_row_re[WORD_W-1]}}, cache_row_re} : hold_re_wide;
     wire [NUM_W-1:0] base_im = (phase_reg == PH_BWD) ?
@@ -327,20 +359,20 @@ module hld_eng_solver (
         (num_im[NUM_W-1:OPA_W-1] == {(NUM_W-OPA_W+1){num_im[NUM_W-1]}});
 
     // The factor scales by inv_j of its column, the substitution by inv_i.
-    wire [4:0] inv_idx = (phase_reg == PH_CHOL) ? col_reg[4:0] : row_reg[4:0];
+    wire [INDEX_W-1:0] inv_idx = (phase_reg == PH_CHOL) ? col_reg[INDEX_W-1:0] :
+        row_reg[INDEX_W-1:0];
     wire [INV_W-1:0] inv_sel = inv_reg[inv_idx];
 
     // scaled result limits, |L| < 2^31 and |w|, |x| < 2^38
-    wire signed [PROD_W-31:0] limit_hi = (phase_reg == PH_CHOL) ? 58'sd2147483647 :
-        58'sd274877906943;
-    wire signed [PROD_W-31:0] limit_lo = -limit_hi;
-    wire signed [PROD_W-31:0] result0 = prod0_shift;
-    wire signed [PROD_W-31:0] result1 = prod1_shift;
+    wire signed [SCALED_W-1:0] limit_hi = (phase_reg == PH_CHOL) ? FACTOR_LIMIT : SOLVE_LIMIT;
+    wire signed [SCALED_W-1:0] limit_lo = -limit_hi;
+    wire signed [SCALED_W-1:0] result0 = prod0_shift;
+    wire signed [SCALED_W-1:0] result1 = prod1_shift;
     wire res_fits = (result0 <= limit_hi) && (result0 >= limit_lo) && (result1 <= limit_hi) &&
         (result1 >= limit_lo);
 
     // square root and reciprocal
-    wire [2*ROOT_W-1:0] root_value = {pivot[ROOT_W:0], 30'd0};
+    wire [2*ROOT_W-1:0] root_value = {pivot[ROOT_W:0], {(ROOT_W - 1) {1'b0}}};
     wire root_done;
     wire [ROOT_W-1:0] root_result;
     wire div_done;
@@ -394,7 +426,7 @@ module hld_eng_solver (
 
         inv_wr            = 1'b0;
         cache_wr          = 1'b0;
-        cache_widx        = row_reg[4:0];
+        cache_widx        = row_reg[INDEX_W-1:0];
         cache_wre         = {WORD_W{1'b0}};
         cache_wim         = {WORD_W{1'b0}};
         vector_load       = 1'b0;
@@ -454,17 +486,17 @@ module hld_eng_solver (
             ST_IDLE: begin
                 if (start) begin
                     count_next  = count_limit;
-                    bin_hr_next = mode ? 6'd63 : highest_bin;
+                    bin_hr_next = mode ? {BIN_W{1'b1}} : highest_bin;
                     na_next     = na_product[NE_W:1];
                     result_next = `HLD_OUT_NONE;
-                    row_next    = 6'd0;
-                    col_next    = 6'd0;
+                    row_next    = {NUM_BASIS_W{1'b0}};
+                    col_next    = {NUM_BASIS_W{1'b0}};
                     diag_next   = {NE_W{1'b0}};
                     if (mode) begin
                         vector_load = 1'b1;
                         conv_start  = 1'b1;
                         state_next  = ST_CONV;
-                    end else if (count_limit == 6'd0) begin
+                    end else if (count_limit == {NUM_BASIS_W{1'b0}}) begin
                         conv_start = 1'b1;
                         state_next = ST_CONV;
                     end else begin
@@ -485,7 +517,7 @@ module hld_eng_solver (
                         state_next  = ST_DONE;
                     end else begin
                         phase_next   = PH_CHOL;
-                        col_next     = 6'd0;
+                        col_next     = {NUM_BASIS_W{1'b0}};
                         diag_next    = {NE_W{1'b0}};
                         loading_next = 1'b1;
                         state_next   = ST_ROW;
@@ -500,39 +532,39 @@ module hld_eng_solver (
             ST_ROW: begin
                 acc_re_next  = {ACC_W{1'b0}};
                 acc_im_next  = {ACC_W{1'b0}};
-                pair_next    = 6'd0;
+                pair_next    = {NUM_BASIS_W{1'b0}};
                 comp_next    = 1'b0;
                 op_kind_next = OP_DOT;
                 state_next   = ST_ISSUE;
                 case (phase_reg)
                     PH_CHOL: begin
                         unit_stride_next = 1'b0;
-                        slot_next        = 5'd0;
+                        slot_next        = {INDEX_W{1'b0}};
                         has_extra_next   = 1'b1;
                         pairs_next       = col_reg;
-                        extra_next       = diag_reg + {4'd0, row_reg - col_reg};
+                        extra_next       = diag_reg + {{ADDR_PAD{1'b0}}, row_reg - col_reg};
                         if (loading_reg) begin
                             kind_next  = KIND_CACHE;
-                            addr_next  = {4'd0, col_reg};
+                            addr_next  = {{ADDR_PAD{1'b0}}, col_reg};
                             extra_next = diag_reg;
                             row_next   = col_reg;
                         end else begin
                             kind_next = KIND_DOT;
-                            addr_next = {4'd0, row_reg};
+                            addr_next = {{ADDR_PAD{1'b0}}, row_reg};
                         end
                     end
                     PH_FWD: begin
                         unit_stride_next = 1'b0;
-                        slot_next        = 5'd0;
+                        slot_next        = {INDEX_W{1'b0}};
                         has_extra_next   = 1'b1;
                         pairs_next       = row_reg;
                         kind_next        = KIND_DOT;
-                        addr_next        = {4'd0, row_reg};
-                        extra_next       = na_reg + {4'd0, row_reg};
+                        addr_next        = {{ADDR_PAD{1'b0}}, row_reg};
+                        extra_next       = na_reg + {{ADDR_PAD{1'b0}}, row_reg};
                     end
                     default: begin
                         unit_stride_next = 1'b1;
-                        slot_next        = row_reg[4:0] + 5'd1;
+                        slot_next        = row_reg[INDEX_W-1:0] + 1'b1;
                         has_extra_next   = 1'b0;
                         pairs_next       = last_index - row_reg;
                         kind_next        = KIND_DOT;
@@ -548,10 +580,10 @@ module hld_eng_solver (
                     ram_addr = {addr_reg, comp_reg};
                     rd_issue = 1'b1;
                     if (comp_reg) begin
-                        pair_next = pair_reg + 6'd1;
-                        slot_next = slot_reg + 5'd1;
+                        pair_next = pair_reg + 1'b1;
+                        slot_next = slot_reg + 1'b1;
                         addr_next = unit_stride_reg ? addr_reg + 1'b1 :
-                            addr_reg + {4'd0, last_index - pair_reg};
+                            addr_reg + {{ADDR_PAD{1'b0}}, last_index - pair_reg};
                     end
                 end else if (has_extra_reg) begin
                     ram_en   = 1'b1;
@@ -581,8 +613,8 @@ module hld_eng_solver (
                         op_valid_next = 1'b1;
                         op_a0_next    = num_re[OPA_W-1:0];
                         op_a1_next    = num_im[OPA_W-1:0];
-                        op_b0_next    = {2'd0, inv_sel};
-                        op_b1_next    = {2'd0, inv_sel};
+                        op_b0_next    = {{(OPB_W - INV_W) {1'b0}}, inv_sel};
+                        op_b1_next    = {{(OPB_W - INV_W) {1'b0}}, inv_sel};
                         state_next    = ST_SCALE;
                     end
                 end
@@ -611,9 +643,9 @@ module hld_eng_solver (
                     inv_wr = 1'b1;
                     if (col_reg == last_index) begin
                         phase_next = PH_FWD;
-                        row_next   = 6'd0;
+                        row_next   = {NUM_BASIS_W{1'b0}};
                     end else begin
-                        row_next = row_reg + 6'd1;
+                        row_next = row_reg + 1'b1;
                     end
                     state_next = ST_ROW;
                 end
@@ -638,13 +670,13 @@ module hld_eng_solver (
                                 phase_next = PH_BWD;
                                 diag_next  = na_reg - 1'b1;
                             end else begin
-                                row_next = row_reg + 6'd1;
+                                row_next = row_reg + 1'b1;
                             end
-                        end else if (row_reg == 6'd0) begin
+                        end else if (row_reg == {NUM_BASIS_W{1'b0}}) begin
                             state_next = ST_CN_AMT;
                         end else begin
-                            row_next  = row_reg - 6'd1;
-                            diag_next = diag_reg - {4'd0, count_reg - row_reg + 6'd1};
+                            row_next  = row_reg - 1'b1;
+                            diag_next = diag_reg - {{ADDR_PAD{1'b0}}, count_reg - row_reg + 1'b1};
                         end
                     end
                 end
@@ -665,18 +697,18 @@ module hld_eng_solver (
                 ram_wdata  = word_im_reg;
                 state_next = ST_ROW;
                 if (row_reg == last_index) begin
-                    col_next     = col_reg + 6'd1;
-                    diag_next    = diag_reg + {4'd0, count_reg - col_reg};
+                    col_next     = col_reg + 1'b1;
+                    diag_next    = diag_reg + {{ADDR_PAD{1'b0}}, count_reg - col_reg};
                     loading_next = 1'b1;
                 end else begin
-                    row_next = row_reg + 6'd1;
+                    row_next = row_reg + 1'b1;
                 end
             end
 
             // new vector at scale 2^16
             ST_CN_AMT: begin
-                amount_next = {1'b0, front_eb} - {{2{front_exp[EXP_W-1]}}, front_exp} - 11'd14;
-                state_next  = ST_CN_SHIFT;
+                amount_next = {1'b0, front_eb} - {{(SHIFT_W - EXP_W) {front_exp[EXP_W-1]}}, front_exp} - CN_OFFSET;
+                state_next = ST_CN_SHIFT;
             end
 
             ST_CN_SHIFT: begin
@@ -688,10 +720,10 @@ module hld_eng_solver (
                     cache_wre = {{(WORD_W - COEF_W) {coef_re[COEF_W-1]}}, coef_re[COEF_W-1:0]};
                     cache_wim = {{(WORD_W - COEF_W) {coef_im[COEF_W-1]}}, coef_im[COEF_W-1:0]};
                     if (row_reg == last_index) begin
-                        row_next   = 6'd0;
+                        row_next   = {NUM_BASIS_W{1'b0}};
                         state_next = ST_VECTOR;
                     end else begin
-                        row_next   = row_reg + 6'd1;
+                        row_next   = row_reg + 1'b1;
                         state_next = ST_CN_AMT;
                     end
                 end
@@ -699,14 +731,14 @@ module hld_eng_solver (
 
             ST_VECTOR: begin
                 vector_valid_next = 1'b1;
-                vector_index_next = row_reg[4:0];
+                vector_index_next = row_reg[INDEX_W-1:0];
                 vector_data_next  = {cache_row_im[COEF_W-1:0], cache_row_re[COEF_W-1:0]};
                 if (row_reg == last_index) begin
-                    col_next   = 6'd0;
+                    col_next   = {NUM_BASIS_W{1'b0}};
                     conv_start = 1'b1;
                     state_next = ST_CONV;
                 end else begin
-                    row_next = row_reg + 6'd1;
+                    row_next = row_reg + 1'b1;
                 end
             end
 
@@ -743,14 +775,14 @@ module hld_eng_solver (
     always @(posedge clk) begin
         if (!rst_n) begin
             state_reg        <= ST_IDLE;
-            count_reg        <= 6'd0;
-            bin_hr_reg       <= 6'd0;
+            count_reg        <= {NUM_BASIS_W{1'b0}};
+            bin_hr_reg       <= {NUM_BASIS_W{1'b0}};
             na_reg           <= {NE_W{1'b0}};
             result_reg       <= `HLD_OUT_NONE;
             done_reg         <= 1'b0;
-            row_reg          <= 6'd0;
-            col_reg          <= 6'd0;
-            pair_reg         <= 6'd0;
+            row_reg          <= {NUM_BASIS_W{1'b0}};
+            col_reg          <= {NUM_BASIS_W{1'b0}};
+            pair_reg         <= {NUM_BASIS_W{1'b0}};
             comp_reg         <= 1'b0;
             diag_reg         <= {NE_W{1'b0}};
             phase_reg        <= PH_CHOL;
@@ -759,17 +791,17 @@ module hld_eng_solver (
             extra_reg        <= {NE_W{1'b0}};
             has_extra_reg    <= 1'b0;
             unit_stride_reg  <= 1'b0;
-            pairs_reg        <= 6'd0;
-            slot_reg         <= 5'd0;
+            pairs_reg        <= {NUM_BASIS_W{1'b0}};
+            slot_reg         <= {INDEX_W{1'b0}};
             kind_reg         <= KIND_DOT;
             amount_reg       <= {SHIFT_W{1'b0}};
             root_start_reg   <= 1'b0;
             div_start_reg    <= 1'b0;
             op_kind_reg      <= OP_DOT;
             vector_valid_reg <= 1'b0;
-            vector_index_reg <= 5'd0;
+            vector_index_reg <= {INDEX_W{1'b0}};
             vector_data_reg  <= {2 * COEF_W{1'b0}};
-            rd_valid_reg     <= 2'b00;
+            rd_valid_reg     <= {READ_LAT{1'b0}};
             op_valid_reg     <= 1'b0;
             mul_valid_reg    <= {MUL_LAT{1'b0}};
         end else begin
@@ -823,7 +855,7 @@ module hld_eng_solver (
         op_b1_reg      <= op_b1_next;
         rd_kind_reg[0] <= kind_reg;
         rd_kind_reg[1] <= rd_kind_reg[0];
-        rd_slot_reg[0] <= (has_extra_reg && pair_reg == pairs_reg) ? 5'd0 : slot_reg;
+        rd_slot_reg[0] <= (has_extra_reg && pair_reg == pairs_reg) ? {INDEX_W{1'b0}} : slot_reg;
         rd_slot_reg[1] <= rd_slot_reg[0];
         rd_comp_reg    <= {rd_comp_reg[0], comp_reg};
         mul_comp_reg   <= {mul_comp_reg[MUL_LAT-2:0], op_comp_reg};
@@ -856,17 +888,18 @@ module hld_eng_solver (
         if (vector_load) begin
             for (slot_pos = 0; slot_pos < NB; slot_pos = slot_pos + 1) begin
                 cache_re_reg[slot_pos] <= {
-                    {(WORD_W - COEF_W) {vector_in[48*slot_pos+23]}}, vector_in[48*slot_pos+:COEF_W]
+                    {(WORD_W - COEF_W) {vector_in[2*COEF_W*slot_pos+COEF_W-1]}},
+                    vector_in[2*COEF_W*slot_pos+:COEF_W]
                 };
                 cache_im_reg[slot_pos] <= {
-                    {(WORD_W - COEF_W) {vector_in[48*slot_pos+47]}},
-                    vector_in[48*slot_pos+24+:COEF_W]
+                    {(WORD_W - COEF_W) {vector_in[2*COEF_W*slot_pos+2*COEF_W-1]}},
+                    vector_in[2*COEF_W*slot_pos+COEF_W+:COEF_W]
                 };
             end
         end
 
         if (inv_wr) begin
-            inv_reg[col_reg[4:0]] <= div_quotient;
+            inv_reg[col_reg[INDEX_W-1:0]] <= div_quotient;
         end
         if (root_done) begin
             root_reg <= root_result;
@@ -897,7 +930,7 @@ module hld_eng_solver (
         .na       (na_reg),
         .done     (front_done),
         .fault    (front_fault),
-        .exp_idx  (row_reg[4:0]),
+        .exp_idx  (row_reg[INDEX_W-1:0]),
         .exp_value(front_exp),
         .eb       (front_eb),
         .ne_req   (ne_req),
@@ -935,14 +968,14 @@ module hld_eng_solver (
     );
 
     hld_seq_divider #(
-        .DIVIDEND_W(61),
+        .DIVIDEND_W(DIVIDEND_W),
         .DIVISOR_W (ROOT_W),
         .QUOTIENT_W(INV_W)
     ) u_divider (
         .clk     (clk),
         .rst_n   (rst_n),
         .start   (div_start_reg),
-        .dividend(61'h1000_0000_0000_0000),
+        .dividend(INV_DIVIDEND),
         .divisor (root_reg),
         .busy    (div_busy),
         .done    (div_done),

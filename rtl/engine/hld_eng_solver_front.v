@@ -10,16 +10,16 @@ module hld_eng_solver_front (
     input wire clear,
 
     // control
-    input  wire                      start,
-    input  wire [               5:0] count,
-    input  wire [`HLD_NE_ADDR_W-1:0] na,
-    output wire                      done,
-    output wire                      fault,
+    input  wire                        start,
+    input  wire [`HLD_NUM_BASIS_W-1:0] count,
+    input  wire [  `HLD_NE_ADDR_W-1:0] na,
+    output wire                        done,
+    output wire                        fault,
 
     // exponents for the solver
-    input  wire [4:0] exp_idx,
-    output wire [8:0] exp_value,
-    output wire [9:0] eb,
+    input  wire [`HLD_BASIS_INDEX_W-1:0] exp_idx,
+    output wire [ `HLD_SOLVER_EXP_W-1:0] exp_value,
+    output wire [  `HLD_SOLVER_EB_W-1:0] eb,
 
     // normal equation reads
     output wire                      ne_req,
@@ -28,17 +28,32 @@ module hld_eng_solver_front (
     input  wire [`HLD_NE_DATA_W-1:0] ne_data,
 
     // working RAM writes, word 2k + 1 holds the imaginary part of entry k
-    output reg        ram_we,
-    output reg [10:0] ram_addr,
-    output reg [38:0] ram_wdata
+    output reg                       ram_we,
+    output reg [`HLD_RAM_ADDR_W-1:0] ram_addr,
+    output reg [`HLD_RAM_WORD_W-1:0] ram_wdata
 );
 
     localparam NB = `HLD_MAX_BASIS;
     localparam NE_W = `HLD_NE_ADDR_W;
-    localparam WORD_W = 39;
-    localparam EXP_W = 9;
-    localparam SHIFT_W = 11;
-    localparam EB_W = 10;
+    localparam NUM_BASIS_W = `HLD_NUM_BASIS_W;
+    localparam INDEX_W = `HLD_BASIS_INDEX_W;
+    localparam ADDR_PAD = NE_W - NUM_BASIS_W;
+    localparam WORD_W = `HLD_RAM_WORD_W;
+    localparam EXP_W = `HLD_SOLVER_EXP_W;
+    localparam SHIFT_W = `HLD_SOLVER_SHIFT_W;
+    localparam EB_W = `HLD_SOLVER_EB_W;
+    localparam MANT_W = `HLD_NE_MANT_W;
+    localparam NE_EXP_W = `HLD_NE_EXP_W;
+    localparam ABS_W = MANT_W + 1;
+    localparam LEN_W = 6;
+    localparam WIDE_W = MANT_W + WORD_W;
+    localparam DIAG_BIAS = 29;
+    localparam B_BITS = 30;
+    localparam [LEN_W-1:0] LEN_ONE = 1;
+    localparam [SHIFT_W-1:0] MANT_SHIFT_LIMIT = MANT_W;
+    localparam [SHIFT_W-1:0] WORD_SHIFT_LIMIT = WORD_W - 1;
+    localparam [EXP_W:0] EXP_BIAS = DIAG_BIAS;
+    localparam [EB_W-1:0] B_LIMIT = B_BITS;
 
     // states
     localparam ST_W = 4;
@@ -59,69 +74,70 @@ module hld_eng_solver_front (
     // ------------------------------------------------------------------------
 
     // bit length of an unsigned value
-    function [5:0] bit_length;
-        input [32:0] value;
+    function [LEN_W-1:0] bit_length;
+        input [ABS_W-1:0] value;
         integer bit_pos;
         begin
-            bit_length = 6'd0;
-            for (bit_pos = 0; bit_pos < 33; bit_pos = bit_pos + 1) begin
+            bit_length = {LEN_W{1'b0}};
+            for (bit_pos = 0; bit_pos < ABS_W; bit_pos = bit_pos + 1) begin
                 if (value[bit_pos]) begin
-                    bit_length = bit_pos[5:0] + 6'd1;
+                    bit_length = bit_pos[LEN_W-1:0] + LEN_ONE;
                 end
             end
         end
     endfunction
 
-    function [32:0] abs33;
-        input [32:0] value;
+    function [ABS_W-1:0] abs_value;
+        input [ABS_W-1:0] value;
         begin
-            abs33 = value[32] ? (~value + 33'd1) : value;
+            abs_value = value[ABS_W-1] ? (~value + 1'b1) : value;
         end
     endfunction
 
     // bit length of |floor(m * 2^q)|
     function [EB_W-1:0] scaled_length;
-        input [31:0] mantissa;
+        input [MANT_W-1:0] mantissa;
         input [SHIFT_W-1:0] amount;
         reg [SHIFT_W-1:0] right;
-        reg [       32:0] shifted;
+        reg [  ABS_W-1:0] shifted;
         begin
             if (!amount[SHIFT_W-1]) begin
-                scaled_length = {4'd0, bit_length(abs33({mantissa[31], mantissa}))} +
-                    amount[EB_W-1:0];
+                scaled_length = {{(EB_W - LEN_W) {1'b0}}, bit_length(
+                                 abs_value({mantissa[MANT_W-1], mantissa}))} + amount[EB_W-1:0];
             end else begin
                 right = ~amount + 1'b1;
-                if (right >= 11'd32) begin
-                    shifted = {33{mantissa[31]}};
+                if (right >= MANT_SHIFT_LIMIT) begin
+                    shifted = {ABS_W{mantissa[MANT_W-1]}};
                 end else begin
-                    shifted = $signed({mantissa[31], mantissa}) >>> right;
+                    shifted = $signed({mantissa[MANT_W-1], mantissa}) >>> right;
                 end
-                scaled_length = {4'd0, bit_length(abs33(shifted))};
+                scaled_length = {{(EB_W - LEN_W) {1'b0}}, bit_length(abs_value(shifted))};
             end
         end
     endfunction
 
     // floor(m * 2^n) in 39 bits, top bit flags an overflow
     function [WORD_W:0] scale_word;
-        input [31:0] mantissa;
+        input [MANT_W-1:0] mantissa;
         input [SHIFT_W-1:0] amount;
         reg [SHIFT_W-1:0] right;
-        reg [       70:0] wide;
+        reg [ WIDE_W-1:0] wide;
         begin
             if (amount[SHIFT_W-1]) begin
                 right = ~amount + 1'b1;
-                if (right >= 11'd32) begin
-                    scale_word = {1'b0, {WORD_W{mantissa[31]}}};
+                if (right >= MANT_SHIFT_LIMIT) begin
+                    scale_word = {1'b0, {WORD_W{mantissa[MANT_W-1]}}};
                 end else begin
-                    wide       = $signed({{39{mantissa[31]}}, mantissa}) >>> right;
+                    wide       = $signed({{WORD_W{mantissa[MANT_W-1]}}, mantissa}) >>> right;
                     scale_word = {1'b0, wide[WORD_W-1:0]};
                 end
-            end else if (amount > 11'd38) begin
-                scale_word = {(mantissa != 32'd0), {WORD_W{1'b0}}};
+            end else if (amount > WORD_SHIFT_LIMIT) begin
+                scale_word = {(mantissa != {MANT_W{1'b0}}), {WORD_W{1'b0}}};
             end else begin
-                wide = {{39{mantissa[31]}}, mantissa} << amount;
+                wide = {{WORD_W{mantissa[MANT_W-1]}}, mantissa} << amount;
                 scale_word = {
-                    (wide[70:WORD_W-1] != {33{1'b0}}) && (wide[70:WORD_W-1] != {33{1'b1}}),
+                    (wide[WIDE_W-1:WORD_W-1] != {(WIDE_W - WORD_W + 1) {1'b0}}) &&
+                        (wide[WIDE_W-1:WORD_W-1] != {(WIDE_W - WORD_W + 1) {1'b1}}),
                     wide[WORD_W-1:0]
                 };
             end
@@ -143,10 +159,10 @@ module hld_eng_solver_front (
     reg [NE_W-1:0] ne_addr_next;
     reg [`HLD_NE_DATA_W-1:0] ne_data_reg;
     reg [`HLD_NE_DATA_W-1:0] ne_data_next;
-    reg [5:0] row_reg;
-    reg [5:0] row_next;
-    reg [5:0] col_reg;
-    reg [5:0] col_next;
+    reg [NUM_BASIS_W-1:0] row_reg;
+    reg [NUM_BASIS_W-1:0] row_next;
+    reg [NUM_BASIS_W-1:0] col_reg;
+    reg [NUM_BASIS_W-1:0] col_next;
     reg is_b_reg;
     reg is_b_next;
     reg [NE_W-1:0] entry_reg;
@@ -167,15 +183,17 @@ module hld_eng_solver_front (
     // ------------------------------------------------------------------------
     // Entry fields and shifts
     // ------------------------------------------------------------------------
-    wire [5:0] last_index = count - 6'd1;
-    wire signed [31:0] ne_re = ne_data_reg[31:0];
-    wire signed [31:0] ne_im = ne_data_reg[63:32];
-    wire [7:0] ne_exp = ne_data_reg[71:64];
-    wire [EXP_W-1:0] exp_row = exp_reg[row_reg[4:0]];
-    wire [EXP_W-1:0] exp_col = exp_reg[col_reg[4:0]];
+    wire [NUM_BASIS_W-1:0] last_index = count - 1'b1;
+    wire signed [MANT_W-1:0] ne_re = ne_data_reg[MANT_W-1:0];
+    wire signed [MANT_W-1:0] ne_im = ne_data_reg[2*MANT_W-1:MANT_W];
+    wire [NE_EXP_W-1:0] ne_exp = ne_data_reg[2*MANT_W+NE_EXP_W-1:2*MANT_W];
+    wire [EXP_W-1:0] exp_row = exp_reg[row_reg[INDEX_W-1:0]];
+    wire [EXP_W-1:0] exp_col = exp_reg[col_reg[INDEX_W-1:0]];
     // e_i is floor((bit length - 29) / 2), so bit 0 of the sum is dropped.
     // verilator lint_off UNUSEDSIGNAL
-    wire [EXP_W:0] exp_sum = {4'd0, bit_length({1'b0, ne_re})} + {2'd0, ne_exp} - 10'd29;
+    wire [EXP_W:0] exp_sum = {{(EXP_W + 1 - LEN_W) {1'b0}}, bit_length(
+        {1'b0, ne_re}
+    )} + {{(EXP_W + 1 - NE_EXP_W) {1'b0}}, ne_exp} - EXP_BIAS;
     // verilator lint_on UNUSEDSIGNAL
     wire [WORD_W:0] fill_re = scale_word(ne_re, amount_reg);
     wire [WORD_W:0] fill_im = scale_word(ne_im, amount_reg);
@@ -211,8 +229,8 @@ module hld_eng_solver_front (
                 if (start) begin
                     fault_next = 1'b0;
                     eb_next    = {EB_W{1'b0}};
-                    row_next   = 6'd0;
-                    col_next   = 6'd0;
+                    row_next   = {NUM_BASIS_W{1'b0}};
+                    col_next   = {NUM_BASIS_W{1'b0}};
                     diag_next  = {NE_W{1'b0}};
                     entry_next = {NE_W{1'b0}};
                     is_b_next  = 1'b0;
@@ -240,12 +258,12 @@ module hld_eng_solver_front (
                     state_next = ST_IDLE;
                 end else begin
                     exp_wr    = 1'b1;
-                    diag_next = diag_reg + {4'd0, count - row_reg};
+                    diag_next = diag_reg + {{ADDR_PAD{1'b0}}, count - row_reg};
                     if (row_reg == last_index) begin
-                        row_next   = 6'd0;
+                        row_next   = {NUM_BASIS_W{1'b0}};
                         state_next = ST_BSCAN_REQ;
                     end else begin
-                        row_next   = row_reg + 6'd1;
+                        row_next   = row_reg + 1'b1;
                         state_next = ST_DIAG_REQ;
                     end
                 end
@@ -255,7 +273,7 @@ module hld_eng_solver_front (
             ST_BSCAN_REQ: begin
                 if (!ne_req_reg) begin
                     ne_req_next  = 1'b1;
-                    ne_addr_next = na + {4'd0, row_reg};
+                    ne_addr_next = na + {{ADDR_PAD{1'b0}}, row_reg};
                 end else if (ne_ack) begin
                     ne_req_next  = 1'b0;
                     ne_data_next = ne_data;
@@ -264,23 +282,23 @@ module hld_eng_solver_front (
             end
 
             ST_BSCAN_AMT: begin
-                amount_next = {3'd0, ne_exp} - {{2{exp_row[EXP_W-1]}}, exp_row};
-                state_next  = ST_BSCAN_PROC;
+                amount_next = {{(SHIFT_W - NE_EXP_W) {1'b0}}, ne_exp} - {{(SHIFT_W - EXP_W) {exp_row[EXP_W-1]}}, exp_row};
+                state_next = ST_BSCAN_PROC;
             end
 
             ST_BSCAN_PROC: begin
-                if (length_re > eb_next + 10'd30) begin
-                    eb_next = length_re - 10'd30;
+                if (length_re > eb_next + B_LIMIT) begin
+                    eb_next = length_re - B_LIMIT;
                 end
-                if (length_im > eb_next + 10'd30) begin
-                    eb_next = length_im - 10'd30;
+                if (length_im > eb_next + B_LIMIT) begin
+                    eb_next = length_im - B_LIMIT;
                 end
                 if (row_reg == last_index) begin
-                    row_next   = 6'd0;
-                    col_next   = 6'd0;
+                    row_next   = {NUM_BASIS_W{1'b0}};
+                    col_next   = {NUM_BASIS_W{1'b0}};
                     state_next = ST_FILL_REQ;
                 end else begin
-                    row_next   = row_reg + 6'd1;
+                    row_next   = row_reg + 1'b1;
                     state_next = ST_BSCAN_REQ;
                 end
             end
@@ -299,11 +317,11 @@ module hld_eng_solver_front (
 
             ST_FILL_AMT: begin
                 if (is_b_reg) begin
-                    amount_next = {3'd0, ne_exp} - {{2{exp_row[EXP_W-1]}}, exp_row} -
-                        {1'b0, eb_reg};
+                    amount_next = {{(SHIFT_W - NE_EXP_W) {1'b0}}, ne_exp} - {{(SHIFT_W - EXP_W) {exp_row[EXP_W-1]}}, exp_row} -
+                        {{(SHIFT_W - EB_W) {1'b0}}, eb_reg};
                 end else begin
-                    amount_next = {3'd0, ne_exp} - {{2{exp_row[EXP_W-1]}}, exp_row} -
-                        {{2{exp_col[EXP_W-1]}}, exp_col};
+                    amount_next = {{(SHIFT_W - NE_EXP_W) {1'b0}}, ne_exp} - {{(SHIFT_W - EXP_W) {exp_row[EXP_W-1]}}, exp_row} -
+                        {{(SHIFT_W - EXP_W) {exp_col[EXP_W-1]}}, exp_col};
                 end
                 state_next = ST_FILL_SHIFT;
             end
@@ -344,7 +362,7 @@ module hld_eng_solver_front (
                     state_next   = ST_FILL_AMT;
                 end
                 if (is_b_reg) begin
-                    row_next = row_reg + 6'd1;
+                    row_next = row_reg + 1'b1;
                     if (row_reg == last_index) begin
                         done_next  = 1'b1;
                         state_next = ST_IDLE;
@@ -352,13 +370,13 @@ module hld_eng_solver_front (
                 end else if (col_reg == last_index) begin
                     if (row_reg == last_index) begin
                         is_b_next = 1'b1;
-                        row_next  = 6'd0;
+                        row_next  = {NUM_BASIS_W{1'b0}};
                     end else begin
-                        row_next = row_reg + 6'd1;
-                        col_next = row_reg + 6'd1;
+                        row_next = row_reg + 1'b1;
+                        col_next = row_reg + 1'b1;
                     end
                 end else begin
-                    col_next = col_reg + 6'd1;
+                    col_next = col_reg + 1'b1;
                 end
             end
 
@@ -384,8 +402,8 @@ module hld_eng_solver_front (
             fault_reg   <= 1'b0;
             ne_req_reg  <= 1'b0;
             ne_addr_reg <= {NE_W{1'b0}};
-            row_reg     <= 6'd0;
-            col_reg     <= 6'd0;
+            row_reg     <= {NUM_BASIS_W{1'b0}};
+            col_reg     <= {NUM_BASIS_W{1'b0}};
             is_b_reg    <= 1'b0;
             entry_reg   <= {NE_W{1'b0}};
             diag_reg    <= {NE_W{1'b0}};
@@ -412,7 +430,7 @@ module hld_eng_solver_front (
         word_re_reg <= word_re_next;
         word_im_reg <= word_im_next;
         if (exp_wr) begin
-            exp_reg[row_reg[4:0]] <= exp_sum[EXP_W:1];
+            exp_reg[row_reg[INDEX_W-1:0]] <= exp_sum[EXP_W:1];
         end
     end
 

@@ -2,25 +2,30 @@
 // hld_eng_solver_mul.v : pipelined 40 by 48 signed multiplier
 // ============================================================================
 
+`include "hld_defs.vh"
+
 module hld_eng_solver_mul (
-    input  wire               clk,
-    input  wire signed [39:0] a,
-    input  wire signed [47:0] b,
-    output wire signed [87:0] product
+    input  wire                                                  clk,
+    input  wire signed [                  `HLD_SOLVER_OPA_W-1:0] a,
+    input  wire signed [                  `HLD_SOLVER_OPB_W-1:0] b,
+    output wire signed [`HLD_SOLVER_OPA_W+`HLD_SOLVER_OPB_W-1:0] product
 );
 
+    localparam A_W = `HLD_SOLVER_OPA_W;
+    localparam B_W = `HLD_SOLVER_OPB_W;
+    localparam PRODUCT_W = A_W + B_W;
     localparam LIMB_W = 16;
-    localparam PART_W = 34;
+    localparam PART_W = 2 * (LIMB_W + 1);
 
     // ------------------------------------------------------------------------
     // Limbs, low limbs unsigned, top limbs signed
     // ------------------------------------------------------------------------
-    wire signed [  LIMB_W:0] a0 = {1'b0, a[15:0]};
-    wire signed [  LIMB_W:0] a1 = {1'b0, a[31:16]};
-    wire signed [  LIMB_W:0] a2 = {{9{a[39]}}, a[39:32]};
-    wire signed [  LIMB_W:0] b0 = {1'b0, b[15:0]};
-    wire signed [  LIMB_W:0] b1 = {1'b0, b[31:16]};
-    wire signed [  LIMB_W:0] b2 = {b[47], b[47:32]};
+    wire signed [  LIMB_W:0] a0 = {1'b0, a[LIMB_W-1:0]};
+    wire signed [  LIMB_W:0] a1 = {1'b0, a[2*LIMB_W-1:LIMB_W]};
+    wire signed [  LIMB_W:0] a2 = {{(3 * LIMB_W + 1 - A_W) {a[A_W-1]}}, a[A_W-1:2*LIMB_W]};
+    wire signed [  LIMB_W:0] b0 = {1'b0, b[LIMB_W-1:0]};
+    wire signed [  LIMB_W:0] b1 = {1'b0, b[2*LIMB_W-1:LIMB_W]};
+    wire signed [  LIMB_W:0] b2 = {{(3 * LIMB_W + 1 - B_W) {b[B_W-1]}}, b[B_W-1:2*LIMB_W]};
 
     // ------------------------------------------------------------------------
     // Stage 1, partial products
@@ -68,31 +73,31 @@ module hld_eng_solver_mul (
     // ------------------------------------------------------------------------
     // Stage 3, pairs of weights
     // ------------------------------------------------------------------------
-    reg signed  [87:0] h0_reg;
-    reg signed  [87:0] h1_reg;
-    reg signed  [87:0] h2_reg;
+    reg signed  [PRODUCT_W-1:0] h0_reg;
+    reg signed  [PRODUCT_W-1:0] h1_reg;
+    reg signed  [PRODUCT_W-1:0] h2_reg;
 
-    wire signed [87:0] g0_wide = {{(88 - PART_W) {g0_reg[PART_W-1]}}, g0_reg};
-    wire signed [87:0] g1_wide = {{(87 - PART_W) {g1_reg[PART_W]}}, g1_reg};
-    wire signed [87:0] g2_wide = {{(86 - PART_W) {g2_reg[PART_W+1]}}, g2_reg};
-    wire signed [87:0] g3_wide = {{(87 - PART_W) {g3_reg[PART_W]}}, g3_reg};
-    wire signed [87:0] g4_wide = {{(88 - PART_W) {g4_reg[PART_W-1]}}, g4_reg};
+    wire signed [PRODUCT_W-1:0] g0_wide = {{(PRODUCT_W - PART_W) {g0_reg[PART_W-1]}}, g0_reg};
+    wire signed [PRODUCT_W-1:0] g1_wide = {{(PRODUCT_W - 1 - PART_W) {g1_reg[PART_W]}}, g1_reg};
+    wire signed [PRODUCT_W-1:0] g2_wide = {{(PRODUCT_W - 2 - PART_W) {g2_reg[PART_W+1]}}, g2_reg};
+    wire signed [PRODUCT_W-1:0] g3_wide = {{(PRODUCT_W - 1 - PART_W) {g3_reg[PART_W]}}, g3_reg};
+    wire signed [PRODUCT_W-1:0] g4_wide = {{(PRODUCT_W - PART_W) {g4_reg[PART_W-1]}}, g4_reg};
 
     always @(posedge clk) begin
-        h0_reg <= g0_wide + (g1_wide <<< 16);
-        h1_reg <= g2_wide + (g3_wide <<< 16);
-        h2_reg <= g4_wide <<< 64;
+        h0_reg <= g0_wide + (g1_wide <<< LIMB_W);
+        h1_reg <= g2_wide + (g3_wide <<< LIMB_W);
+        h2_reg <= g4_wide <<< (4 * LIMB_W);
     end
 
     // ------------------------------------------------------------------------
     // Stages 4 and 5, final sum
     // ------------------------------------------------------------------------
-    reg signed [87:0] t_reg;
-    reg signed [87:0] t2_reg;
-    reg signed [87:0] product_reg;
+    reg signed [PRODUCT_W-1:0] t_reg;
+    reg signed [PRODUCT_W-1:0] t2_reg;
+    reg signed [PRODUCT_W-1:0] product_reg;
 
     always @(posedge clk) begin
-        t_reg       <= h0_reg + (h1_reg <<< 32);
+        t_reg       <= h0_reg + (h1_reg <<< (2 * LIMB_W));
         t2_reg      <= h2_reg;
         product_reg <= t_reg + t2_reg;
     end

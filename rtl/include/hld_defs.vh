@@ -108,6 +108,33 @@
 `define HLD_CORR_LAGS        65
 `define HLD_CORR_LEN         1024
 
+// Alignment, capture, accumulator and solver fields
+`define HLD_MODE_W           2
+`define HLD_FRAC_W           5
+`define HLD_LAG_W            7
+`define HLD_DELAY_HELD_BIT   16
+`define HLD_OBS_OFFSET_W     12
+`define HLD_BUF_SLOTS        4
+`define HLD_BASIS_POWER_W    3
+`define HLD_HIST_DEPTH       4
+`define HLD_RPOW_POWERS      8
+`define HLD_RPOW_W           17
+`define HLD_TARGET_W         19
+`define HLD_ACC_W            48
+`define HLD_CORR_TAG_W       4
+`define HLD_CORR_MACS        16
+`define HLD_CORR_MAC_COUNT_W 5
+`define HLD_CORR_PASS_W      6
+`define HLD_SOLVER_EXP_W     9
+`define HLD_SOLVER_SHIFT_W   11
+`define HLD_SOLVER_EB_W      10
+`define HLD_SOLVER_OPA_W     40
+`define HLD_SOLVER_OPB_W     48
+`define HLD_NE_MANT_W        32
+`define HLD_NE_EXP_W         8
+`define HLD_REGFILE_ADDR_W   7
+`define HLD_REGFILE_DATA_W   64
+
 // Engine configuration and status fields
 `define HLD_SLOT_LEN_W       20
 `define HLD_SLOT_INDEX_W     32
@@ -133,12 +160,6 @@
 `define HLD_DELAY_W          11
 `define HLD_RAM_WORD_W       39
 `define HLD_RAM_ADDR_W       11
-
-// Alignment fields
-`define HLD_MODE_W           2
-`define HLD_FRAC_W           5
-`define HLD_LAG_W            7
-`define HLD_DELAY_HELD_BIT   16
 
 // Job outcome codes
 `define HLD_OUT_NONE         4'd0

@@ -19,10 +19,10 @@ module hld_corr_tb_top (
     output wire [`HLD_LUT_ADDR_W-1:0] highest_bin,
 
     // configuration
-    input wire [                                       5:0] num_basis,
+    input wire [                      `HLD_NUM_BASIS_W-1:0] num_basis,
     input wire [       `HLD_MAX_BASIS*`HLD_BASIS_CFG_W-1:0] basis,
     input wire [`HLD_DPD_NUM_TERMS*`HLD_ENG_TERM_CFG_W-1:0] term_cfg,
-    input wire [                                      15:0] mu,
+    input wire [                             `HLD_MU_W-1:0] mu,
     input wire [                            `HLD_VEC_W-1:0] applied_vec,
     input wire [                       `HLD_LUT_ADDR_W-1:0] applied_bin,
 
@@ -37,23 +37,24 @@ module hld_corr_tb_top (
     output wire [`HLD_NE_DATA_W-1:0] ne_b_data,
 
     // testbench buffer access
-    input  wire                         tb_mode,
-    input  wire [                  3:0] tb_en,
-    input  wire [                  3:0] tb_wr,
-    input  wire [  `HLD_BUF_ADDR_W-1:0] tb_addr,
-    input  wire [4*`HLD_BUF_DATA_W-1:0] tb_wdata,
-    output wire [4*`HLD_BUF_DATA_W-1:0] tb_rdata,
-    output wire [                  3:0] dut_buf_en
+    input  wire                                      tb_mode,
+    input  wire [                `HLD_BUF_SLOTS-1:0] tb_en,
+    input  wire [                `HLD_BUF_SLOTS-1:0] tb_wr,
+    input  wire [               `HLD_BUF_ADDR_W-1:0] tb_addr,
+    input  wire [`HLD_BUF_SLOTS*`HLD_BUF_DATA_W-1:0] tb_wdata,
+    output wire [`HLD_BUF_SLOTS*`HLD_BUF_DATA_W-1:0] tb_rdata,
+    output wire [                `HLD_BUF_SLOTS-1:0] dut_buf_en
 );
 
     localparam ADDR_W = `HLD_BUF_ADDR_W;
     localparam DATA_W = `HLD_BUF_DATA_W;
+    localparam NUM_SLOTS = `HLD_BUF_SLOTS;
 
-    wire [         3:0] buf_en;
-    wire [         3:0] buf_wr;
-    wire [4*ADDR_W-1:0] buf_addr;
-    wire [4*DATA_W-1:0] buf_wdata;
-    wire [4*DATA_W-1:0] buf_rdata;
+    wire [       NUM_SLOTS-1:0] buf_en;
+    wire [       NUM_SLOTS-1:0] buf_wr;
+    wire [NUM_SLOTS*ADDR_W-1:0] buf_addr;
+    wire [NUM_SLOTS*DATA_W-1:0] buf_wdata;
+    wire [NUM_SLOTS*DATA_W-1:0] buf_rdata;
 
     hld_eng_corr u_dut (
         .clk        (clk),
@@ -90,7 +91,7 @@ module hld_corr_tb_top (
     // ------------------------------------------------------------------------
     genvar s;
     generate
-        for (s = 0; s < 4; s = s + 1) begin : g_buf
+        for (s = 0; s < NUM_SLOTS; s = s + 1) begin : g_buf
             hld_ram_sp #(
                 .ADDR_W(ADDR_W),
                 .DATA_W(DATA_W)

@@ -1,1 +1,2 @@
++incdir+rtl/include
 rtl/common/hld_ram_sp.v
