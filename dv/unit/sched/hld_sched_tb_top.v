@@ -163,6 +163,8 @@ module hld_sched_tb_top (
         .ev_fault        (ev_fault),
         .ev_miss         (ev_miss),
         .ev_complete     (ev_complete),
+        .held_delays     ({(`HLD_NUM_PATHS * `HLD_DELAY_W) {1'b0}}),
+        .held            ({`HLD_NUM_PATHS{1'b0}}),
         .store_req       (store_req),
         .store_wr        (store_wr),
         .store_addr      (store_addr),

@@ -474,6 +474,7 @@ class Bench {
             regs.push_back({b + 0x28, 0, 'O', 0, false});
             regs.push_back({b + 0x2C, 0x8000, 'W', 0xFFFF, false});
             regs.push_back({b + 0x30, 0, 'C', 0, false});
+            regs.push_back({b + 0x34, 0, 'R', 0, false});
         }
         char name[64];
         for (const Reg& r : regs) {
@@ -505,7 +506,7 @@ class Bench {
         uint32_t v = 0;
         check(!reg_write(0x138, 1), "ENG_SLOT_INDEX is read only");
         check(reg_peek(0x138, v) && v == 0, "slot index runs only after the slot length");
-        for (uint32_t a : {0x13Cu, 0x160u, 0x17Cu, 0x234u, 0x23Cu, 0x800u, 0xA300u, 0xA30Cu,
+        for (uint32_t a : {0x13Cu, 0x160u, 0x17Cu, 0x238u, 0x23Cu, 0x800u, 0xA300u, 0xA30Cu,
                            0xA500u, 0xAC00u, 0xC000u, 0x800Cu}) {
             std::snprintf(name, sizeof name, "unmapped 0x%04x", a);
             int clocks = 0;
