@@ -244,7 +244,7 @@ std::vector<EngineReg> engine_reset_values() {
                                          {HLD_MISS_COUNT(p), 0, 0xFFFFFFFFu},   {HLD_MIN_SLACK(p), 0x7F, 0xFF},
                                          {HLD_LAST_NMSE(p), 0, 0xFFFFFFFFu},    {HLD_CAPTURE_INDEX(p), 0, 0xFFFFFFFFu},
                                          {HLD_QUARANTINE_CLEAR(p), 0, 0xFFFFFFFFu}, {HLD_GAIN_REF(p), 0x8000, 0xFFFFFFFFu},
-                                         {HLD_COMPLETE_COUNT(p), 0, 0xFFFFFFFFu}})
+                                         {HLD_COMPLETE_COUNT(p), 0, 0xFFFFFFFFu}, {HLD_ENG_DELAY(p), 0, 0xFFFFFFFFu}})
       v.push_back(r);
   }
   return v;
@@ -307,8 +307,8 @@ std::vector<uint32_t> unmapped_addresses() {
                              HLD_ENG_TERM_CFG(0) - 4,
                              HLD_ENG_TERM_CFG(7) + 4,
                              HLD_ENG_BASIS(0) - 4,
-                             HLD_COMPLETE_COUNT(0) + 4,
-                             HLD_COMPLETE_COUNT(3) + 4,
+                             HLD_ENG_DELAY(0) + 4,
+                             HLD_ENG_DELAY(3) + 4,
                              HLD_ENG_PATH_BASE(3) + 0x3C,
                              HLD_COEF_STORE(0, 0) - 4,
                              HLD_COEF_STORE(3, 31) + 8,
