@@ -244,7 +244,7 @@ std::vector<EngineReg> engine_reset_values() {
                                          {HLD_MISS_COUNT(p), 0, 0xFFFFFFFFu},   {HLD_MIN_SLACK(p), 0x7F, 0xFF},
                                          {HLD_LAST_NMSE(p), 0, 0xFFFFFFFFu},    {HLD_CAPTURE_INDEX(p), 0, 0xFFFFFFFFu},
                                          {HLD_QUARANTINE_CLEAR(p), 0, 0xFFFFFFFFu}, {HLD_GAIN_REF(p), 0x8000, 0xFFFFFFFFu},
-                                         {HLD_COMPLETE_COUNT(p), 0, 0xFFFFFFFFu}, {HLD_ENG_DELAY(p), 0, 0xFFFFFFFFu}})
+                                         {HLD_COMPLETE_COUNT(p), 0, 0xFFFFFFFFu}})
       v.push_back(r);
   }
   return v;
