@@ -32,7 +32,8 @@ module hld_eng_solver (
     input wire [`HLD_DPD_NUM_TERMS*`HLD_ENG_TERM_CFG_W-1:0] term_cfg,
     input wire [                         `HLD_LAMBDA_W-1:0] lambda,
 
-    // starting vector, basis j at [48j+47:48j] as {im, re}
+    // starting vector of a conversion, applied vector of a solve, basis j at
+    // [48j+47:48j] as {im, re}
     input wire [`HLD_VEC_W-1:0] vector_in,
 
     // solved vector, one basis entry per valid
@@ -303,6 +304,7 @@ module hld_eng_solver (
     wire front_fault;
     wire [EXP_W-1:0] front_exp;
     wire [EB_W-1:0] front_eb;
+    wire [INDEX_W-1:0] front_vec_idx;
     wire front_ram_we;
     wire [RAM_ADDR_W-1:0] front_ram_addr;
     wire [WORD_W-1:0] front_ram_wdata;
@@ -330,6 +332,10 @@ module hld_eng_solver (
         ({{NUM_BASIS_W{1'b0}}, count_limit} + 1'b1);
     // verilator lint_on UNUSEDSIGNAL
     wire pipe_busy = (|rd_valid_reg) | op_valid_reg | (|mul_valid_reg);
+
+    // Fill bin, a quarter above the highest bin reached
+    wire [BIN_W:0] fill_sum = {1'b0, highest_bin} + {1'b0, highest_bin >> 2};
+    wire [BIN_W-1:0] fill_bin = fill_sum[BIN_W] ? {BIN_W{1'b1}} : fill_sum[BIN_W-1:0];
 
     // products after the fixed-point shift
     wire [SCALED_W-1:0] prod0_shift = product0[PROD_W-1:SCALE_SHIFT];
@@ -486,7 +492,7 @@ module hld_eng_solver (
             ST_IDLE: begin
                 if (start) begin
                     count_next  = count_limit;
-                    bin_hr_next = mode ? {BIN_W{1'b1}} : highest_bin;
+                    bin_hr_next = mode ? {BIN_W{1'b1}} : fill_bin;
                     na_next     = na_product[NE_W:1];
                     result_next = `HLD_OUT_NONE;
                     row_next    = {NUM_BASIS_W{1'b0}};
@@ -500,6 +506,7 @@ module hld_eng_solver (
                         conv_start = 1'b1;
                         state_next = ST_CONV;
                     end else begin
+                        vector_load = 1'b1;
                         front_start = 1'b1;
                         state_next  = ST_FRONT;
                     end
@@ -930,6 +937,10 @@ module hld_eng_solver (
         .na       (na_reg),
         .done     (front_done),
         .fault    (front_fault),
+        .lambda   (lambda),
+        .vec_idx  (front_vec_idx),
+        .vec_re   (cache_re_reg[front_vec_idx][COEF_W-1:0]),
+        .vec_im   (cache_im_reg[front_vec_idx][COEF_W-1:0]),
         .exp_idx  (row_reg[INDEX_W-1:0]),
         .exp_value(front_exp),
         .eb       (front_eb),

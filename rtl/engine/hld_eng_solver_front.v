@@ -16,6 +16,12 @@ module hld_eng_solver_front (
     output wire                        done,
     output wire                        fault,
 
+    // regularization towards the applied vector, c of entry vec_idx
+    input  wire [     `HLD_LAMBDA_W-1:0] lambda,
+    output wire [`HLD_BASIS_INDEX_W-1:0] vec_idx,
+    input  wire [       `HLD_COEF_W-1:0] vec_re,
+    input  wire [       `HLD_COEF_W-1:0] vec_im,
+
     // exponents for the solver
     input  wire [`HLD_BASIS_INDEX_W-1:0] exp_idx,
     output wire [ `HLD_SOLVER_EXP_W-1:0] exp_value,
@@ -54,6 +60,16 @@ module hld_eng_solver_front (
     localparam [SHIFT_W-1:0] WORD_SHIFT_LIMIT = WORD_W - 1;
     localparam [EXP_W:0] EXP_BIAS = DIAG_BIAS;
     localparam [EB_W-1:0] B_LIMIT = B_BITS;
+    localparam LAMBDA_W = `HLD_LAMBDA_W;
+    localparam COEF_W = `HLD_COEF_W;
+    localparam TERM_PROD_W = LAMBDA_W + 1 + COEF_W;
+    localparam TERM_SHIFT_W = SHIFT_W + 1;
+    localparam TERM_W = WORD_W + 1;
+    localparam TERM_WIDE_W = TERM_PROD_W + TERM_W;
+    localparam SUM_W = TERM_W + 1;
+    localparam [TERM_SHIFT_W-1:0] TERM_BIAS = 2;
+    localparam [TERM_SHIFT_W-1:0] TERM_RIGHT_LIMIT = TERM_PROD_W;
+    localparam [TERM_SHIFT_W-1:0] TERM_LEFT_LIMIT = TERM_W;
 
     // states
     localparam ST_W = 4;
@@ -68,6 +84,9 @@ module hld_eng_solver_front (
     localparam [ST_W-1:0] ST_FILL_SHIFT = 4'd8;
     localparam [ST_W-1:0] ST_FILL_RE = 4'd9;
     localparam [ST_W-1:0] ST_FILL_IM = 4'd10;
+    localparam [ST_W-1:0] ST_TERM_MUL = 4'd11;
+    localparam [ST_W-1:0] ST_TERM_SHIFT = 4'd12;
+    localparam [ST_W-1:0] ST_FILL_ADD = 4'd13;
 
     // ------------------------------------------------------------------------
     // Exact shifts
@@ -144,6 +163,38 @@ module hld_eng_solver_front (
         end
     endfunction
 
+    // (lambda * c) >> k in 40 bits, a negative k shifting left, top bit flags
+    // a value outside them
+    function [TERM_W:0] scale_term;
+        input [TERM_PROD_W-1:0] product;
+        input [TERM_SHIFT_W-1:0] amount;
+        reg [TERM_SHIFT_W-1:0] left;
+        reg [ TERM_WIDE_W-1:0] wide;
+        begin
+            left = ~amount + 1'b1;
+            wide = {TERM_WIDE_W{1'b0}};
+            if (!amount[TERM_SHIFT_W-1]) begin
+                if (amount >= TERM_RIGHT_LIMIT) begin
+                    scale_term = {1'b0, {TERM_W{product[TERM_PROD_W-1]}}};
+                end else begin
+                    wide       = $signed({{TERM_W{product[TERM_PROD_W-1]}}, product}) >>> amount;
+                    scale_term = {1'b0, wide[TERM_W-1:0]};
+                end
+            end else begin
+                if (left > TERM_LEFT_LIMIT) begin
+                    scale_term = {(product != {TERM_PROD_W{1'b0}}), {TERM_W{1'b0}}};
+                end else begin
+                    wide = {{TERM_W{product[TERM_PROD_W-1]}}, product} << left;
+                    scale_term = {
+                        (wide[TERM_WIDE_W-1:TERM_W-1] != {(TERM_WIDE_W - TERM_W + 1) {1'b0}}) &&
+                            (wide[TERM_WIDE_W-1:TERM_W-1] != {(TERM_WIDE_W - TERM_W + 1) {1'b1}}),
+                        wide[TERM_W-1:0]
+                    };
+                end
+            end
+        end
+    endfunction
+
     // ------------------------------------------------------------------------
     // Registers
     // ------------------------------------------------------------------------
@@ -180,6 +231,22 @@ module hld_eng_solver_front (
     reg [EXP_W-1:0] exp_reg[0:NB-1];
     reg exp_wr;
 
+    // regularization term of a B entry
+    reg [TERM_SHIFT_W-1:0] term_amount_reg;
+    reg [TERM_SHIFT_W-1:0] term_amount_next;
+    reg signed [COEF_W-1:0] coef_re_reg;
+    reg signed [COEF_W-1:0] coef_re_next;
+    reg signed [COEF_W-1:0] coef_im_reg;
+    reg signed [COEF_W-1:0] coef_im_next;
+    reg signed [TERM_PROD_W-1:0] product_re_reg;
+    reg signed [TERM_PROD_W-1:0] product_re_next;
+    reg signed [TERM_PROD_W-1:0] product_im_reg;
+    reg signed [TERM_PROD_W-1:0] product_im_next;
+    reg [TERM_W:0] term_re_reg;
+    reg [TERM_W:0] term_re_next;
+    reg [TERM_W:0] term_im_reg;
+    reg [TERM_W:0] term_im_next;
+
     // ------------------------------------------------------------------------
     // Entry fields and shifts
     // ------------------------------------------------------------------------
@@ -199,30 +266,56 @@ module hld_eng_solver_front (
     wire [WORD_W:0] fill_im = scale_word(ne_im, amount_reg);
     wire [EB_W-1:0] length_re = scaled_length(ne_re, amount_reg);
     wire [EB_W-1:0] length_im = scaled_length(ne_im, amount_reg);
+    wire [SHIFT_W-1:0] ne_exp_wide = {{(SHIFT_W - NE_EXP_W) {1'b0}}, ne_exp};
+    wire [SHIFT_W-1:0] exp_row_wide = {{(SHIFT_W - EXP_W) {exp_row[EXP_W-1]}}, exp_row};
+    wire [SHIFT_W-1:0] exp_col_wide = {{(SHIFT_W - EXP_W) {exp_col[EXP_W-1]}}, exp_col};
+    wire [SHIFT_W-1:0] eb_wide = {{(SHIFT_W - EB_W) {1'b0}}, eb_reg};
+
+    // Bt = fill + (lambda * c) >> (eb + 2 - e_i), within [-2^38, 2^38)
+    wire [TERM_SHIFT_W-1:0] term_amount = {{(TERM_SHIFT_W - EB_W) {1'b0}}, eb_reg} + TERM_BIAS -
+        {{(TERM_SHIFT_W - EXP_W) {exp_row[EXP_W-1]}}, exp_row};
+    wire [SUM_W-1:0] sum_re = {{(SUM_W - WORD_W) {word_re_reg[WORD_W-1]}}, word_re_reg} +
+        {term_re_reg[TERM_W-1], term_re_reg[TERM_W-1:0]};
+    wire [SUM_W-1:0] sum_im = {{(SUM_W - WORD_W) {word_im_reg[WORD_W-1]}}, word_im_reg} +
+        {term_im_reg[TERM_W-1], term_im_reg[TERM_W-1:0]};
+    wire sum_re_fits = (sum_re[SUM_W-1:WORD_W-1] == {(SUM_W - WORD_W + 1) {1'b0}}) ||
+        (sum_re[SUM_W-1:WORD_W-1] == {(SUM_W - WORD_W + 1) {1'b1}});
+    wire sum_im_fits = (sum_im[SUM_W-1:WORD_W-1] == {(SUM_W - WORD_W + 1) {1'b0}}) ||
+        (sum_im[SUM_W-1:WORD_W-1] == {(SUM_W - WORD_W + 1) {1'b1}});
+    wire term_fits = !term_re_reg[TERM_W] && !term_im_reg[TERM_W];
+    wire [TERM_W:0] term_re_scaled = scale_term(product_re_reg, term_amount_reg);
+    wire [TERM_W:0] term_im_scaled = scale_term(product_im_reg, term_amount_reg);
 
     // ------------------------------------------------------------------------
     // Next state
     // ------------------------------------------------------------------------
     always @* begin
-        state_next   = state_reg;
-        done_next    = 1'b0;
-        fault_next   = fault_reg;
-        ne_req_next  = ne_req_reg;
-        ne_addr_next = ne_addr_reg;
-        ne_data_next = ne_data_reg;
-        row_next     = row_reg;
-        col_next     = col_reg;
-        is_b_next    = is_b_reg;
-        entry_next   = entry_reg;
-        diag_next    = diag_reg;
-        eb_next      = eb_reg;
-        amount_next  = amount_reg;
-        word_re_next = word_re_reg;
-        word_im_next = word_im_reg;
-        exp_wr       = 1'b0;
-        ram_we       = 1'b0;
-        ram_addr     = {entry_reg, 1'b0};
-        ram_wdata    = word_re_reg;
+        state_next       = state_reg;
+        done_next        = 1'b0;
+        fault_next       = fault_reg;
+        ne_req_next      = ne_req_reg;
+        ne_addr_next     = ne_addr_reg;
+        ne_data_next     = ne_data_reg;
+        row_next         = row_reg;
+        col_next         = col_reg;
+        is_b_next        = is_b_reg;
+        entry_next       = entry_reg;
+        diag_next        = diag_reg;
+        eb_next          = eb_reg;
+        amount_next      = amount_reg;
+        word_re_next     = word_re_reg;
+        word_im_next     = word_im_reg;
+        term_amount_next = term_amount_reg;
+        coef_re_next     = coef_re_reg;
+        coef_im_next     = coef_im_reg;
+        product_re_next  = product_re_reg;
+        product_im_next  = product_im_reg;
+        term_re_next     = term_re_reg;
+        term_im_next     = term_im_reg;
+        exp_wr           = 1'b0;
+        ram_we           = 1'b0;
+        ram_addr         = {entry_reg, 1'b0};
+        ram_wdata        = word_re_reg;
 
         case (state_reg)
             ST_IDLE: begin
@@ -282,8 +375,8 @@ module hld_eng_solver_front (
             end
 
             ST_BSCAN_AMT: begin
-                amount_next = {{(SHIFT_W - NE_EXP_W) {1'b0}}, ne_exp} - {{(SHIFT_W - EXP_W) {exp_row[EXP_W-1]}}, exp_row};
-                state_next = ST_BSCAN_PROC;
+                amount_next = ne_exp_wide - exp_row_wide;
+                state_next  = ST_BSCAN_PROC;
             end
 
             ST_BSCAN_PROC: begin
@@ -317,13 +410,28 @@ module hld_eng_solver_front (
 
             ST_FILL_AMT: begin
                 if (is_b_reg) begin
-                    amount_next = {{(SHIFT_W - NE_EXP_W) {1'b0}}, ne_exp} - {{(SHIFT_W - EXP_W) {exp_row[EXP_W-1]}}, exp_row} -
-                        {{(SHIFT_W - EB_W) {1'b0}}, eb_reg};
+                    amount_next      = ne_exp_wide - exp_row_wide - eb_wide;
+                    term_amount_next = term_amount;
+                    coef_re_next     = vec_re;
+                    coef_im_next     = vec_im;
+                    state_next       = ST_TERM_MUL;
                 end else begin
-                    amount_next = {{(SHIFT_W - NE_EXP_W) {1'b0}}, ne_exp} - {{(SHIFT_W - EXP_W) {exp_row[EXP_W-1]}}, exp_row} -
-                        {{(SHIFT_W - EXP_W) {exp_col[EXP_W-1]}}, exp_col};
+                    amount_next = ne_exp_wide - exp_row_wide - exp_col_wide;
+                    state_next  = ST_FILL_SHIFT;
                 end
-                state_next = ST_FILL_SHIFT;
+            end
+
+            // regularization term of a B entry
+            ST_TERM_MUL: begin
+                product_re_next = $signed({1'b0, lambda}) * coef_re_reg;
+                product_im_next = $signed({1'b0, lambda}) * coef_im_reg;
+                state_next      = ST_TERM_SHIFT;
+            end
+
+            ST_TERM_SHIFT: begin
+                term_re_next = term_re_scaled;
+                term_im_next = term_im_scaled;
+                state_next   = ST_FILL_SHIFT;
             end
 
             ST_FILL_SHIFT: begin
@@ -332,6 +440,18 @@ module hld_eng_solver_front (
                 // An entry of 2^38 or more always ends in a solver fault, so it
                 // is not stored. The diagonal imaginary part is never used.
                 if (fill_re[WORD_W] || (fill_im[WORD_W] && (is_b_reg || row_reg != col_reg))) begin
+                    fault_next = 1'b1;
+                    done_next  = 1'b1;
+                    state_next = ST_IDLE;
+                end else begin
+                    state_next = is_b_reg ? ST_FILL_ADD : ST_FILL_RE;
+                end
+            end
+
+            ST_FILL_ADD: begin
+                word_re_next = sum_re[WORD_W-1:0];
+                word_im_next = sum_im[WORD_W-1:0];
+                if (!term_fits || !sum_re_fits || !sum_im_fits) begin
                     fault_next = 1'b1;
                     done_next  = 1'b1;
                     state_next = ST_IDLE;
@@ -426,9 +546,16 @@ module hld_eng_solver_front (
     end
 
     always @(posedge clk) begin
-        ne_data_reg <= ne_data_next;
-        word_re_reg <= word_re_next;
-        word_im_reg <= word_im_next;
+        ne_data_reg     <= ne_data_next;
+        word_re_reg     <= word_re_next;
+        word_im_reg     <= word_im_next;
+        term_amount_reg <= term_amount_next;
+        coef_re_reg     <= coef_re_next;
+        coef_im_reg     <= coef_im_next;
+        product_re_reg  <= product_re_next;
+        product_im_reg  <= product_im_next;
+        term_re_reg     <= term_re_next;
+        term_im_reg     <= term_im_next;
         if (exp_wr) begin
             exp_reg[row_reg[INDEX_W-1:0]] <= exp_sum[EXP_W:1];
         end
@@ -440,5 +567,6 @@ module hld_eng_solver_front (
     assign eb        = eb_reg;
     assign ne_req    = ne_req_reg;
     assign ne_addr   = ne_addr_reg;
+    assign vec_idx   = row_reg[INDEX_W-1:0];
 
 endmodule

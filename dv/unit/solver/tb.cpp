@@ -136,6 +136,8 @@ struct Expect {
 // largest |w| and |x| component of the last reference solve, for coverage
 static Big g_peak_w = 0;
 static Big g_peak_x = 0;
+// the last reference solve ended on a Bt outside [-2^38, 2^38)
+static bool g_bt_fault = false;
 
 static int entry_index(int n, int r, int c) { return r * n - r * (r - 1) / 2 + (c - r); }
 
@@ -177,8 +179,17 @@ static bool reference_solve(const Job& job, int n, int32_t* cn_re, int32_t* cn_i
         }
         at[i][i].re += Big(job.lambda) << 14;
         BigC b = job.ne[na + i].exact();
-        bt[i].re = shr(shr(b.re, e[i]), eb);
-        bt[i].im = shr(shr(b.im, e[i]), eb);
+        // regularization centred on the applied vector c at scale 2^16
+        long k = eb + 2 - e[i];
+        bt[i].re = shr(shr(b.re, e[i]), eb) + shr(Big(job.lambda) * Big(job.vec_re[i]), k);
+        bt[i].im = shr(shr(b.im, e[i]), eb) + shr(Big(job.lambda) * Big(job.vec_im[i]), k);
+        const Big bt_limit = Big(1) << 38;
+        for (const Big& v : {bt[i].re, bt[i].im}) {
+            if (v < -bt_limit || v >= bt_limit) {
+                g_bt_fault = true;
+                return false;
+            }
+        }
     }
 
     // Cholesky, every real product shifted as it is formed
@@ -258,9 +269,10 @@ static bool reference_solve(const Job& job, int n, int32_t* cn_re, int32_t* cn_i
 static Expect reference_job(const Job& job) {
     Expect ex;
     int n = std::min(job.num_basis, kMaxBasis);
-    ex.hr = job.mode ? 63 : job.highest_bin;
+    ex.hr = job.mode ? 63 : std::min(63, job.highest_bin + (job.highest_bin >> 2));
     g_peak_w = 0;
     g_peak_x = 0;
+    g_bt_fault = false;
     int32_t cn_re[kMaxBasis] = {}, cn_im[kMaxBasis] = {};
     if (job.mode) {
         for (int j = 0; j < n; j++) {
@@ -791,6 +803,32 @@ int main(int argc, char** argv) {
         build_equations(b, job, Shape::Good, 0.05 + b.rand_unit(), bits, shift, round % 8 == 3);
         run_case(job, "good", job.lambda < 64);
     }
+
+    // regularization centred on an applied vector, up to Bt beyond its range
+    int centred_solved = 0, centred_bt_faults = 0;
+    for (int round = 0; round < 48; round++) {
+        b.max_ne_delay = round % 4;
+        b.block_prob = 0.0;
+        Job job;
+        random_config(b, job, (round % 16) + 1);
+        static const int lambdas[] = {64, 1, 4096, 65535};
+        job.lambda = (round % 5 == 4) ? b.rand_range(1, 65535) : lambdas[round % 4];
+        int range = (round % 3 == 2) ? (1 << 23) - 1 : (1 << b.rand_range(8, 20));
+        for (int j = 0; j < kMaxBasis; j++) {
+            job.vec_re[j] = b.rand_range(-range, range);
+            job.vec_im[j] = b.rand_range(-range, range);
+        }
+        int shift = (round % 4 == 3) ? b.rand_range(40, 90) : 0;
+        build_equations(b, job, Shape::Good, 0.05 + b.rand_unit(), 14, shift);
+        Observed obs = run_case(job, "centred", false);
+        (void)obs;
+        if (g_bt_fault) centred_bt_faults++;
+        else if (reference_job(job).solved) centred_solved++;
+    }
+    b.check("centred solves exercised", centred_solved >= 10);
+    b.check("Bt range faults exercised", centred_bt_faults >= 3);
+    std::printf(TB_NAME ": centred regularization, %d solves, %d Bt range faults\n",
+                centred_solved, centred_bt_faults);
 
     // near-singular, singular, zero column and indefinite systems
     static const Shape bad[] = {Shape::NearSingular, Shape::Singular, Shape::ZeroColumn,
