@@ -1006,15 +1006,508 @@ void test_capture_start() {
         "JOB_STATUS of a MONITOR path is committed");
 }
 
+// ============================================================================
+// Linearization study
+// ============================================================================
+// Block loop of one path: the captures are cut from a periodic record, the
+// actuator runs over the whole record with the set applied, and the stages
+// of the engine are taken in fixed point from the first up to stage_fixed.
+enum StudyStage {
+  kStageDouble      = 0,
+  kStageDelay       = 1,
+  kStageFilter      = 2,
+  kStageGain        = 3,
+  kStageAccumulate  = 4,
+  kStageEquilibrate = 5,
+  kStageCholesky    = 6,
+  kStageConvert     = 7,
+};
+
+const char* const kStageNames[8] = {
+    "double precision, own held delay", "delay estimate (1/32 sample, held)", "fractional-delay filter",
+    "gain CORDIC and error",            "accumulator, block floating point",  "equilibration and regularization",
+    "Cholesky and substitution",        "conversion, LUT and actuator rounding"};
+
+struct StudyConfig {
+  int path = 0;
+  int point = kHldPaMild;
+  double rms = 0.244;
+  double band = 36.0 / 737.28;
+  // crest limit of the record in dB, 0 for none
+  double papr = 0.0;
+  // PA drive in place of the operating point's, 0 for none
+  double drive = 0.0;
+  // held delay and regularization towards the applied vector, off for the rows before the fixes
+  bool hold = true;
+  bool centre = true;
+  HldEngBasis basis;
+  uint32_t mu = 0x8000;
+  uint32_t lambda = 2;
+  int stage_fixed = kStageConvert;
+  int captures = 8;
+  // observed window: y(n) is the loop output of sample n - 4, so the lag is the loop delay plus 4
+  int obs_advance = 4;
+};
+
+struct StudyResult {
+  double aclr_before = 0.0;
+  double aclr_after = 0.0;
+  double nmse_before = 0.0;
+  double nmse_after = 0.0;
+  std::vector<double> loop_nmse;
+  std::vector<double> delay;
+  bool failed = false;
+};
+
+const int kStudyRecord = 1 << 15;
+bool g_study_verbose = false;
+double g_study_drive = 0.0;
+double g_study_gain_scale = 1.0;
+uint32_t g_study_mu = 0x8000;
+
+// Output against the best 5-tap linear fit of the input, lag 0
+double study_output_nmse(const std::vector<HldCx>& u, const std::vector<HldCx>& y) {
+  const int taps = 5, half = 2;
+  std::vector<HldDcx> a(taps * taps, 0.0), b(taps, 0.0);
+  const int n0 = 64, n1 = (int)u.size() - 64;
+  for (int n = n0; n < n1; n++)
+    for (int i = 0; i < taps; i++) {
+      HldDcx ui = u[n - i + half];
+      for (int j = 0; j < taps; j++) a[i * taps + j] += std::conj(ui) * u[n - j + half];
+      b[i] += std::conj(ui) * y[n];
+    }
+  bool ok = false;
+  std::vector<HldDcx> h = HldEngineDouble::solve(a, b, taps, 0.0, &ok);
+  if (!ok) return 0.0;
+  double err = 0.0, sig = 0.0;
+  for (int n = n0; n < n1; n++) {
+    HldDcx fit = 0.0;
+    for (int i = 0; i < taps; i++) fit += h[i] * u[n - i + half];
+    err += std::norm(y[n] - fit);
+    sig += std::norm(fit);
+  }
+  return 10.0 * std::log10(err / sig);
+}
+
+double study_aclr(const std::vector<HldCx>& x, double band) {
+  return hld_aclr_db(x, band + 4.0 / 737.28, band + 4.0 / 737.28, 3.0 * (band + 4.0 / 737.28));
+}
+
+HldIq study_adc(const HldCx& v) {
+  auto code = [](double x) { return (int32_t)std::max(-32768.0, std::min(32767.0, std::floor(x * 32768.0 + 0.5))); };
+  return HldIq{code(v.real()), code(v.imag())};
+}
+
+// Section 4.4 actuator on a periodic record
+std::vector<HldCx> study_actuate_fixed(const std::vector<HldIq>& u, const HldEngTables& tables) {
+  const int size = (int)u.size();
+  std::vector<HldCx> out(size);
+  for (int n = 0; n < size; n++) {
+    int64_t acc_i = 0, acc_q = 0;
+    for (int t = 0; t < kHldDpdTerms; t++) {
+      uint32_t cfg = tables.term_cfg[t];
+      if (!(cfg & 1)) continue;
+      const HldIq& s = u[(n - (int)((cfg >> 1) & 3) + size) % size];
+      int idx = (int)hld_eng_index(u[(n - (int)((cfg >> 3) & 3) + size) % size]);
+      int64_t cr = tables.lut_re[t][idx], ci = tables.lut_im[t][idx];
+      acc_i += (int64_t)s.i * cr - (int64_t)s.q * ci;
+      acc_q += (int64_t)s.i * ci + (int64_t)s.q * cr;
+    }
+    out[n] = HldCx(hld_sat16((acc_i + (1 << 15)) >> 16), hld_sat16((acc_q + (1 << 15)) >> 16)) / 32768.0;
+  }
+  return out;
+}
+
+std::vector<HldCx> study_actuate_double(const std::vector<HldIq>& u, const HldEngBasis& basis,
+                                        const std::vector<HldDcx>& c, int highest_bin) {
+  const int size = (int)u.size();
+  std::vector<HldCx> out(size, 0.0);
+  for (int n = 0; n < size; n++)
+    for (int j = 0; j < basis.count; j++) {
+      int t = basis.term[j];
+      const HldIq& s = u[(n - basis.sig_delay[t] + size) % size];
+      int bin = std::min((int)hld_eng_index(u[(n - basis.env_delay[t] + size) % size]), highest_bin);
+      out[n] += c[j] * HldCx(s.i, s.q) / 32768.0 * std::pow((bin + 0.5) / 64.0, basis.power[j]);
+    }
+  return out;
+}
+
+// Exact delay by a golden-section search on the correlation around the whole-sample peak
+double study_double_delay(const std::vector<HldDcx>& u, const std::vector<HldDcx>& y, int* lag) {
+  auto correlation = [&](double delay) {
+    std::vector<HldDcx> ys = HldEngineDouble::shift(y, delay, kHldEngCorrLen);
+    HldDcx acc = 0.0;
+    for (int n = 0; n < kHldEngCorrLen; n++) acc += u[n] * std::conj(ys[n]);
+    return std::abs(acc);
+  };
+  int best = 0;
+  double best_value = -1.0;
+  for (int l = 0; l < kHldEngCorrLags; l++) {
+    HldDcx acc = 0.0;
+    for (int n = 0; n < kHldEngCorrLen; n++) acc += u[n] * std::conj(y[n + l]);
+    if (std::abs(acc) > best_value) best_value = std::abs(acc), best = l;
+  }
+  *lag = best;
+  double low = best - 1.0, high = best + 1.0;
+  const double ratio = (std::sqrt(5.0) - 1.0) / 2.0;
+  for (int k = 0; k < 40; k++) {
+    double a = high - ratio * (high - low), b = low + ratio * (high - low);
+    if (correlation(a) > correlation(b))
+      high = b;
+    else
+      low = a;
+  }
+  return 0.5 * (low + high);
+}
+
+// Equilibrated system of section 6.5 in exact integers, then solved in long double
+std::vector<HldDcx> study_solve_equilibrated(const HldEngNormal& normal, uint32_t lambda, const std::vector<HldDcx>& centre,
+                                             bool* ok) {
+  const int count = normal.count;
+  auto exact = [](const HldEngEntry& e) { return HldDcx(std::ldexp((double)e.re, e.exp), std::ldexp((double)e.im, e.exp)); };
+  std::vector<int> ei(count);
+  for (int i = 0; i < count; i++) {
+    const HldEngEntry& d = normal.at(i, i);
+    __int128 v = (__int128)d.re << d.exp;
+    int e = -40;
+    auto shifted = [](__int128 x, int s) { return s >= 0 ? x >> s : x << -s; };
+    while (shifted(v, 2 * e) >= ((__int128)1 << 30)) e++;
+    ei[i] = e;
+  }
+  int eb = 0;
+  for (;; eb++) {
+    bool fits = true;
+    for (int i = 0; i < count; i++) {
+      HldDcx b = exact(normal.b[i]);
+      double limit = std::ldexp(1.0, 30 + eb + ei[i]);
+      fits = fits && std::fabs(b.real()) < limit && std::fabs(b.imag()) < limit;
+    }
+    if (fits) break;
+  }
+  // At and Bt rounded as the arithmetic shifts of the specification
+  std::vector<HldDcx> at(count * count), bt(count);
+  auto floor_shift = [](double v, int s) { return std::floor(std::ldexp(v, -s)); };
+  for (int i = 0; i < count; i++) {
+    for (int j = i; j < count; j++) {
+      HldDcx v = exact(normal.at(i, j));
+      HldDcx r(floor_shift(v.real(), ei[i] + ei[j]), floor_shift(v.imag(), ei[i] + ei[j]));
+      at[i * count + j] = r;
+      at[j * count + i] = std::conj(r);
+    }
+    at[i * count + i] += (double)lambda * 16384.0;
+    HldDcx b = exact(normal.b[i]);
+    bt[i] = HldDcx(floor_shift(floor_shift(b.real(), ei[i]), eb), floor_shift(floor_shift(b.imag(), ei[i]), eb));
+    bt[i] += centre[i] * (double)lambda * 16384.0 * std::ldexp(1.0, ei[i] - eb);
+  }
+  std::vector<HldDcx> x = HldEngineDouble::solve(at, bt, count, 0.0, ok);
+  if (!*ok) return x;
+  // the equilibration of solve() is undone inside it, so x solves at x = bt
+  for (int i = 0; i < count; i++) x[i] *= std::ldexp(1.0, 30 + eb - ei[i] - 30);
+  return x;
+}
+
+StudyResult run_study(const StudyConfig& config) {
+  StudyResult result;
+  const HldEngBasis& basis = config.basis;
+  const int count = basis.count;
+  const int fixed = config.stage_fixed;
+  HldPaParams params = hld_pa_params(config.path, config.point);
+  if (config.drive > 0.0) params.drive = config.drive;
+  HldPaPath pa(params);
+  const HldCx rotate = std::polar(1.0, 0.2);
+
+  std::vector<HldCx> noise = hld_band_noise(kStudyRecord, config.band, config.rms, 101 + 13 * config.path);
+  if (config.papr > 0.0) hld_crest_limit(&noise, config.band, config.papr, 8);
+  double peak = 0.0;
+  for (const HldCx& v : noise) peak = std::max(peak, std::abs(v));
+  if (g_study_verbose) std::printf("[papr %.2f dB] ", 20.0 * std::log10(peak / config.rms));
+  std::vector<HldIq> u(kStudyRecord);
+  for (int n = 0; n < kStudyRecord; n++)
+    u[n] = HldIq{hld_sat16(std::lround(noise[n].real() * 32768.0)), hld_sat16(std::lround(noise[n].imag() * 32768.0))};
+  std::vector<HldCx> u_cx(kStudyRecord);
+  for (int n = 0; n < kStudyRecord; n++) u_cx[n] = HldCx(u[n].i, u[n].q) / 32768.0;
+
+  // Periodic PA run: two periods, the second is kept
+  auto pa_out = [&](const std::vector<HldCx>& x) {
+    std::vector<HldCx> twice(x);
+    twice.insert(twice.end(), x.begin(), x.end());
+    std::vector<HldCx> y = pa.run(twice);
+    return std::vector<HldCx>(y.begin() + kStudyRecord, y.end());
+  };
+  auto loop_out = [&](const std::vector<HldCx>& x) {
+    std::vector<HldCx> twice(x);
+    twice.insert(twice.end(), x.begin(), x.end());
+    std::vector<HldCx> y = pa.delay_block(pa.run(twice));
+    return std::vector<HldCx>(y.begin() + kStudyRecord, y.end());
+  };
+
+  std::vector<HldCx> before = pa_out(u_cx);
+  result.aclr_before = study_aclr(before, config.band);
+  result.nmse_before = study_output_nmse(u_cx, before);
+
+  // Applied set: unit starting vector over all bins
+  std::vector<HldDcx> c(count, 0.0);
+  c[0] = 1.0;
+  std::vector<HldEngCoef> cn(kHldEngMaxBasis);
+  cn[0].re = 65536;
+  int applied_bin = 63;
+  uint32_t term_cfg[kHldDpdTerms];
+  for (int t = 0; t < kHldDpdTerms; t++) term_cfg[t] = (uint32_t)(basis.sig_delay[t] << 1 | basis.env_delay[t] << 3);
+  HldEngTables tables;
+  hld_eng_convert(cn.data(), basis, term_cfg, applied_bin, &tables);
+
+  HldEngHeldDelay held;
+  bool double_held = false;
+  double double_delay = 0.0;
+  uint32_t gain_fixed = 0;
+  double gain_double = 0.0;
+
+  auto actuate = [&]() {
+    return fixed >= kStageConvert ? study_actuate_fixed(u, tables) : study_actuate_double(u, basis, c, applied_bin);
+  };
+
+  for (int k = 0; k < config.captures; k++) {
+    // Capture k
+    std::vector<HldCx> obs = loop_out(actuate());
+    const int start = 4096 + 3001 * k % (kStudyRecord - 12288);
+    std::vector<HldIq> uc(kHldEngSamples), yc(kHldEngSamples);
+    std::vector<HldDcx> ud(kHldEngSamples), yd(kHldEngSamples);
+    for (int n = 0; n < kHldEngSamples; n++) {
+      uc[n] = u[start + n];
+      yc[n] = study_adc(obs[start + n - config.obs_advance] * rotate);
+      ud[n] = HldDcx(uc[n].i, uc[n].q) / 32768.0;
+      yd[n] = HldDcx(yc[n].i, yc[n].q) / 32768.0;
+    }
+
+    // Delay
+    HldEngAlign al;
+    double delay = 0.0;
+    if (fixed >= kStageDelay) {
+      al = hld_eng_align(uc, yc, 0x4000, gain_fixed, true, config.hold ? &held : nullptr);
+      if (al.outcome != kHldOutNone) {
+        result.failed = true;
+        break;
+      }
+      if (al.latched) gain_fixed = (uint32_t)std::min(65535.0, std::round(al.gain_ref * g_study_gain_scale));
+      delay = al.delay / 32.0;
+    } else {
+      int lag = 0;
+      double estimate = study_double_delay(ud, yd, &lag);
+      if (!double_held || std::abs(lag - (int)std::floor(double_delay + 0.5)) > 1) {
+        double_held = true;
+        double_delay = estimate;
+      }
+      delay = double_delay;
+    }
+    result.delay.push_back(delay);
+
+    // Filter
+    std::vector<HldDcx> ya(kHldEngAlignLen);
+    if (fixed >= kStageFilter) {
+      for (int n = 0; n < kHldEngAlignLen; n++) ya[n] = HldDcx(al.ya[n].i, al.ya[n].q) / 32768.0;
+    } else {
+      ya = HldEngineDouble::shift(yd, delay, kHldEngAlignLen);
+    }
+
+    // Gain and error
+    std::vector<HldDcx> e(kHldEngAlignLen);
+    if (fixed >= kStageGain) {
+      for (int n = 0; n < kHldEngAlignLen; n++) e[n] = HldDcx(al.error[n].i, al.error[n].q) / 32768.0;
+      result.loop_nmse.push_back(al.nmse / 256.0);
+    } else {
+      HldDcx cg = 0.0;
+      double eya = 0.0, ee = 0.0, eu = 0.0;
+      for (int n = 0; n < kHldEngAlignLen; n++) cg += ud[n] * std::conj(ya[n]), eya += std::norm(ya[n]);
+      if (gain_double == 0.0) gain_double = std::abs(cg) / eya * g_study_gain_scale;
+      HldDcx g = std::polar(gain_double, std::arg(cg));
+      for (int n = 0; n < kHldEngAlignLen; n++) {
+        e[n] = g * ya[n] - ud[n];
+        ee += std::norm(e[n]);
+        eu += std::norm(ud[n]);
+      }
+      result.loop_nmse.push_back(10.0 * std::log10(ee / eu));
+    }
+
+    // Normal equations
+    int highest = hld_eng_highest_bin(uc);
+    std::vector<HldDcx> a(count * count, 0.0), b(count, 0.0);
+    HldEngNormal normal;
+    if (fixed >= kStageAccumulate) {
+      std::vector<HldEngCoef> applied(kHldEngMaxBasis);
+      for (int j = 0; j < count; j++)
+        applied[j] = HldEngCoef{(int32_t)std::lround(c[j].real() * 65536.0), (int32_t)std::lround(c[j].imag() * 65536.0)};
+      if (fixed >= kStageCholesky) applied = cn;
+      std::vector<HldIq> ei(kHldEngAlignLen);
+      for (int n = 0; n < kHldEngAlignLen; n++)
+        ei[n] = fixed >= kStageGain ? al.error[n]
+                                    : HldIq{(int32_t)std::lround(e[n].real() * 32768.0), (int32_t)std::lround(e[n].imag() * 32768.0)};
+      normal = hld_eng_accumulate(uc, ei, basis, applied.data(), applied_bin, config.mu);
+      auto exact = [](const HldEngEntry& v) { return HldDcx(std::ldexp((double)v.re, v.exp), std::ldexp((double)v.im, v.exp)); };
+      for (int i = 0; i < count; i++) {
+        for (int j = i; j < count; j++) {
+          a[i * count + j] = exact(normal.at(i, j));
+          a[j * count + i] = std::conj(a[i * count + j]);
+        }
+        b[i] = exact(normal.b[i]);
+      }
+    } else {
+      std::vector<HldDcx> phi(count);
+      for (int n = 3; n < kHldEngAlignLen; n++) {
+        HldDcx xa = 0.0;
+        for (int j = 0; j < count; j++) {
+          int t = basis.term[j];
+          int bin = (int)hld_eng_index(uc[n - basis.env_delay[t]]);
+          phi[j] = ud[n - basis.sig_delay[t]] * std::pow((bin + 0.5) / 64.0, basis.power[j]);
+          xa += c[j] * ud[n - basis.sig_delay[t]] * std::pow((std::min(bin, applied_bin) + 0.5) / 64.0, basis.power[j]);
+        }
+        HldDcx z = xa - (config.mu / 32768.0) * e[n];
+        for (int i = 0; i < count; i++) {
+          for (int j = 0; j < count; j++) a[i * count + j] += std::conj(phi[i]) * phi[j];
+          b[i] += std::conj(phi[i]) * z;
+        }
+      }
+    }
+
+    // Solve
+    bool ok = false;
+    std::vector<HldDcx> next;
+    if (fixed >= kStageCholesky) {
+      HldEngSolve solve = hld_eng_solve(normal, config.lambda, config.centre ? cn.data() : nullptr);
+      ok = !solve.fault;
+      if (ok) {
+        next.resize(count);
+        for (int j = 0; j < count; j++) {
+          cn[j] = solve.cn[j];
+          next[j] = HldDcx(cn[j].re, cn[j].im) / 65536.0;
+        }
+      }
+    } else if (fixed >= kStageEquilibrate) {
+      next = study_solve_equilibrated(normal, config.lambda, c, &ok);
+    } else {
+      next = HldEngineDouble::solve(a, b, count, config.lambda / 65536.0, &ok, &c);
+    }
+    if (!ok) {
+      if (g_study_verbose) std::printf("[solver fault at capture %d] ", k);
+      result.failed = true;
+      break;
+    }
+    c = next;
+    applied_bin = highest;
+    if (fixed >= kStageConvert && !hld_eng_convert(cn.data(), basis, term_cfg, applied_bin, &tables)) {
+      if (g_study_verbose) std::printf("[conversion fault at capture %d] ", k);
+      result.failed = true;
+      break;
+    }
+  }
+
+  std::vector<HldCx> after = pa_out(actuate());
+  result.aclr_after = study_aclr(after, config.band);
+  result.nmse_after = study_output_nmse(u_cx, after);
+  return result;
+}
+
+// Basis from a text "m:l:p0-p1,m:l:p0-p1,...", one term per group
+HldEngBasis parse_basis(const std::string& text) {
+  HldEngBasis basis;
+  int t = 0, j = 0;
+  size_t pos = 0;
+  while (pos < text.size() && t < kHldDpdTerms) {
+    size_t end = text.find(',', pos);
+    if (end == std::string::npos) end = text.size();
+    int m = 0, l = 0, p0 = 0, p1 = 0;
+    if (std::sscanf(text.substr(pos, end - pos).c_str(), "%d:%d:%d-%d", &m, &l, &p0, &p1) == 4) {
+      basis.sig_delay[t] = m;
+      basis.env_delay[t] = l;
+      for (int p = p0; p <= p1 && j < kHldEngMaxBasis; p++) {
+        basis.term[j] = t;
+        basis.power[j] = p;
+        j++;
+      }
+      t++;
+    }
+    pos = end + 1;
+  }
+  basis.count = j;
+  return basis;
+}
+
+void study_main(const std::string& basis_text, int point, int captures, uint32_t lambda, int stage_low, int stage_high,
+                double rms, double papr) {
+  HldEngBasis basis = parse_basis(basis_text);
+  std::printf("study: basis %s (%d entries), point %d, %d captures, lambda %u, rms %.3f\n", basis_text.c_str(),
+              basis.count, point, captures, lambda, rms);
+  for (int stage = stage_low; stage <= stage_high; stage++) {
+    std::printf("%-40s", kStageNames[stage]);
+    for (int p = 0; p < 4; p++) {
+      StudyConfig config;
+      config.path = p;
+      config.point = point;
+      config.basis = basis;
+      config.captures = captures;
+      config.lambda = lambda;
+      config.stage_fixed = stage;
+      config.rms = rms;
+      config.papr = papr;
+      config.drive = g_study_drive;
+      config.mu = g_study_mu;
+      StudyResult r = run_study(config);
+      double tail = 0.0;
+      for (size_t k = r.loop_nmse.size() / 2; k < r.loop_nmse.size(); k++) tail += std::pow(10.0, r.loop_nmse[k] / 10.0);
+      tail = 10.0 * std::log10(tail / std::max<size_t>(1, r.loop_nmse.size() - r.loop_nmse.size() / 2));
+      if (g_study_verbose) {
+        std::printf(" [");
+        for (double v : r.loop_nmse) std::printf(" %.1f", v);
+        std::printf(" ]");
+      }
+      std::printf(" | %5.1f %5.1f %6.1f %6.1f %6.1f%s", r.aclr_before, r.aclr_before - r.aclr_after, r.nmse_before,
+                  r.nmse_after, tail, r.failed ? "!" : "");
+      std::fflush(stdout);
+    }
+    std::printf("\n");
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   int iterations = 12;
+  std::string study;
+  int point = kHldPaMild, captures = 8, stage_low = 0, stage_high = kStageConvert;
+  uint32_t lambda = 2;
+  double rms = 0.244, papr = 0.0;
   for (int k = 1; k < argc; k++)
     if (!std::strcmp(argv[k], "--iterations") && k + 1 < argc)
       iterations = std::atoi(argv[++k]);
     else if (!std::strcmp(argv[k], "--dump") && k + 1 < argc)
       g_dump = argv[++k];
+    else if (!std::strcmp(argv[k], "--study") && k + 1 < argc)
+      study = argv[++k];
+    else if (!std::strcmp(argv[k], "--point") && k + 1 < argc)
+      point = std::atoi(argv[++k]);
+    else if (!std::strcmp(argv[k], "--captures") && k + 1 < argc)
+      captures = std::atoi(argv[++k]);
+    else if (!std::strcmp(argv[k], "--lambda") && k + 1 < argc)
+      lambda = (uint32_t)std::atoi(argv[++k]);
+    else if (!std::strcmp(argv[k], "--stages") && k + 2 < argc)
+      stage_low = std::atoi(argv[++k]), stage_high = std::atoi(argv[++k]);
+    else if (!std::strcmp(argv[k], "--rms") && k + 1 < argc)
+      rms = std::atof(argv[++k]);
+    else if (!std::strcmp(argv[k], "--papr") && k + 1 < argc)
+      papr = std::atof(argv[++k]);
+    else if (!std::strcmp(argv[k], "--drive") && k + 1 < argc)
+      g_study_drive = std::atof(argv[++k]);
+    else if (!std::strcmp(argv[k], "--mu") && k + 1 < argc)
+      g_study_mu = (uint32_t)std::strtoul(argv[++k], nullptr, 0);
+    else if (!std::strcmp(argv[k], "--gain-scale") && k + 1 < argc)
+      g_study_gain_scale = std::atof(argv[++k]);
+    else if (!std::strcmp(argv[k], "--verbose"))
+      g_study_verbose = true;
+
+  // Linearization study only
+  if (!study.empty()) {
+    study_main(study, point, captures, lambda, stage_low, stage_high, rms, papr);
+    return 0;
+  }
 
   test_tables();
   test_alignment();

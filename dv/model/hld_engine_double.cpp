@@ -68,7 +68,7 @@ std::vector<HldDcx> HldEngineDouble::shift(const std::vector<HldDcx>& y, double 
 }
 
 std::vector<HldDcx> HldEngineDouble::solve(const std::vector<HldDcx>& a, const std::vector<HldDcx>& b, int count,
-                                           double lambda, bool* ok) {
+                                           double lambda, bool* ok, const std::vector<HldDcx>* centre) {
   *ok = true;
   std::vector<double> scale(count);
   for (int i = 0; i < count; i++) {
@@ -105,6 +105,7 @@ std::vector<HldDcx> HldEngineDouble::solve(const std::vector<HldDcx>& a, const s
   std::vector<Lcx> w(count), x(count);
   for (int i = 0; i < count; i++) {
     Lcx acc = Lcx(b[i]) * (long double)scale[i];
+    if (centre) acc += Lcx((*centre)[i]) * (long double)(lambda / scale[i]);
     for (int k = 0; k < i; k++) acc -= l[i * count + k] * w[k];
     w[i] = acc / l[i * count + i].real();
   }
@@ -155,8 +156,19 @@ HldEngineDoubleStep HldEngineDouble::step(const std::vector<HldDcx>& u, const st
     else
       low = a;
   }
-  out.delay = 0.5 * (low + high);
+  out.lag = best;
+  out.estimate = 0.5 * (low + high);
   out.aligned = true;
+
+  // Held delay, same window rule as the engine
+  if (held_ && std::abs(best - (int)std::floor(held_delay_ + 0.5)) <= 1) {
+    out.delay = held_delay_;
+  } else {
+    held_ = true;
+    held_delay_ = out.estimate;
+    out.delay = out.estimate;
+    out.acquired = true;
+  }
 
   // Gain, error and NMSE
   std::vector<HldDcx> ya = shift(y, out.delay, kHldEngAlignLen);
@@ -204,7 +216,7 @@ HldEngineDoubleStep HldEngineDouble::step(const std::vector<HldDcx>& u, const st
     }
   }
   bool ok = false;
-  out.cn = solve(a, b, count, config_.lambda, &ok);
+  out.cn = solve(a, b, count, config_.lambda, &ok, &applied_);
   out.solved = ok;
   if (ok) set_applied(out.cn, highest);
   return out;

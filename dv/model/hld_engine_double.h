@@ -24,7 +24,10 @@ struct HldEngineDoubleConfig {
 
 struct HldEngineDoubleStep {
   bool aligned = false;
+  int lag = 0;
+  double estimate = 0.0;
   double delay = 0.0;
+  bool acquired = false;
   HldDcx gain;
   double nmse_db = 0.0;
   int highest_bin = 0;
@@ -41,6 +44,9 @@ class HldEngineDouble {
   const std::vector<HldDcx>& applied() const { return applied_; }
   int applied_bin() const { return applied_bin_; }
   double gain_ref() const { return gain_ref_; }
+  bool delay_held() const { return held_; }
+  double held_delay() const { return held_delay_; }
+  void clear_held_delay() { held_ = false; }
 
   // One capture of 4,096 samples each, u at the actuator input and y observed. On success the solved
   // vector becomes the applied set.
@@ -50,8 +56,9 @@ class HldEngineDouble {
   std::vector<HldDcx> actuate(const std::vector<HldDcx>& u, const std::vector<HldDcx>& c, int highest_bin) const;
 
   // Least squares on the equilibrated normal equations, A Hermitian given in full
+  // centre: the regularization pulls towards this vector, zero when null
   static std::vector<HldDcx> solve(const std::vector<HldDcx>& a, const std::vector<HldDcx>& b, int count,
-                                   double lambda, bool* ok);
+                                   double lambda, bool* ok, const std::vector<HldDcx>* centre = nullptr);
 
   // Exact fractional delay, v(n) = y(n + delay) by a 64-tap windowed sinc
   static std::vector<HldDcx> shift(const std::vector<HldDcx>& y, double delay, int length);
@@ -64,6 +71,8 @@ class HldEngineDouble {
   std::vector<HldDcx> applied_;
   int applied_bin_ = 63;
   double gain_ref_ = 0.0;
+  bool held_ = false;
+  double held_delay_ = 0.0;
 };
 
 #endif

@@ -121,8 +121,12 @@ void hld_eng_cordic(int64_t x, int64_t y, int64_t start_u, int64_t* u_out, int64
 // ============================================================================
 // Alignment, gain, error and NMSE
 // ============================================================================
+uint32_t hld_eng_delay_word(const HldEngHeldDelay& held) {
+  return ((uint32_t)held.delay & 0x7FFu) | (held.held ? 1u << 16 : 0u);
+}
+
 HldEngAlign hld_eng_align(const std::vector<HldIq>& u, const std::vector<HldIq>& y, uint32_t corr_min,
-                          uint32_t gain_ref, bool latch) {
+                          uint32_t gain_ref, bool latch, HldEngHeldDelay* held) {
   HldEngAlign out;
 
   // Lag search
@@ -165,7 +169,20 @@ HldEngAlign hld_eng_align(const std::vector<HldIq>& u, const std::vector<HldIq>&
     int mag = (int)(q > 16 ? 16 : q);
     f32 = diff > 0 ? mag : (diff < 0 ? -mag : 0);
   }
-  out.delay = 32 * best + f32;
+  out.estimate = 32 * best + f32;
+  out.delay = out.estimate;
+
+  // Held delay: kept while the peak stays within one sample of the held lag
+  if (held) {
+    bool inside = held->held && std::abs(best - ((held->delay + 16) >> 5)) <= 1;
+    if (inside) {
+      out.delay = held->delay;
+    } else {
+      held->held = true;
+      held->delay = out.estimate;
+      out.acquired = true;
+    }
+  }
   out.li = out.delay >> 5;
   out.frac = out.delay & 31;
 
@@ -338,7 +355,7 @@ uint64_t isqrt_wide(unsigned __int128 value) {
 
 }  // namespace
 
-HldEngSolve hld_eng_solve(const HldEngNormal& normal, uint32_t lambda) {
+HldEngSolve hld_eng_solve(const HldEngNormal& normal, uint32_t lambda, const HldEngCoef* applied) {
   HldEngSolve out;
   const int count = normal.count;
   if (count <= 0) {
@@ -384,6 +401,11 @@ HldEngSolve hld_eng_solve(const HldEngNormal& normal, uint32_t lambda) {
     at[i * count + i].re += (i128)lambda << 14;
     Cx b = exact(normal.b[i]);
     bt[i] = Cx{shift_wide(b.re, out.diag_exp[i]) >> eb, shift_wide(b.im, out.diag_exp[i]) >> eb};
+    if (applied) {
+      int k = eb + 2 - out.diag_exp[i];
+      bt[i].re += shift_wide((i128)lambda * applied[i].re, k);
+      bt[i].im += shift_wide((i128)lambda * applied[i].im, k);
+    }
   }
 
   // Cholesky
@@ -579,6 +601,7 @@ void HldEngineModel::clear_runtime() {
     arm_next_[p] = false;
     idle_[p] = false;
     health_[p] = Health();
+    held_[p] = HldEngHeldDelay();
     if (mode_[p] != 0) {
       mode_[p] = 0;
       if (paths_[p]) {
@@ -681,6 +704,7 @@ bool HldEngineModel::reg_read(uint32_t addr, uint32_t* data) const {
       case 0x28: value = 0; break;
       case 0x2C: value = gain_ref_[p]; break;
       case 0x30: value = complete_count_[p]; break;
+      case 0x34: value = hld_eng_delay_word(held_[p]); break;
       default: return false;
     }
   } else if (addr >= kTermCfgBase && addr < kTermCfgBase + 4 * kHldDpdTerms) {
@@ -772,6 +796,7 @@ void HldEngineModel::apply_write(const PendingWrite& write) {
         if (data & 1) {
           health_[p].quarantined = false;
           health_[p].consecutive = 0;
+          held_[p] = HldEngHeldDelay();
         }
         break;
       case 0x2C: gain_ref_[p] = data & 0xFFFF; break;
@@ -1137,7 +1162,7 @@ void HldEngineModel::analyse(int path) {
   job.captured = true;
 
   bool adapt = job.kind == kAdapt;
-  align_ = hld_eng_align(c.u, c.y, corr_min_, gain_ref_[path], adapt);
+  align_ = hld_eng_align(c.u, c.y, corr_min_, gain_ref_[path], adapt, &held_[path]);
   if (align_.outcome != kHldOutNone) {
     job.ended = true;
     job.outcome = align_.outcome;
@@ -1210,6 +1235,8 @@ void HldEngineModel::end_capture_slot(int path) {
     rec.highest_bin = job.bin;
     rec.lag = align_.lag;
     rec.delay = align_.delay;
+    rec.estimate = align_.estimate;
+    rec.acquired = align_.acquired;
     rec.gain_ref = gain_ref_[path];
     rec.applied = health_[path].applied;
   }
@@ -1263,7 +1290,7 @@ void HldEngineModel::end_solve_slot(int path) {
       return;
     }
   } else {
-    HldEngSolve solve = hld_eng_solve(job.normal, lambda_);
+    HldEngSolve solve = hld_eng_solve(job.normal, lambda_, h.good.data());
     if (job.record >= 0) jobs_[job.record].solved = true;
     if (solve.fault) {
       finish_job(path, kHldOutSolver, last);
@@ -1323,6 +1350,7 @@ void HldEngineModel::update_modes() {
     bool armed = arm_next_[p] || (paths_[p] && paths_[p]->swap_armed());
     if (busy || armed) continue;
     if (mode_[p] == 2) health_[p] = Health();
+    held_[p] = HldEngHeldDelay();
     mode_[p] = requested;
     if (requested == 0) job_[p] = Job();
     if (paths_[p]) {

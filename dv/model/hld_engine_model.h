@@ -66,9 +66,18 @@ uint32_t hld_eng_index(const HldIq& sample);
 // Gain CORDIC: (x, y) sets the phase, start_u the magnitude. x_final is the final X.
 void hld_eng_cordic(int64_t x, int64_t y, int64_t start_u, int64_t* u, int64_t* v, int64_t* x_final);
 
+// Held loop delay of one path (ENG_DELAY)
+struct HldEngHeldDelay {
+  bool held = false;
+  int delay = 0;
+};
+
 struct HldEngAlign {
   int outcome = kHldOutNone;
   int lag = 0;
+  // estimate of this capture, and whether it became the held delay
+  int estimate = 0;
+  bool acquired = false;
   int64_t cm[kHldEngCorrLags] = {};
   int64_t eu = 0;
   int64_t ey = 0;
@@ -87,9 +96,12 @@ struct HldEngAlign {
   int32_t nmse = 0;
 };
 
-// latch: GAIN_REF is 0 at an ADAPT capture
+// latch: GAIN_REF is 0 at an ADAPT capture. held, when given, is the path's held delay, used and updated.
 HldEngAlign hld_eng_align(const std::vector<HldIq>& u, const std::vector<HldIq>& y, uint32_t corr_min,
-                          uint32_t gain_ref, bool latch);
+                          uint32_t gain_ref, bool latch, HldEngHeldDelay* held = nullptr);
+
+// ENG_DELAY read-back
+uint32_t hld_eng_delay_word(const HldEngHeldDelay& held);
 
 struct HldEngEntry {
   int64_t re = 0;
@@ -120,7 +132,8 @@ struct HldEngSolve {
   std::vector<HldEngCoef> cn;
 };
 
-HldEngSolve hld_eng_solve(const HldEngNormal& normal, uint32_t lambda);
+// applied: vector of the set applied during the capture, the centre of the regularization (null for zero)
+HldEngSolve hld_eng_solve(const HldEngNormal& normal, uint32_t lambda, const HldEngCoef* applied = nullptr);
 
 struct HldEngTables {
   uint32_t term_cfg[kHldDpdTerms] = {};
@@ -154,6 +167,8 @@ class HldEngineModel {
     bool solved = false;
     int lag = 0;
     int delay = 0;
+    int estimate = 0;
+    bool acquired = false;
     int highest_bin = 0;
     int applied = 0;
     uint32_t gain_ref = 0;
@@ -189,6 +204,7 @@ class HldEngineModel {
   HldEngBasis basis() const { return make_basis(); }
   bool quarantined(int path) const { return health_[path & 3].quarantined; }
   int effective_mode(int path) const { return mode_[path & 3]; }
+  const HldEngHeldDelay& held_delay(int path) const { return held_[path & 3]; }
 
   // Capture start of the design
   int capture_path_waiting() const;
@@ -367,6 +383,7 @@ class HldEngineModel {
   int solve_path_ = -1;
   Capture capture_;
   Health health_[kHldEngPaths];
+  HldEngHeldDelay held_[kHldEngPaths];
   HldEngNormal normal_;
 
   // Events of the current clock, for the counters and the interrupt flags

@@ -51,6 +51,28 @@ std::vector<HldCx> hld_band_noise(int length, double band, double rms, uint32_t 
   return spectrum;
 }
 
+void hld_crest_limit(std::vector<HldCx>* signal, double band, double papr_db, int rounds) {
+  std::vector<HldCx>& x = *signal;
+  const int length = (int)x.size();
+  auto rms = [&]() {
+    double power = 0.0;
+    for (const HldCx& v : x) power += std::norm(v);
+    return std::sqrt(power / length);
+  };
+  const double level = rms();
+  const int edge = (int)(band * length);
+  for (int round = 0; round < rounds; round++) {
+    double limit = rms() * std::pow(10.0, papr_db / 20.0);
+    for (HldCx& v : x)
+      if (std::abs(v) > limit) v *= limit / std::abs(v);
+    hld_fft(&x, false);
+    for (int k = edge + 1; k < length - edge; k++) x[k] = 0.0;
+    hld_fft(&x, true);
+  }
+  double scale = level / rms();
+  for (HldCx& v : x) v *= scale;
+}
+
 double hld_aclr_db(const std::vector<HldCx>& signal, double main_edge, double adjacent_low, double adjacent_high) {
   const int size = 4096;
   std::vector<double> psd(size, 0.0);
@@ -80,7 +102,14 @@ double hld_aclr_db(const std::vector<HldCx>& signal, double main_edge, double ad
 // ============================================================================
 // PA
 // ============================================================================
-HldPaParams hld_pa_params(int path) {
+namespace {
+
+// Drive of the hard operating point, per path
+const double kHardDrive[4] = {2.6, 2.6, 2.6, 2.6};
+
+}  // namespace
+
+HldPaParams hld_pa_params(int path, int point) {
   HldPaParams params;
   for (auto& row : params.coef)
     for (HldCx& c : row) c = 0.0;
@@ -109,6 +138,7 @@ HldPaParams hld_pa_params(int path) {
   params.lag[4] = HldCx(-0.01, 0.005) * stretch;
   params.loop_delay = 30.0 + 0.37 + 0.11 * path;
   params.loop_gain = std::polar(0.85 + 0.03 * path, 0.4 + 0.7 * path);
+  if (point == kHldPaHard) params.drive = kHardDrive[path & 3];
   return params;
 }
 
@@ -139,7 +169,7 @@ void HldPaPath::reset() {
 HldCx HldPaPath::amplify(const HldCx& x) {
   history_[2] = history_[1];
   history_[1] = history_[0];
-  history_[0] = x;
+  history_[0] = x * params_.drive;
   HldCx y = 0.0;
   for (int m = 0; m < 3; m++) {
     double mag = std::abs(history_[m]);
@@ -155,7 +185,7 @@ HldCx HldPaPath::amplify(const HldCx& x) {
     y += params_.lag[k] * history_[0] * power;
     power *= lag_mag;
   }
-  return y;
+  return y / params_.drive;
 }
 
 HldCx HldPaPath::push_delay(const HldCx& value) {

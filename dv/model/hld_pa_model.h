@@ -22,6 +22,10 @@ void hld_fft(std::vector<HldCx>* data, bool inverse);
 // Band-limited complex noise, periodic in its length (a power of two), scaled to the given RMS
 std::vector<HldCx> hld_band_noise(int length, double band, double rms, uint32_t seed);
 
+// Crest limit by repeated clipping and filtering to the band, the RMS kept. band is the one-sided edge in
+// units of the sample rate and papr_db the clipping level over the RMS.
+void hld_crest_limit(std::vector<HldCx>* signal, double band, double papr_db, int rounds);
+
 // Adjacent channel ratio in dB: worst of the two adjacent bands against the main band, frequencies in
 // units of the sample rate
 double hld_aclr_db(const std::vector<HldCx>& signal, double main_edge, double adjacent_low, double adjacent_high);
@@ -36,9 +40,15 @@ struct HldPaParams {
   HldCx lag[7];
   double loop_delay = 30.0;
   HldCx loop_gain = HldCx(0.9, 0.0);
+  // Input drive: the polynomial sees drive * x and its output is divided by drive, so the small-signal
+  // gain stays and the compression grows with the drive
+  double drive = 1.0;
 };
 
-HldPaParams hld_pa_params(int path);
+// Operating points of the harness PA models
+enum HldPaPoint { kHldPaMild = 0, kHldPaHard = 1 };
+
+HldPaParams hld_pa_params(int path, int point = kHldPaMild);
 
 class HldPaPath {
  public:

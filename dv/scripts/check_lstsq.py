@@ -12,10 +12,12 @@ DUMP is written by the hld_tb test eng_lstsq from the register windows:
     lambda L
     entry K RE IM EXP      normal-equation window entry K (mantissas, exponent)
     cn J RE IM             solve window entry J, scale 2^-16
+    centre J RE IM         applied vector entry J, scale 2^-16 (zero when absent)
 
 The normal equations are rebuilt exactly from the block floating-point
 entries, regularized as the solver does (ENG_LAMBDA on the equilibrated
-diagonal) and solved in double precision. The engine's vector passes when
+diagonal, pulling towards the applied vector) and solved in double
+precision. The engine's vector passes when
 the extra squared fit error it causes, d^H A d with d the difference of the
 two vectors, is at most -40 dB of the fitted energy c^H A c.
 """
@@ -29,7 +31,7 @@ LIMIT_DB = -40.0
 
 def read_dump(path):
     count = lam = None
-    entries, cn = {}, {}
+    entries, cn, centre = {}, {}, {}
     with open(path) as f:
         for line in f:
             fields = line.split()
@@ -43,9 +45,11 @@ def read_dump(path):
                 entries[int(fields[1])] = (int(fields[2]), int(fields[3]), int(fields[4]))
             elif fields[0] == "cn":
                 cn[int(fields[1])] = complex(int(fields[2]), int(fields[3])) / 65536.0
+            elif fields[0] == "centre":
+                centre[int(fields[1])] = complex(int(fields[2]), int(fields[3])) / 65536.0
     if count is None or lam is None:
         raise ValueError(f"{path}: count or lambda missing")
-    return count, lam, entries, cn
+    return count, lam, entries, cn, centre
 
 
 def exact(entry):
@@ -67,7 +71,7 @@ def main():
     if len(sys.argv) != 2:
         print(__doc__.strip().splitlines()[2])
         return 2
-    count, lam, entries, cn = read_dump(sys.argv[1])
+    count, lam, entries, cn, centre = read_dump(sys.argv[1])
     n = count
     a = np.zeros((n, n), dtype=complex)
     b = np.zeros(n, dtype=complex)
@@ -92,7 +96,9 @@ def main():
             print(f"lstsq: zero or negative diagonal at {i}, the engine must report a solver fault: FAIL")
             return 1
         e = diag_exponent(diag)
-        a[i, i] += float(lam << 14) * 4.0**e
+        ridge = float(lam << 14) * 4.0**e
+        a[i, i] += ridge
+        b[i] += ridge * centre.get(i, 0.0)
 
     reference = np.linalg.lstsq(a, b, rcond=None)[0]
     engine = np.array([cn[j] for j in range(n)])
