@@ -992,10 +992,11 @@ the sequential divider and ``f32 = sign(b - a) * min(q, 16)`` (0 when
 ``Li = dl >> 5`` and ``f = dl & 31``.
 
 Held delay. The loop delay of a path is fixed by its hardware, so each
-path holds a delay ``DH`` in 1/32 sample with a flag ``HELD``. ``rst_n``,
-an engine reset, a change of the path's effective mode and
-``QUARANTINE_CLEAR`` clear the flag. In a capture that passes the lag and
-correlation checks above:
+path holds a delay ``DH`` in 1/32 sample with a flag ``HELD``. ``rst_n``
+and an engine reset set both to 0. A change of the path's effective mode
+and a write of 1 to ``QUARANTINE_CLEAR`` clear ``HELD`` and keep ``DH``.
+In every capture that passes the lag and correlation checks above, MONITOR
+and ADAPT alike:
 
 * without ``HELD``, the estimate ``dl`` is taken as ``DH`` and ``HELD`` is
   set (acquisition);
@@ -1005,7 +1006,9 @@ correlation checks above:
   side of the held lag, the estimate ``dl`` is taken as the new ``DH``
   (re-acquisition).
 
-``ENG_DELAY`` reads ``DH`` and ``HELD`` of each path. ``Li`` and ``f``
+``ENG_DELAY`` reads ``DH`` and ``HELD`` of each path. An acquisition
+changes it with the timing of the status registers of section 6.2, and a
+clearing write takes effect in the clock after the write. ``Li`` and ``f``
 below come from the ``dl`` that the capture uses.
 
 Filter. The aligned observation for ``n = 0 .. 3967`` is
@@ -1080,7 +1083,13 @@ for which every ``|B[i] >> e_i| >> eb < 2^30``:
 
 * ``At[i][j] = A[i][j] >> (e_i + e_j)`` per component (arithmetic shift),
   and ``At[i][i] += ENG_LAMBDA << 14``;
-* ``Bt[i] = (B[i] >> e_i) >> eb``.
+* ``Bt[i] = ((B[i] >> e_i) >> eb) + ((ENG_LAMBDA * c_i) >> (eb + 2 - e_i))``
+  per component, where ``c`` is the vector of the applied set of section 6.4
+  at scale 2^16.
+
+The second term of ``Bt`` centres the regularization on the applied vector,
+so ``ENG_LAMBDA`` damps the change of the coefficients from one refresh to
+the next and does not pull them towards zero.
 
 Cholesky, column by column for ``j = 0 .. N-1``, all values at scale 2^30.
 Every real product in this section is shifted right by 30 (arithmetic) on
@@ -1162,6 +1171,91 @@ them and ``SWAP_REQ`` are refused with SLVERR. The first ADAPT job converts
 and loads the starting vector in its solve slot instead of capturing, so
 in its dispatch slot nothing is captured and ``obs_path_sel`` keeps its
 value.
+
+6.9 Recommended configuration
+-----------------------------
+
+The recommended configuration covers a PA with odd and even orders up to 7
+and a memory of 3 samples. It is given in the table below. With its
+periods and phases every slot has at most one release.
+
++-----------------------+----------------------------------------------------+
+| Register              | Value                                              |
++=======================+====================================================+
+| ``ENG_NUM_BASIS``     | 24, with the basis set below                       |
++-----------------------+----------------------------------------------------+
+| ``ENG_MU``            | 0x8000                                             |
++-----------------------+----------------------------------------------------+
+| ``ENG_LAMBDA``        | 64                                                 |
++-----------------------+----------------------------------------------------+
+| ``JOB_PERIOD``        | 4 (the default)                                    |
++-----------------------+----------------------------------------------------+
+| ``JOB_DEADLINE``      | 4 (the default)                                    |
++-----------------------+----------------------------------------------------+
+| ``JOB_PHASE``         | ``p`` (the default)                                |
++-----------------------+----------------------------------------------------+
+| ``ENG_SLOT_LEN``      | The default, or any length that covers the work of |
+|                       | a dispatch slot in section 5.6 (116,500 clocks at  |
+|                       | 24 basis functions)                                |
++-----------------------+----------------------------------------------------+
+| ``GAIN_REF``          | 0 (latched at the first capture), or the value for |
+|                       | a PA in compression given below                    |
++-----------------------+----------------------------------------------------+
+| Coefficient store     | 65536 for entry 0, 0 for every other entry         |
++-----------------------+----------------------------------------------------+
+
+The basis set is given in the table below. The entries of a term follow
+each other with rising power, so ``ENG_BASIS[j] = t + 8*power``. Term 3
+pairs the present sample with the envelope of the previous one, and its
+power 0 is left out because it would repeat entry 0.
+
++------+---------------+---------------+---------------------+--------+----------+
+| Term | ``SIG_DELAY`` | ``ENV_DELAY`` | ``ENG_TERM_CFG[t]`` | Powers | Entries  |
++======+===============+===============+=====================+========+==========+
+| 0    | 0             | 0             | 0x00                | 0 to 6 | 0 to 6   |
++------+---------------+---------------+---------------------+--------+----------+
+| 1    | 1             | 1             | 0x0A                | 0 to 4 | 7 to 11  |
++------+---------------+---------------+---------------------+--------+----------+
+| 2    | 2             | 2             | 0x14                | 0 to 4 | 12 to 16 |
++------+---------------+---------------+---------------------+--------+----------+
+| 3    | 0             | 1             | 0x08                | 1 to 4 | 17 to 20 |
++------+---------------+---------------+---------------------+--------+----------+
+| 4    | 3             | 3             | 0x1E                | 0 to 2 | 21 to 23 |
++------+---------------+---------------+---------------------+--------+----------+
+
+When all 32 basis functions are used, the set in the table below is
+recommended, with the other registers as above. Term 5 pairs the previous
+sample with the present envelope.
+
++------+---------------+---------------+---------------------+--------+----------+
+| Term | ``SIG_DELAY`` | ``ENV_DELAY`` | ``ENG_TERM_CFG[t]`` | Powers | Entries  |
++======+===============+===============+=====================+========+==========+
+| 0    | 0             | 0             | 0x00                | 0 to 7 | 0 to 7   |
++------+---------------+---------------+---------------------+--------+----------+
+| 1    | 1             | 1             | 0x0A                | 0 to 6 | 8 to 14  |
++------+---------------+---------------+---------------------+--------+----------+
+| 2    | 2             | 2             | 0x14                | 0 to 6 | 15 to 21 |
++------+---------------+---------------+---------------------+--------+----------+
+| 3    | 0             | 1             | 0x08                | 1 to 4 | 22 to 25 |
++------+---------------+---------------+---------------------+--------+----------+
+| 4    | 3             | 3             | 0x1E                | 0 to 2 | 26 to 28 |
++------+---------------+---------------+---------------------+--------+----------+
+| 5    | 1             | 0             | 0x02                | 1 to 3 | 29 to 31 |
++------+---------------+---------------+---------------------+--------+----------+
+
+PA in compression. When the peaks of the linearized output would come
+close to the saturation of the PA, the latched gain leaves them no margin
+and the loop cannot converge. ``GAIN_REF`` is then written before the
+first ADAPT capture with 1.122 times the value that the latch would give
+without predistortion, ``round(1.122 * 2^15 * |sum of u(n) * conj(y(n))| /
+sum of |y(n)|^2)`` over the aligned observation, which sets the linear gain
+of the loop 1 dB below the PA's average gain.
+
+Refreshes. A refresh of a path is an ADAPT job with a capture after its
+starting vector. The linearization targets of the requirements apply to
+the set applied after the sixth refresh of each path. The double-precision
+model of the algorithm has converged by then on the PA models of the
+testbench.
 
 7. Meeting requests
 ===================

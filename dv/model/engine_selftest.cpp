@@ -1037,6 +1037,8 @@ struct StudyConfig {
   double papr = 0.0;
   // PA drive in place of the operating point's, 0 for none
   double drive = 0.0;
+  // GAIN_REF over its latched value
+  double gain_scale = 1.0;
   // held delay and regularization towards the applied vector, off for the rows before the fixes
   bool hold = true;
   bool centre = true;
@@ -1060,6 +1062,9 @@ struct StudyResult {
 };
 
 const int kStudyRecord = 1 << 15;
+// hard operating point: crest limit of the record and GAIN_REF over its latched value (1 dB)
+const double kStudyHardPapr = 5.0;
+const double kStudyHardBackOff = 1.122;
 bool g_study_verbose = false;
 double g_study_drive = 0.0;
 double g_study_gain_scale = 1.0;
@@ -1262,6 +1267,20 @@ StudyResult run_study(const StudyConfig& config) {
   uint32_t gain_fixed = 0;
   double gain_double = 0.0;
 
+  // GAIN_REF written before the first capture, as for a PA in compression
+  if (config.gain_scale != 1.0) {
+    HldCx cross = 0.0;
+    double power = 0.0;
+    const HldCx loop_gain = params.loop_gain;
+    for (int n = 0; n < kStudyRecord; n++) {
+      HldCx y = before[n] * loop_gain;
+      cross += u_cx[n] * std::conj(y);
+      power += std::norm(y);
+    }
+    gain_fixed = (uint32_t)std::lround(config.gain_scale * 32768.0 * std::abs(cross) / power);
+    gain_double = gain_fixed / 32768.0;
+  }
+
   auto actuate = [&]() {
     return fixed >= kStageConvert ? study_actuate_fixed(u, tables) : study_actuate_double(u, basis, c, applied_bin);
   };
@@ -1288,7 +1307,7 @@ StudyResult run_study(const StudyConfig& config) {
         result.failed = true;
         break;
       }
-      if (al.latched) gain_fixed = (uint32_t)std::min(65535.0, std::round(al.gain_ref * g_study_gain_scale));
+      if (al.latched) gain_fixed = al.gain_ref;
       delay = al.delay / 32.0;
     } else {
       int lag = 0;
@@ -1318,7 +1337,7 @@ StudyResult run_study(const StudyConfig& config) {
       HldDcx cg = 0.0;
       double eya = 0.0, ee = 0.0, eu = 0.0;
       for (int n = 0; n < kHldEngAlignLen; n++) cg += ud[n] * std::conj(ya[n]), eya += std::norm(ya[n]);
-      if (gain_double == 0.0) gain_double = std::abs(cg) / eya * g_study_gain_scale;
+      if (gain_double == 0.0) gain_double = std::abs(cg) / eya;
       HldDcx g = std::polar(gain_double, std::arg(cg));
       for (int n = 0; n < kHldEngAlignLen; n++) {
         e[n] = g * ya[n] - ud[n];
@@ -1431,6 +1450,50 @@ HldEngBasis parse_basis(const std::string& text) {
   return basis;
 }
 
+// Output NMSE of every path after the given captures, stage by stage, and the two rules before their fixes
+void study_table(const std::string& basis_text, int captures, uint32_t lambda) {
+  HldEngBasis basis = parse_basis(basis_text);
+  std::printf("study table: basis %s (%d entries), %d captures, lambda %u\n", basis_text.c_str(), basis.count,
+              captures, lambda);
+  struct Row {
+    const char* name;
+    int stage;
+    bool hold;
+    bool centre;
+  };
+  const Row rows[] = {
+      {kStageNames[0], 0, true, true},           {kStageNames[1], 1, true, true},
+      {kStageNames[2], 2, true, true},           {kStageNames[3], 3, true, true},
+      {kStageNames[4], 4, true, true},           {kStageNames[5], 5, true, true},
+      {kStageNames[6], 6, true, true},           {kStageNames[7], 7, true, true},
+      {"all fixed, delay estimated afresh", 7, false, true},
+      {"all fixed, regularization towards zero", 7, true, false},
+  };
+  for (const Row& row : rows) {
+    std::printf("%-40s", row.name);
+    for (int point = 0; point < 2; point++)
+      for (int p = 0; p < 4; p++) {
+        StudyConfig config;
+        config.path = p;
+        config.point = point;
+        config.basis = basis;
+        config.captures = captures;
+        config.lambda = lambda;
+        config.stage_fixed = row.stage;
+        config.hold = row.hold;
+        config.centre = row.centre;
+        if (point == kHldPaHard) {
+          config.papr = kStudyHardPapr;
+          config.gain_scale = kStudyHardBackOff;
+        }
+        StudyResult r = run_study(config);
+        std::printf(" %6.1f%s", r.nmse_after, r.failed ? "!" : "");
+        std::fflush(stdout);
+      }
+    std::printf("\n");
+  }
+}
+
 void study_main(const std::string& basis_text, int point, int captures, uint32_t lambda, int stage_low, int stage_high,
                 double rms, double papr) {
   HldEngBasis basis = parse_basis(basis_text);
@@ -1450,6 +1513,7 @@ void study_main(const std::string& basis_text, int point, int captures, uint32_t
       config.papr = papr;
       config.drive = g_study_drive;
       config.mu = g_study_mu;
+      config.gain_scale = g_study_gain_scale;
       StudyResult r = run_study(config);
       double tail = 0.0;
       for (size_t k = r.loop_nmse.size() / 2; k < r.loop_nmse.size(); k++) tail += std::pow(10.0, r.loop_nmse[k] / 10.0);
@@ -1471,7 +1535,7 @@ void study_main(const std::string& basis_text, int point, int captures, uint32_t
 
 int main(int argc, char** argv) {
   int iterations = 12;
-  std::string study;
+  std::string study, table;
   int point = kHldPaMild, captures = 8, stage_low = 0, stage_high = kStageConvert;
   uint32_t lambda = 2;
   double rms = 0.244, papr = 0.0;
@@ -1480,6 +1544,8 @@ int main(int argc, char** argv) {
       iterations = std::atoi(argv[++k]);
     else if (!std::strcmp(argv[k], "--dump") && k + 1 < argc)
       g_dump = argv[++k];
+    else if (!std::strcmp(argv[k], "--table") && k + 1 < argc)
+      table = argv[++k];
     else if (!std::strcmp(argv[k], "--study") && k + 1 < argc)
       study = argv[++k];
     else if (!std::strcmp(argv[k], "--point") && k + 1 < argc)
@@ -1504,6 +1570,10 @@ int main(int argc, char** argv) {
       g_study_verbose = true;
 
   // Linearization study only
+  if (!table.empty()) {
+    study_table(table, captures, lambda);
+    return 0;
+  }
   if (!study.empty()) {
     study_main(study, point, captures, lambda, stage_low, stage_high, rms, papr);
     return 0;

@@ -796,7 +796,7 @@ void HldEngineModel::apply_write(const PendingWrite& write) {
         if (data & 1) {
           health_[p].quarantined = false;
           health_[p].consecutive = 0;
-          held_[p] = HldEngHeldDelay();
+          held_[p].held = false;
         }
         break;
       case 0x2C: gain_ref_[p] = data & 0xFFFF; break;
@@ -1350,7 +1350,7 @@ void HldEngineModel::update_modes() {
     bool armed = arm_next_[p] || (paths_[p] && paths_[p]->swap_armed());
     if (busy || armed) continue;
     if (mode_[p] == 2) health_[p] = Health();
-    held_[p] = HldEngHeldDelay();
+    held_[p].held = false;
     mode_[p] = requested;
     if (requested == 0) job_[p] = Job();
     if (paths_[p]) {
