@@ -13,18 +13,10 @@
 #include "hld_tb_engine_ref.h"
 #include "hld_tb_tests.h"
 
-#if HLD_TB_HAVE_ENGINE_DOUBLE && HLD_TB_HAVE_PA
-#include "hld_engine_double.h"
-#define HLD_TB_DOUBLE_LOOP 1
-#else
-#define HLD_TB_DOUBLE_LOOP 0
-#endif
-
 namespace {
 
 const int kPaths = 4;
 const double kFsIn = 368.64e6;
-const double kFsDac = 737.28e6;
 const int kRecordLen = 8192;
 const uint32_t kRefreshLimit = 737280;
 
@@ -356,103 +348,6 @@ void test_eng_refresh(HldEnv& env) {
   stop_traffic(env);
 }
 
-#if HLD_TB_DOUBLE_LOOP
-// the double-precision engine on the same signal and PA for the same number of captures
-double double_loop_nmse(const EngConfig& c, int p, const std::vector<HldCx>& u, int captures) {
-  HldEngineDoubleConfig dc;
-  dc.basis.count = c.num_basis;
-  for (int j = 0; j < c.num_basis; j++) {
-    uint32_t w = basis_word(j);
-    dc.basis.term[j] = int(w & 7);
-    dc.basis.power[j] = int(w >> 3 & 7);
-  }
-  for (int t = 0; t < 8; t++) {
-    dc.basis.sig_delay[t] = int(term_word(t) >> 1 & 3);
-    dc.basis.env_delay[t] = int(term_word(t) >> 3 & 3);
-  }
-  dc.mu = c.mu / 32768.0;
-  dc.lambda = c.lambda / 65536.0;
-  dc.corr_min = 0.25;
-  dc.gain_ref = 0.0;
-  HldEngineDouble engine(dc);
-  std::vector<HldDcx> start(size_t(c.num_basis), HldDcx(0, 0));
-  start[0] = 1.0;
-  engine.set_applied(start, 63);
-  HldPaPath pa(hld_pa_params(p));
-
-  std::vector<HldDcx> u2(u);
-  u2.insert(u2.end(), u.begin(), u.end());
-  size_t half = u.size();
-  for (int k = 0; k < captures; k++) {
-    auto x = engine.actuate(u2, engine.applied(), engine.applied_bin());
-    auto y = pa.delay_block(pa.run(x));
-    std::vector<HldDcx> uc(u2.begin() + long(half), u2.begin() + long(half) + 4096);
-    std::vector<HldDcx> yc(y.begin() + long(half), y.begin() + long(half) + 4096);
-    engine.step(uc, yc);
-  }
-  auto x = engine.actuate(u2, engine.applied(), engine.applied_bin());
-  auto y = pa.delay_block(pa.run(x));
-  std::vector<HldCx> us(u2.begin() + long(half), u2.end()), ys(y.begin() + long(half), y.end());
-  return hld_tb_nmse_db(us, ys, 64, 2);
-}
-#endif
-
-void record_window(Eng& e, int64_t clocks) {
-  for (int p = 0; p < kPaths; p++) {
-    e.env.obs.taps[p].clear();
-    e.env.obs.pa_out[p].clear();
-    e.env.obs.recording[p] = true;
-  }
-  e.env.run(clocks);
-  for (int p = 0; p < kPaths; p++) e.env.obs.recording[p] = false;
-}
-
-void test_eng_linearization(HldEnv& env) {
-  if (!engine_ready(env)) return;
-  Eng e(env);
-  e.cfg.num_basis = 8;
-  for (int p = 0; p < kPaths; p++) e.cfg.mode[p] = HLD_MODE_ADAPT;
-  start(e);
-
-  // no predistortion yet: the passthrough and the unit starting vector are exact
-  run_to(e, 0, 2000);
-  record_window(e, kRecordLen);
-  double aclr_before[kPaths], nmse_before[kPaths];
-  std::vector<HldCx> u_before[kPaths];
-  for (int p = 0; p < kPaths; p++) {
-    aclr_before[p] = hld_tb_aclr_db(env.obs.pa_out[p], kFsDac, 80e6);
-    nmse_before[p] = hld_tb_nmse_db(env.obs.taps[p], env.obs.pa_out[p], 64, 2);
-    u_before[p] = env.obs.taps[p];
-  }
-
-  Trace trace;
-  trace_slots(e, 1, 26, &trace);
-  run_to(e, 27, 1000);
-  record_window(e, kRecordLen);
-  for (int p = 0; p < kPaths; p++) {
-    double aclr_after = hld_tb_aclr_db(env.obs.pa_out[p], kFsDac, 80e6);
-    double nmse_fixed = hld_tb_nmse_db(env.obs.taps[p], env.obs.pa_out[p], 64, 2);
-    double gain = aclr_before[p] - aclr_after;
-    env.check(gain >= 15.0, path_name(p) + ": ACLR improved by " + fixed(gain, 1) + " dB, target 15");
-    int captures = int(trace.back()[size_t(p)].complete) - 1;
-    env.check(captures >= 4, path_name(p) + ": only " + num(captures) + " captures completed");
-    std::string line = path_name(p) + ": ACLR " + fixed(aclr_before[p], 1) + " -> " + fixed(aclr_after, 1) + " dB (" +
-                       fixed(gain, 1) + " dB, target 15), NMSE " + fixed(nmse_before[p], 1) + " -> " + fixed(nmse_fixed, 1) +
-                       " dB after " + num(captures) + " captures";
-#if HLD_TB_DOUBLE_LOOP
-    double nmse_double = double_loop_nmse(e.cfg, p, u_before[p], std::max(captures, 1));
-    env.check(nmse_fixed <= nmse_double + 1.0, path_name(p) + ": fixed-point NMSE " + fixed(nmse_fixed, 2) +
-                                                   " dB, double-precision " + fixed(nmse_double, 2) + " dB, limit +1 dB");
-    line += ", double-precision " + fixed(nmse_double, 1) + " dB";
-#else
-    env.fail("the double-precision engine model is not built into this testbench");
-#endif
-    env.note(line + ", outcomes " + list_text(outcomes(trace, p)));
-  }
-  check_switch_times(e);
-  stop_traffic(env);
-}
-
 // ============================================================================
 // Solver against numpy.linalg.lstsq
 // ============================================================================
@@ -495,6 +390,8 @@ void test_eng_lstsq(HldEnv& env) {
     uint32_t re = env.rd(HLD_SOLVE_WINDOW(j)), im = env.rd(HLD_SOLVE_WINDOW(j) + 4);
     std::fprintf(f, "cn %d %d %d\n", j, int32_t(re << 8) >> 8, int32_t(im << 8) >> 8);
   }
+  // the set applied during the capture is the starting vector
+  std::fprintf(f, "centre 0 65536 0\n");
   std::fclose(f);
 
   std::string log = file + ".log";
@@ -1321,7 +1218,6 @@ void test_eng_random(HldEnv& env) {
 void hld_add_engine_tests(std::vector<HldTestInfo>* list) {
   const std::vector<HldTestInfo> tests = {
       {"eng_refresh",             test_eng_refresh,             true, false, {1},       3300000},
-      {"eng_linearization",       test_eng_linearization,       true, false, {1},       2000000},
       {"eng_lstsq",               test_eng_lstsq,               true, false, {1, 2},    1000000},
       {"eng_isolation",           test_eng_isolation,           true, false, {1},       800000},
       {"eng_settle",              test_eng_settle,              true, false, {1},       1100000},

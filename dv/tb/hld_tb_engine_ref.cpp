@@ -152,6 +152,7 @@ HldEngineRead HldEngineRegsRef::reg_read(uint32_t addr) const {
         case 0x24: return plain(0);
         case 0x28: return plain(0);
         case 0x2C: return plain(gain_ref_[p]);
+        case 0x34: return plain(0);
         default: return none;
       }
     }

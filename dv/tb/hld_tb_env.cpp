@@ -287,7 +287,7 @@ const std::vector<uint32_t>& slot_final_list() {
     std::vector<uint32_t> l{HLD_ENG_STATUS};
     for (uint32_t p = 0; p < 4; p++)
       for (uint32_t a : {HLD_JOB_STATUS(p), HLD_FAULT_COUNT(p), HLD_MISS_COUNT(p), HLD_MIN_SLACK(p), HLD_LAST_NMSE(p),
-                         HLD_CAPTURE_INDEX(p), HLD_GAIN_REF(p), HLD_COMPLETE_COUNT(p)})
+                         HLD_CAPTURE_INDEX(p), HLD_GAIN_REF(p), HLD_COMPLETE_COUNT(p), HLD_ENG_DELAY(p)})
         l.push_back(a);
     return l;
   }();
@@ -874,7 +874,7 @@ void HldEnv::tick() {
       if (obs.recording[p] && !refs_[p].empty()) {
         if (auto* model = dynamic_cast<HldModelRef*>(refs_[p][0].get())) {
           const HldTap& tap = model->path_model()->tap();
-          if (tap.adv && tap.real) obs.record_tap(p, tap.lane);
+          if (tap.adv && tap.real) obs.record_tap(p, tap.lane, tap.index);
         }
       }
 #endif

@@ -38,7 +38,8 @@ void HldObsChain::setup(bool gmp, double transient_samples) {
 
 void HldObsChain::set_pa(int path, bool gmp, double gain_scale, double phase) {
 #if HLD_TB_HAVE_PA_CHAIN
-  HldPaParams params = hld_pa_params(path);
+  HldPaParams params = hld_pa_params(path, point);
+  params.loop_delay += delay_step[path];
   if (!gmp) {
     // linear part of the same amplifier
     HldCx linear = params.coef[0][0];
@@ -69,8 +70,15 @@ uint64_t HldObsChain::saturated() const {
 #endif
 }
 
-void HldObsChain::record_tap(int path, const HldIq lane[2]) {
+void HldObsChain::set_cable_delay(int clocks) {
+  cable_delay = clocks;
+  line_.assign(size_t(std::max(1, cable_delay)), HldObsPortsIn{false, {0, 0}, {0, 0}});
+  line_head_ = 0;
+}
+
+void HldObsChain::record_tap(int path, const HldIq lane[2], uint32_t index) {
   if (!recording[path]) return;
+  tap_index[path].push_back(index);
   taps[path].push_back(HldCx(lane[0].i, lane[0].q) / 32768.0);
   taps[path].push_back(HldCx(lane[1].i, lane[1].q) / 32768.0);
 }
@@ -227,7 +235,7 @@ double hld_tb_nmse_db(const std::vector<HldCx>& u, const std::vector<HldCx>& y, 
   return fir_residual_db(u, y, lag, span);
 }
 
-std::vector<HldIq> hld_tb_multitone(uint64_t seed, int n, double fs, double edge_hz, double rms) {
+std::vector<HldIq> hld_tb_multitone(uint64_t seed, int n, double fs, double edge_hz, double rms, double papr_db) {
   std::mt19937_64 rng(seed);
   std::uniform_real_distribution<double> phase(0.0, 2 * M_PI);
   std::vector<HldCx> spectrum(size_t(n), HldCx(0, 0));
@@ -236,6 +244,22 @@ std::vector<HldIq> hld_tb_multitone(uint64_t seed, int n, double fs, double edge
     if (std::abs(f) <= edge_hz) spectrum[size_t(k)] = std::polar(1.0, phase(rng));
   }
   fft(spectrum, true);
+
+  // Crest limit
+  for (int round = 0; papr_db > 0.0 && round < 8; round++) {
+    double power = 0.0;
+    for (auto& v : spectrum) power += std::norm(v);
+    double limit = std::sqrt(power / n) * std::pow(10.0, papr_db / 20.0);
+    for (auto& v : spectrum)
+      if (std::abs(v) > limit) v *= limit / std::abs(v);
+    fft(spectrum, false);
+    for (int k = 0; k < n; k++) {
+      double f = (k < n / 2 ? k : k - n) * fs / n;
+      if (std::abs(f) > edge_hz) spectrum[size_t(k)] = 0.0;
+    }
+    fft(spectrum, true);
+  }
+
   double power = 0.0;
   for (auto& v : spectrum) power += std::norm(v);
   double scale = rms / std::sqrt(power / n);

@@ -35,6 +35,11 @@ struct HldObsChain {
   bool vanish[4] = {false, false, false, false};
   double overdrive[4] = {1.0, 1.0, 1.0, 1.0};
 
+  // operating point of the PA models (mild or hard) and a step of the loop
+  // delay in DAC samples, both taken by set_pa and setup
+  int point = 0;
+  double delay_step[4] = {0.0, 0.0, 0.0, 0.0};
+
   // clocks between the receiver and the port, chosen so that the default
   // ENG_OBS_OFFSET puts the lag near the middle of its range
   int cable_delay = 46;
@@ -48,6 +53,7 @@ struct HldObsChain {
   // PA output after the loop delay
   bool recording[4] = {false, false, false, false};
   std::vector<HldCx> taps[4];
+  std::vector<uint32_t> tap_index[4];
   std::vector<HldCx> pa_out[4];
 
   // clock of every change of the switch and the new position
@@ -62,7 +68,9 @@ struct HldObsChain {
   void set_pa(int path, bool gmp, double gain_scale = 1.0, double phase = 0.0);
   HldObsPortsIn output() const;
   void clock(int64_t now, const bool beat[4], const HldIq s0[4], const HldIq s1[4], uint32_t sel);
-  void record_tap(int path, const HldIq lane[2]);
+  void record_tap(int path, const HldIq lane[2], uint32_t index = 0);
+  // clocks between the receiver and the port, the line restarts empty
+  void set_cable_delay(int clocks);
   uint64_t saturated() const;
 
  private:
@@ -86,7 +94,8 @@ double hld_tb_aclr_db(const std::vector<HldCx>& x, double fs, double bw);
 // behind u in 0 .. max_lag, in dB
 double hld_tb_nmse_db(const std::vector<HldCx>& u, const std::vector<HldCx>& y, int max_lag, int span);
 
-// periodic multitone of n samples with tones up to edge_hz, scaled to rms
-std::vector<HldIq> hld_tb_multitone(uint64_t seed, int n, double fs, double edge_hz, double rms);
+// periodic multitone of n samples with tones up to edge_hz, scaled to rms,
+// crest-limited to papr_db over the rms by clipping and filtering when given
+std::vector<HldIq> hld_tb_multitone(uint64_t seed, int n, double fs, double edge_hz, double rms, double papr_db = 0.0);
 
 #endif
