@@ -180,9 +180,12 @@ output NMSE is the residual of the PA output after the best five-tap
 linear fit of the actuator input. Basis entry ``j`` is term ``j/4`` at
 power ``j mod 4``. Most engine tests use 4 basis functions (term 0, powers
 0 to 3), the linearization and solver tests use 8 (terms 0 and 1), the
-random test 1 to 8 and the refresh test 32.
+random test 1 to 8 and the refresh test 32. The linearization tests use
+the basis sets and registers of the recommended configuration (section 6.9
+of the interface specification) instead.
 
-``ENG_LAMBDA`` is 0 in every engine test except two. The solver test runs
+``ENG_LAMBDA`` is 0 in every engine test except the linearization tests,
+which use the recommended 64, and two more. The solver test runs
 its second seed at 200. The refresh test uses 64, which adds 2^-10 of the
 unit diagonal. At 32 basis functions the delayed high powers are nearly
 collinear and a Cholesky pivot can fall to the rounding level of the 2^30
@@ -207,8 +210,79 @@ design needs.
 +----------------------+--------------------+
 | 8                    | 55,000             |
 +----------------------+--------------------+
+| 24                   | 131,000            |
++----------------------+--------------------+
+| 32 (linearization)   | 175,000            |
++----------------------+--------------------+
 | 32 (refresh test)    | 180,000            |
 +----------------------+--------------------+
+
+2.1 Linearization study
+-----------------------
+
+The fixed-point loop was compared with the double-precision loop by taking
+its stages into fixed point one at a time, in the order of the engine.
+``make -C dv/model study`` runs the study, which is the block loop of one
+path in ``engine_selftest --table``. Each capture is cut at a new place from
+a periodic record of 32,768 samples at 737.28 MS/s (band edge 36 MHz, RMS
+8,000), the actuator runs over the whole record with the set applied, and
+the observation is the PA model output after its loop delay, gain and
+mixer, quantized by the 16-bit ADC. Every row uses the recommended
+configuration of the interface specification (section 6.9, 24 basis
+functions, ``ENG_MU`` 0x8000, ``ENG_LAMBDA`` 64) and no health monitor.
+The output NMSE of the set applied after six refreshes is given in dB in
+the table below for the four paths at both operating points.
+
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| Arithmetic in fixed point up to       | Mild 0 | 1     | 2     | 3     | Hard 0 | 1     | 2     | 3     |
++=======================================+========+=======+=======+=======+========+=======+=======+=======+
+| Double precision, own held delay      | -66.1  | -63.0 | -62.2 | -59.6 | -52.7  | -49.6 | -49.3 | -49.1 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| Delay estimate, 1/32 sample, held     | -66.3  | -63.0 | -62.2 | -59.7 | -52.7  | -49.6 | -49.3 | -49.2 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| Fractional-delay filter               | -66.0  | -62.9 | -62.2 | -59.6 | -52.8  | -49.7 | -49.3 | -49.2 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| Gain CORDIC and error                 | -66.0  | -62.9 | -62.2 | -59.6 | -52.8  | -49.7 | -49.3 | -49.2 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| Accumulator, block floating point     | -66.0  | -62.9 | -62.2 | -59.6 | -52.8  | -49.7 | -49.3 | -49.2 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| Equilibration and regularization      | -65.6  | -62.7 | -62.0 | -59.5 | -52.6  | -49.5 | -49.2 | -49.1 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| Cholesky and substitution             | -65.6  | -62.7 | -62.0 | -59.5 | -52.6  | -49.5 | -49.2 | -49.1 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| Conversion, LUT and actuator rounding | -65.6  | -62.7 | -61.9 | -59.5 | -52.7  | -49.5 | -49.2 | -49.2 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| All fixed, delay estimated afresh     | -64.6  | -61.3 | -61.0 | -58.4 | -52.4  | -49.2 | -48.9 | -48.4 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| All fixed, ridge towards zero         | -46.2  | -46.3 | -46.6 | -45.8 | -46.4  | -45.5 | -45.5 | -45.1 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+
+Once both loops hold their delay, the whole fixed-point chain costs at
+most 0.5 dB against double precision, and no single stage more than 0.4 dB.
+The held 1/32-sample delay matches the exact held delay within 0.2 dB,
+because the memory terms absorb a constant delay error of up to 1/64
+sample, so no finer step is needed. An estimate taken afresh at every
+capture costs up to 1.7 dB in the block loop. In the closed loop with the
+health monitor it cost more, because a converged candidate measured at a
+delay one step away was rolled back (``engine_selftest`` closed loop, fixed
+-47.4 dB against double -50.8 dB before the hold). The largest loss was the
+regularization towards zero, which shrank the whole vector at every
+refresh and cost up to 20 dB. Section 6.5 of the interface specification
+now centres it on the applied vector.
+
+The two operating points of each path are given in the table below. At the
+hard point the linearized peaks come close to the saturation of the PA
+models, which turns over at an input of about 1.2. Without the crest limit
+and the 1 dB of gain back-off of section 6.9 the loop of paths 0 to 2
+diverges there, in double precision as well.
+
++-----------------+--------------------------------------+----------+-----------------------------+----------------------------+
+| Operating point | Stimulus                             | PA drive | ``GAIN_REF``                | ACLR without predistortion |
++=================+======================================+==========+=============================+============================+
+| Mild            | Multitone, RMS 8,000, no crest limit | 1.0      | 0 (latched)                 | -47.3 to -45.3 dBc (study) |
++-----------------+--------------------------------------+----------+-----------------------------+----------------------------+
+| Hard            | Same, crest-limited to 5 dB          | 2.6      | 1.122 times the latch value | -33.1 to -29.4 dBc (study) |
++-----------------+--------------------------------------+----------+-----------------------------+----------------------------+
 
 3. Test list
 ============
@@ -350,12 +424,34 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | (``SWAP_INDEX``) at most 737,280 clocks   |                  |        |
 |                             | (2 ms), no miss, no fault                 |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
-| ``eng_linearization``       | Four paths in ADAPT on the GMP PAs. ACLR  | Targets          | 1      |
-|                             | of each PA output improved by at least    |                  |        |
-|                             | 15 dB over the unpredistorted output, and |                  |        |
-|                             | the output NMSE at most 1 dB above that   |                  |        |
-|                             | of ``HldEngineDouble`` run for the same   |                  |        |
-|                             | number of captures on the same signal     |                  |        |
+| ``eng_linearization``       | Four paths in ADAPT on the GMP PAs at the | Targets, 6.9     | 1      |
+|                             | mild operating point, with the            |                  |        |
+|                             | recommended configuration of section 6.9  |                  |        |
+|                             | (24 basis functions). After six refreshes |                  |        |
+|                             | of each path, the ACLR of each PA output  |                  |        |
+|                             | improved by at least 15 dB over the       |                  |        |
+|                             | unpredistorted output, and the output     |                  |        |
+|                             | NMSE at most 1 dB above that of           |                  |        |
+|                             | ``HldEngineDouble`` run on the same       |                  |        |
+|                             | captures of the engine with the same      |                  |        |
+|                             | basis, mu and lambda                      |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_linearization_hard``  | Same at the hard operating point:         | Targets, 6.9     | 1      |
+|                             | stimulus crest-limited to 5 dB, PA drive  |                  |        |
+|                             | 2.6, ``GAIN_REF`` 1.122 times the latch   |                  |        |
+|                             | value                                     |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_linearization_32``    | Same as ``eng_linearization`` with the    | Targets, 6.9     | 1      |
+|                             | 32-entry set of section 6.9               |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_delay_hold``          | Path 0 in MONITOR, capture every second   | 6.3              | 1      |
+|                             | slot. ``ENG_DELAY`` set at the first      |                  |        |
+|                             | capture and held over four captures and   |                  |        |
+|                             | over a loop delay half a sample longer,   |                  |        |
+|                             | acquired again after 4 more samples of    |                  |        |
+|                             | cable delay, ``HELD`` cleared with ``DH`` |                  |        |
+|                             | kept by ``QUARANTINE_CLEAR`` and by       |                  |        |
+|                             | ``MODE`` OFF, both 0 in the engine reset  |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_lstsq``               | First solved candidate. The normal        | 6.4, 6.5         | 1, 2   |
 |                             | equations and ``cn`` read through the     |                  |        |

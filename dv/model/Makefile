@@ -12,7 +12,7 @@ MODEL_OBJS  := $(BUILD)/hld_tx_model.o $(BUILD)/hld_double_model.o $(BUILD)/hld_
 ENGINE_OBJS := $(BUILD)/hld_tx_model.o $(BUILD)/hld_engine_model.o $(BUILD)/hld_engine_double.o \
                $(BUILD)/hld_pa_model.o
 
-.PHONY: all waves selftest engine metrics check clean
+.PHONY: all waves selftest engine study metrics check clean
 
 all: $(BUILD)/model_selftest $(BUILD)/model_run $(BUILD)/engine_selftest
 
@@ -45,6 +45,11 @@ engine: $(BUILD)/engine_selftest
 	$(BUILD)/engine_selftest --dump $(BUILD)/engine_normal.txt || status=1; \
 	python3 $(ROOT)/dv/scripts/check_lstsq.py $(BUILD)/engine_normal.txt || status=1; \
 	exit $$status
+
+# Linearization study: output NMSE stage by stage, recommended basis set
+STUDY_BASIS := 0:0:0-6,1:1:0-4,2:2:0-4,0:1:1-4,3:3:0-2
+study: $(BUILD)/engine_selftest
+	$(BUILD)/engine_selftest --table $(STUDY_BASIS) --captures 6 --lambda 64
 
 # Both models on every case, then PAPR and EVM against the targets
 metrics: $(BUILD)/model_run waves

@@ -84,12 +84,19 @@ struct Bench {
   std::vector<std::vector<HldIq>> captures;
   int capture_slot = -1;
 
-  explicit Bench(double rms = 0.2) {
+  // all paths: actuator input and DAC records at full scale 1.0
+  bool record_all = false;
+  std::vector<HldCx> taps_all[4];
+  std::vector<HldCx> dac_all[4];
+  std::vector<std::vector<HldIq>> captures_all[4];
+
+  explicit Bench(double rms = 0.2, double band = 0.12, double papr = 0.0, int point = kHldPaMild) {
     for (int p = 0; p < 4; p++) ptr[p] = &path[p];
     engine.reset(new HldEngineModel(ptr));
     for (int p = 0; p < 4; p++) {
-      pa.emplace_back(new HldPaPath(hld_pa_params(p)));
-      std::vector<HldCx> noise = hld_band_noise(1 << 16, 0.12, rms, 11 + 7 * p);
+      pa.emplace_back(new HldPaPath(hld_pa_params(p, point)));
+      std::vector<HldCx> noise = hld_band_noise(1 << 16, band, rms, 11 + 7 * p);
+      if (papr > 0.0) hld_crest_limit(&noise, band, papr, 8);
       std::vector<HldIq> samples(noise.size());
       for (size_t n = 0; n < noise.size(); n++)
         samples[n] = HldIq{hld_sat16(std::lround(noise[n].real() * 32768.0)),
@@ -119,6 +126,13 @@ struct Bench {
       in.dac_tready = true;
       if (in.tx_tvalid && out.tx_tready) position[p]++;
       pa[p]->clock(out.dac_tvalid, out.dac0, out.dac1);
+      if (record_all) {
+        const HldTap& tap = path[p].tap();
+        if (tap.adv && tap.real)
+          for (int lane = 0; lane < 2; lane++) taps_all[p].push_back(HldCx(tap.lane[lane].i, tap.lane[lane].q) / 32768.0);
+        dac_all[p].push_back(out.dac_tvalid ? HldCx(out.dac0.i, out.dac0.q) / 32768.0 : HldCx(0, 0));
+        dac_all[p].push_back(out.dac_tvalid ? HldCx(out.dac1.i, out.dac1.q) / 32768.0 : HldCx(0, 0));
+      }
       if (record_dac && p == 0) {
         dac.push_back(out.dac_tvalid ? HldCx(out.dac0.i / 32768.0, out.dac0.q / 32768.0) : HldCx(0, 0));
         dac.push_back(out.dac_tvalid ? HldCx(out.dac1.i / 32768.0, out.dac1.q / 32768.0) : HldCx(0, 0));
@@ -134,6 +148,7 @@ struct Bench {
     if (last.slot != capture_slot) {
       capture_slot = last.slot;
       if (last.path == 0) captures.push_back(last.u);
+      if (last.path >= 0) captures_all[last.path].push_back(last.u);
     }
     clocks++;
   }
@@ -1070,9 +1085,11 @@ double g_study_drive = 0.0;
 double g_study_gain_scale = 1.0;
 uint32_t g_study_mu = 0x8000;
 
-// Output against the best 5-tap linear fit of the input, lag 0
-double study_output_nmse(const std::vector<HldCx>& u, const std::vector<HldCx>& y) {
+// Output against the best 5-tap linear fit of the input, y behind u by lag
+double study_output_nmse(const std::vector<HldCx>& u_in, const std::vector<HldCx>& y_in, int lag = 0) {
   const int taps = 5, half = 2;
+  const int size = (int)std::min(u_in.size(), y_in.size() - lag);
+  std::vector<HldCx> u(u_in.begin(), u_in.begin() + size), y(y_in.begin() + lag, y_in.begin() + lag + size);
   std::vector<HldDcx> a(taps * taps, 0.0), b(taps, 0.0);
   const int n0 = 64, n1 = (int)u.size() - 64;
   for (int n = n0; n < n1; n++)
@@ -1531,11 +1548,126 @@ void study_main(const std::string& basis_text, int point, int captures, uint32_t
   }
 }
 
+
+// ============================================================================
+// Recommended configuration, closed loop on every path
+// ============================================================================
+// Whole-sample lag of y behind u from the cross-correlation
+int best_lag(const std::vector<HldCx>& u, const std::vector<HldCx>& y, int max_lag) {
+  int best = 0;
+  double best_value = -1.0;
+  for (int lag = 0; lag <= max_lag; lag++) {
+    HldCx acc = 0.0;
+    for (size_t n = 0; n + lag < y.size() && n < u.size(); n++) acc += y[n + lag] * std::conj(u[n]);
+    if (std::abs(acc) > best_value) best_value = std::abs(acc), best = lag;
+  }
+  return best;
+}
+
+void test_recommended(int point, const char* name) {
+  const uint32_t slot_len = 40000;
+  const uint32_t lambda = 64;
+  const int refreshes = 6;
+  HldEngBasis basis = parse_basis("0:0:0-6,1:1:0-4,2:2:0-4,0:1:1-4,3:3:0-2");
+  const bool hard = point == kHldPaHard;
+  Bench bench(0.244, 36.0 / 368.64, hard ? kStudyHardPapr : 0.0, point);
+
+  bench.write(kSlotLen, slot_len);
+  bench.write(kObsOffset, 16);
+  bench.write(kNumBasis, basis.count);
+  bench.write(kLambda, lambda);
+  for (int t = 0; t < kHldDpdTerms; t++) bench.write(kTermCfg + 4 * t, (basis.sig_delay[t] << 1) | (basis.env_delay[t] << 3));
+  for (int j = 0; j < basis.count; j++) bench.write(kBasis + 4 * j, basis.term[j] | (basis.power[j] << 3));
+  for (int p = 0; p < 4; p++) {
+    bench.write(kCoefStore + 0x100 * p, 65536);
+    bench.write(path_reg(p, kGainRef), 0);
+  }
+
+  // Without predistortion
+  bench.run(2000);
+  bench.record_all = true;
+  bench.run(32768);
+  bench.record_all = false;
+  double aclr_before[4];
+  uint32_t gain_ref[4] = {0, 0, 0, 0};
+  for (int p = 0; p < 4; p++) {
+    std::vector<HldCx> out = bench.pa[p]->run(bench.dac_all[p]);
+    aclr_before[p] = hld_aclr_db(out, 40.0 / 737.28, 40.0 / 737.28, 120.0 / 737.28);
+    if (hard) {
+      HldCx loop_gain = bench.pa[p]->params().loop_gain, cross = 0.0;
+      double power = 0.0;
+      for (size_t n = 0; n < out.size(); n++) {
+        cross += bench.dac_all[p][n] * std::conj(out[n] * loop_gain);
+        power += std::norm(out[n] * loop_gain);
+      }
+      gain_ref[p] = (uint32_t)std::lround(kStudyHardBackOff * 32768.0 * std::abs(cross) / power);
+      bench.write(path_reg(p, kGainRef), gain_ref[p]);
+    }
+    bench.dac_all[p].clear();
+    bench.taps_all[p].clear();
+  }
+
+  // Path p captures refresh k in slot p + 4k, the set of the sixth is applied through slot p + 29
+  for (int p = 0; p < 4; p++) bench.write(path_reg(p, kMode), 2);
+  const uint32_t measure = 3 + 4 * refreshes + 2;
+  bench.run_to_slot(measure);
+  bench.run(1000);
+  bench.record_all = true;
+  bench.run(32768);
+  bench.record_all = false;
+
+  for (int p = 0; p < 4; p++) {
+    const std::vector<HldCx>& u = bench.taps_all[p];
+    std::vector<HldCx> out = bench.pa[p]->run(bench.dac_all[p]);
+    double aclr_after = hld_aclr_db(out, 40.0 / 737.28, 40.0 / 737.28, 120.0 / 737.28);
+    int lag = best_lag(u, out, 64);
+    double nmse_fixed = study_output_nmse(u, out, lag);
+
+    // Double precision on the same captures
+    HldEngineDoubleConfig config;
+    config.basis = basis;
+    config.mu = 1.0;
+    config.lambda = lambda / 65536.0;
+    config.gain_ref = gain_ref[p] / 32768.0;
+    HldEngineDouble reference(config);
+    std::vector<HldCx> start_vector(basis.count, 0.0);
+    start_vector[0] = 1.0;
+    reference.set_applied(start_vector, 63);
+    HldPaPath pa(hld_pa_params(p, point));
+    const std::vector<std::vector<HldIq>>& captures = bench.captures_all[p];
+    bool double_ok = (int)captures.size() >= refreshes;
+    for (int k = 0; k < refreshes && double_ok; k++) {
+      std::vector<HldCx> uc(kHldEngSamples), yc(kHldEngSamples, HldCx(0.0, 0.0));
+      for (int n = 0; n < kHldEngSamples; n++) uc[n] = HldCx(captures[k][n].i, captures[k][n].q) / 32768.0;
+      std::vector<HldCx> y = pa.delay_block(pa.run(reference.actuate(uc, reference.applied(), reference.applied_bin())));
+      for (int n = 4; n < kHldEngSamples; n++) yc[n] = y[n - 4];
+      HldEngineDoubleStep step = reference.step(uc, yc);
+      double_ok = step.aligned && step.solved;
+    }
+    std::string label = std::string(name) + fmt(": path %.0f", p);
+    check(double_ok, label + fmt(" double loop on %.0f captures", (double)captures.size()));
+    std::vector<HldCx> x = reference.actuate(u, reference.applied(), reference.applied_bin());
+    std::vector<HldCx> out_double = pa.run(x);
+    double nmse_double = study_output_nmse(u, out_double, 0);
+    double aclr_double = hld_aclr_db(out_double, 40.0 / 737.28, 40.0 / 737.28, 120.0 / 737.28);
+
+    uint32_t faults = bench.read(path_reg(p, kFaultCount)), misses = bench.read(path_reg(p, kMissCount));
+    std::printf("%s: path %d ACLR %.1f -> %.1f dB (%.1f dB), NMSE fixed %.2f dB, double %.2f dB (ACLR %.1f dB), "
+                "faults %u, misses %u, ENG_DELAY 0x%05X, GAIN_REF 0x%04X\n",
+                name, p, aclr_before[p], aclr_after, aclr_before[p] - aclr_after, nmse_fixed, nmse_double, aclr_double,
+                faults, misses, bench.read(path_reg(p, 0x34)), bench.read(path_reg(p, kGainRef)));
+    check(aclr_before[p] - aclr_after >= 15.0, label + fmt(" ACLR improvement %.1f dB, at least 15", aclr_before[p] - aclr_after));
+    check(nmse_fixed - nmse_double <= 1.0, label + fmt(" fixed NMSE %.2f dB within 1 dB of double %.2f dB", nmse_fixed, nmse_double));
+    check(misses == 0, label + " no misses");
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   int iterations = 12;
   std::string study, table;
+  bool recommended = false;
   int point = kHldPaMild, captures = 8, stage_low = 0, stage_high = kStageConvert;
   uint32_t lambda = 2;
   double rms = 0.244, papr = 0.0;
@@ -1544,6 +1676,8 @@ int main(int argc, char** argv) {
       iterations = std::atoi(argv[++k]);
     else if (!std::strcmp(argv[k], "--dump") && k + 1 < argc)
       g_dump = argv[++k];
+    else if (!std::strcmp(argv[k], "--recommended"))
+      recommended = true;
     else if (!std::strcmp(argv[k], "--table") && k + 1 < argc)
       table = argv[++k];
     else if (!std::strcmp(argv[k], "--study") && k + 1 < argc)
@@ -1570,6 +1704,12 @@ int main(int argc, char** argv) {
       g_study_verbose = true;
 
   // Linearization study only
+  if (recommended) {
+    test_recommended(kHldPaMild, "recommended_mild");
+    test_recommended(kHldPaHard, "recommended_hard");
+    std::printf("engine_selftest: %d passed, %d failed\n", g_passed, g_failed);
+    return g_failed == 0 ? 0 : 1;
+  }
   if (!table.empty()) {
     study_table(table, captures, lambda);
     return 0;
@@ -1591,6 +1731,8 @@ int main(int argc, char** argv) {
   test_engine_reset_schedule();
   test_swap_hold();
   test_closed_loop(iterations);
+  test_recommended(kHldPaMild, "recommended_mild");
+  test_recommended(kHldPaHard, "recommended_hard");
 
   std::printf("engine_selftest: %d passed, %d failed\n", g_passed, g_failed);
   return g_failed == 0 ? 0 : 1;
