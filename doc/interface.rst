@@ -1053,15 +1053,15 @@ index of section 4.4 computed on ``u`` and ``R[i][p] = round(32768 * ((i +
 ``phi_j(n) = (u(n - m_j) * R[idx(n - l_j)][p_j] + 2^14) >>> 15``
 
 ``phiF_j(n)`` is the same with ``min(idx(n - l_j), H)``, where ``H`` is the
-highest bin of the set that was applied during the capture.
+fill bin (``Hf`` below) of the set that was applied during the capture.
 
 The target of the fit is ``z(n) = sat19(xa(n) - ((mu * e(n) + 2^14) >>> 15))``,
 where ``sat19`` clamps each component to [-262144, 262143], with
 ``mu = ENG_MU`` and ``xa(n) = (sum over j of cmul(c_j, phiF_j(n)) + 2^15) >>>
 16``, where ``c`` is the coefficient vector of the applied set. ``xa`` is the
 output of the applied set as loaded, filled bins included, so a set filled
-above its highest reached bin never leaves the stored vector and the loaded
-tables disagreeing.
+above its fill bin never leaves the stored vector and the loaded tables
+disagreeing.
 
 The accumulator forms ``A[i][j] = sum over n of conj(phi_i(n)) *
 phi_j(n)`` for ``i <= j`` and ``B[i] = sum over n of conj(phi_i(n)) *
@@ -1070,7 +1070,10 @@ mantissas and an exponent ``s``: the smallest ``s >= 0`` for which both
 ``re >>> s`` and ``im >>> s`` lie in [-2^31, 2^31). Entry ``k`` of the
 window runs through ``A`` row by row (``i = 0..N-1``, ``j = i..N-1``) and
 then ``B``. ``Hr``, the largest ``idx(n)`` over ``n = 0 .. 3967``, is the
-highest bin reached.
+highest bin reached, and ``Hf = min(63, Hr + (Hr >> 2))`` is the fill bin of
+the set solved from the capture. A capture of 4,096 samples reaches lower
+peaks than the traffic that follows it, and the fitted polynomial holds
+a quarter beyond ``Hr`` far better than a constant does.
 
 6.5 Solver
 ----------
@@ -1115,19 +1118,19 @@ range is a solver fault.
 
 Conversion. For every term ``t`` and bin ``i = 0 .. 63``,
 
-``LUT_t[i] = (sum over j with t_j = t of cmul(cn_j, R[min(i, Hr)][p_j]) +
+``LUT_t[i] = (sum over j with t_j = t of cmul(cn_j, R[min(i, Hf)][p_j]) +
 2^14) >>> 15``
 
-An entry with a component outside [-131072, 131071] in a bin ``i <= Hr`` is
+An entry with a component outside [-131072, 131071] in a bin ``i <= Hf`` is
 a conversion fault and nothing is loaded. Otherwise the 512 entries and the
 term configurations (``ENG_TERM_CFG`` with the enable of each term that has
 a basis entry) are written to the inactive bank of ``p``, and the swap is
-armed. The starting vector is converted the same way with ``Hr = 63``.
+armed. The starting vector is converted the same way with ``Hf = 63``.
 
 6.6 Health monitor
 ------------------
 
-Each path keeps a last good vector ``cg`` with its bank and highest bin, a
+Each path keeps a last good vector ``cg`` with its bank and fill bin, a
 candidate vector ``cc``, and the reference NMSE. In ADAPT a capture judges
 the set applied during it:
 

@@ -87,6 +87,7 @@ struct Bench {
   // all paths: actuator input and DAC records at full scale 1.0
   bool record_all = false;
   std::vector<HldCx> taps_all[4];
+  std::vector<uint32_t> index_all[4];
   std::vector<HldCx> dac_all[4];
   std::vector<std::vector<HldIq>> captures_all[4];
 
@@ -128,8 +129,10 @@ struct Bench {
       pa[p]->clock(out.dac_tvalid, out.dac0, out.dac1);
       if (record_all) {
         const HldTap& tap = path[p].tap();
-        if (tap.adv && tap.real)
+        if (tap.adv && tap.real) {
+          index_all[p].push_back(tap.index);
           for (int lane = 0; lane < 2; lane++) taps_all[p].push_back(HldCx(tap.lane[lane].i, tap.lane[lane].q) / 32768.0);
+        }
         dac_all[p].push_back(out.dac_tvalid ? HldCx(out.dac0.i, out.dac0.q) / 32768.0 : HldCx(0, 0));
         dac_all[p].push_back(out.dac_tvalid ? HldCx(out.dac1.i, out.dac1.q) / 32768.0 : HldCx(0, 0));
       }
@@ -1428,7 +1431,7 @@ StudyResult run_study(const StudyConfig& config) {
       break;
     }
     c = next;
-    applied_bin = highest;
+    applied_bin = hld_eng_fill_bin(highest);
     if (fixed >= kStageConvert && !hld_eng_convert(cn.data(), basis, term_cfg, applied_bin, &tables)) {
       if (g_study_verbose) std::printf("[conversion fault at capture %d] ", k);
       result.failed = true;
@@ -1564,10 +1567,13 @@ int best_lag(const std::vector<HldCx>& u, const std::vector<HldCx>& y, int max_l
   return best;
 }
 
+int g_rec_refreshes = 6;
+uint32_t g_rec_lambda = 64;
+
 void test_recommended(int point, const char* name) {
   const uint32_t slot_len = 40000;
-  const uint32_t lambda = 64;
-  const int refreshes = 6;
+  const uint32_t lambda = g_rec_lambda;
+  const int refreshes = g_rec_refreshes;
   HldEngBasis basis = parse_basis("0:0:0-6,1:1:0-4,2:2:0-4,0:1:1-4,3:3:0-2");
   const bool hard = point == kHldPaHard;
   Bench bench(0.244, 36.0 / 368.64, hard ? kStudyHardPapr : 0.0, point);
@@ -1583,14 +1589,19 @@ void test_recommended(int point, const char* name) {
     bench.write(path_reg(p, kGainRef), 0);
   }
 
-  // Without predistortion
+  // Without predistortion, one period of the stimulus
+  const int period = (int)bench.stimulus[0].size();
   bench.run(2000);
   bench.record_all = true;
-  bench.run(32768);
+  bench.run(period);
   bench.record_all = false;
   double aclr_before[4];
   uint32_t gain_ref[4] = {0, 0, 0, 0};
+  std::vector<HldCx> u_period[4];
+  std::vector<uint32_t> index_period[4];
   for (int p = 0; p < 4; p++) {
+    u_period[p] = bench.taps_all[p];
+    index_period[p] = bench.index_all[p];
     std::vector<HldCx> out = bench.pa[p]->run(bench.dac_all[p]);
     aclr_before[p] = hld_aclr_db(out, 40.0 / 737.28, 40.0 / 737.28, 120.0 / 737.28);
     if (hard) {
@@ -1605,6 +1616,7 @@ void test_recommended(int point, const char* name) {
     }
     bench.dac_all[p].clear();
     bench.taps_all[p].clear();
+    bench.index_all[p].clear();
   }
 
   // Path p captures refresh k in slot p + 4k, the set of the sixth is applied through slot p + 29
@@ -1634,18 +1646,35 @@ void test_recommended(int point, const char* name) {
     start_vector[0] = 1.0;
     reference.set_applied(start_vector, 63);
     HldPaPath pa(hld_pa_params(p, point));
-    const std::vector<std::vector<HldIq>>& captures = bench.captures_all[p];
-    bool double_ok = (int)captures.size() >= refreshes;
+
+    // Captures of the engine, cut from the periodic record with their history
+    std::vector<uint32_t> starts;
+    for (const auto& job : bench.engine->jobs())
+      if (job.path == p && job.captured && job.kind == HldEngineModel::kAdapt) starts.push_back(job.capture_index);
+    const std::vector<HldCx>& up = u_period[p];
+    const int length = (int)up.size();
+    bool double_ok = (int)starts.size() >= refreshes && length == 2 * period;
+    for (int b = 1; b < period && double_ok; b++) double_ok = index_period[p][b] == index_period[p][0] + (uint32_t)b;
+    std::vector<HldCx> twice(up);
+    twice.insert(twice.end(), up.begin(), up.end());
     for (int k = 0; k < refreshes && double_ok; k++) {
-      std::vector<HldCx> uc(kHldEngSamples), yc(kHldEngSamples, HldCx(0.0, 0.0));
-      for (int n = 0; n < kHldEngSamples; n++) uc[n] = HldCx(captures[k][n].i, captures[k][n].q) / 32768.0;
-      std::vector<HldCx> y = pa.delay_block(pa.run(reference.actuate(uc, reference.applied(), reference.applied_bin())));
-      for (int n = 4; n < kHldEngSamples; n++) yc[n] = y[n - 4];
+      std::vector<HldCx> full = pa.delay_block(pa.run(reference.actuate(twice, reference.applied(), reference.applied_bin())));
+      int begin = 2 * (int)((starts[k] - index_period[p][0]) % (uint32_t)period);
+      std::vector<HldCx> uc(kHldEngSamples), yc(kHldEngSamples);
+      for (int n = 0; n < kHldEngSamples; n++) {
+        uc[n] = up[(begin + n) % length];
+        yc[n] = full[length + (begin + n - 4 + length) % length];
+      }
       HldEngineDoubleStep step = reference.step(uc, yc);
       double_ok = step.aligned && step.solved;
+      if (getenv("HLD_ENGINE_TRACE")) std::printf("double path %d step %d nmse %.2f delay %.3f bin %d\n", p, k, step.nmse_db, step.delay, step.highest_bin);
     }
+    if (getenv("HLD_ENGINE_TRACE"))
+      for (const auto& job : bench.engine->jobs())
+        if (job.path == p && job.captured)
+          std::printf("fixed path %d slot %d outcome %d nmse %.2f delay %.3f bin %d\n", p, job.slot, job.outcome, job.nmse / 256.0, job.delay / 32.0, job.highest_bin);
     std::string label = std::string(name) + fmt(": path %.0f", p);
-    check(double_ok, label + fmt(" double loop on %.0f captures", (double)captures.size()));
+    check(double_ok, label + fmt(" double loop on %.0f captures", (double)starts.size()));
     std::vector<HldCx> x = reference.actuate(u, reference.applied(), reference.applied_bin());
     std::vector<HldCx> out_double = pa.run(x);
     double nmse_double = study_output_nmse(u, out_double, 0);
@@ -1678,6 +1707,10 @@ int main(int argc, char** argv) {
       g_dump = argv[++k];
     else if (!std::strcmp(argv[k], "--recommended"))
       recommended = true;
+    else if (!std::strcmp(argv[k], "--rec-lambda") && k + 1 < argc)
+      g_rec_lambda = (uint32_t)std::strtoul(argv[++k], nullptr, 0);
+    else if (!std::strcmp(argv[k], "--refreshes") && k + 1 < argc)
+      g_rec_refreshes = std::atoi(argv[++k]);
     else if (!std::strcmp(argv[k], "--table") && k + 1 < argc)
       table = argv[++k];
     else if (!std::strcmp(argv[k], "--study") && k + 1 < argc)

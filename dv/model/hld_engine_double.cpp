@@ -85,7 +85,17 @@ std::vector<HldDcx> HldEngineDouble::solve(const std::vector<HldDcx>& a, const s
   std::vector<Lcx> at(count * count), l(count * count, Lcx(0, 0));
   for (int i = 0; i < count; i++)
     for (int j = 0; j < count; j++) at[i * count + j] = Lcx(a[i * count + j]) * (long double)(scale[i] * scale[j]);
-  for (int i = 0; i < count; i++) at[i * count + i] += (long double)lambda;
+  // The ridge is lambda of the diagonal after the power-of-4 equilibration of the solver, which lies in
+  // [1/4, 1) of the exact unit diagonal, so each entry gets lambda * 4^e / d.
+  std::vector<long double> ridge(count);
+  for (int i = 0; i < count; i++) {
+    long double d = a[i * count + i].real(), bound = 1.0L;
+    int e = 0;
+    while (d >= bound) bound *= 4.0L, e++;
+    while (d < bound / 4.0L) bound /= 4.0L, e--;
+    ridge[i] = (long double)lambda * bound / d;
+    at[i * count + i] += ridge[i];
+  }
 
   for (int j = 0; j < count; j++) {
     long double d = at[j * count + j].real();
@@ -105,7 +115,7 @@ std::vector<HldDcx> HldEngineDouble::solve(const std::vector<HldDcx>& a, const s
   std::vector<Lcx> w(count), x(count);
   for (int i = 0; i < count; i++) {
     Lcx acc = Lcx(b[i]) * (long double)scale[i];
-    if (centre) acc += Lcx((*centre)[i]) * (long double)(lambda / scale[i]);
+    if (centre) acc += Lcx((*centre)[i]) * (ridge[i] / (long double)scale[i]);
     for (int k = 0; k < i; k++) acc -= l[i * count + k] * w[k];
     w[i] = acc / l[i * count + i].real();
   }
@@ -218,6 +228,6 @@ HldEngineDoubleStep HldEngineDouble::step(const std::vector<HldDcx>& u, const st
   bool ok = false;
   out.cn = solve(a, b, count, config_.lambda, &ok, &applied_);
   out.solved = ok;
-  if (ok) set_applied(out.cn, highest);
+  if (ok) set_applied(out.cn, hld_eng_fill_bin(highest));
   return out;
 }

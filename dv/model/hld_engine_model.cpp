@@ -275,6 +275,8 @@ int hld_eng_highest_bin(const std::vector<HldIq>& u) {
   return highest;
 }
 
+int hld_eng_fill_bin(int highest_bin) { return std::min(63, highest_bin + (highest_bin >> 2)); }
+
 HldEngNormal hld_eng_accumulate(const std::vector<HldIq>& u, const std::vector<HldIq>& error,
                                 const HldEngBasis& basis, const HldEngCoef* applied, int applied_bin,
                                 uint32_t mu) {
@@ -500,7 +502,7 @@ HldEngSolve hld_eng_solve(const HldEngNormal& normal, uint32_t lambda, const Hld
 // ============================================================================
 // Conversion
 // ============================================================================
-bool hld_eng_convert(const HldEngCoef* cn, const HldEngBasis& basis, const uint32_t* term_cfg, int highest_bin,
+bool hld_eng_convert(const HldEngCoef* cn, const HldEngBasis& basis, const uint32_t* term_cfg, int fill_bin,
                      HldEngTables* out) {
   *out = HldEngTables();
   bool ok = true;
@@ -509,7 +511,7 @@ bool hld_eng_convert(const HldEngCoef* cn, const HldEngBasis& basis, const uint3
     for (int j = 0; j < basis.count; j++) used |= basis.term[j] == t;
     out->term_cfg[t] = (term_cfg[t] & 0x1E) | (used ? 1u : 0u);
     for (int i = 0; i < kHldLutDepth; i++) {
-      int bin = std::min(i, highest_bin);
+      int bin = std::min(i, fill_bin);
       int64_t re = 0, im = 0;
       for (int j = 0; j < basis.count; j++) {
         if (basis.term[j] != t) continue;
@@ -519,7 +521,7 @@ bool hld_eng_convert(const HldEngCoef* cn, const HldEngBasis& basis, const uint3
       }
       re = (re + (1 << 14)) >> 15;
       im = (im + (1 << 14)) >> 15;
-      if (i <= highest_bin && (re < -131072 || re > 131071 || im < -131072 || im > 131071)) ok = false;
+      if (i <= fill_bin && (re < -131072 || re > 131071 || im < -131072 || im > 131071)) ok = false;
       out->lut_re[t][i] = (int32_t)re;
       out->lut_im[t][i] = (int32_t)im;
     }
@@ -1302,7 +1304,7 @@ void HldEngineModel::end_solve_slot(int path) {
       vector[j] = solve.cn[j];
     }
     if (job.record >= 0) jobs_[job.record].cn = solve.cn;
-    bin = job.normal.highest_bin;
+    bin = hld_eng_fill_bin(job.normal.highest_bin);
   }
 
   if (!hld_eng_convert(vector.data(), basis, term_cfg_, bin, &tables_out)) {

@@ -121,6 +121,9 @@ struct HldEngNormal {
 
 int hld_eng_highest_bin(const std::vector<HldIq>& u);
 
+// Bin above which a set solved on a capture with highest bin Hr is filled
+int hld_eng_fill_bin(int highest_bin);
+
 HldEngNormal hld_eng_accumulate(const std::vector<HldIq>& u, const std::vector<HldIq>& error,
                                 const HldEngBasis& basis, const HldEngCoef* applied, int applied_bin,
                                 uint32_t mu);
@@ -141,8 +144,8 @@ struct HldEngTables {
   int32_t lut_im[kHldDpdTerms][kHldLutDepth] = {};
 };
 
-// false on a conversion fault
-bool hld_eng_convert(const HldEngCoef* cn, const HldEngBasis& basis, const uint32_t* term_cfg, int highest_bin,
+// false on a conversion fault, fill_bin from hld_eng_fill_bin (63 for the starting vector)
+bool hld_eng_convert(const HldEngCoef* cn, const HldEngBasis& basis, const uint32_t* term_cfg, int fill_bin,
                      HldEngTables* tables);
 
 // ----------------------------------------------------------------------------
