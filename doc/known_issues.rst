@@ -17,18 +17,24 @@ them without failing.
 +------------------------------------+----------------+------------------------------------------+
 | Item                               | Kind           | Reason                                   |
 +====================================+================+==========================================+
-| ACLR improvement of at least 15 dB | Missed target  | ``eng_linearization`` measures 21.7,     |
-| on every path                      |                | 9.7, 11.6 and 12.6 dB on paths 0 to 3.   |
-|                                    |                | Converged candidates are rolled back     |
-|                                    |                | when the 1/32-sample delay estimate      |
-|                                    |                | flips by one step between captures       |
+| ``eng_linearization``,             | Failing test   | The RTL does not yet centre the          |
+| ``eng_linearization_hard``,        |                | regularization on the applied vector and |
+| ``eng_linearization_32``           |                | fill the tables from the fill bin        |
+|                                    |                | (interface specification, sections 6.4   |
+|                                    |                | and 6.5), so it leaves the model at the  |
+|                                    |                | first solve. The model meets the ACLR    |
+|                                    |                | target on every path, see the next row   |
 +------------------------------------+----------------+------------------------------------------+
-| Fixed-point NMSE within 1 dB of    | Missed target  | ``eng_linearization`` measures -53.4 dB  |
-| double precision                   |                | against -62.1 dB on path 0 (best path),  |
-|                                    |                | and the model's own closed loop          |
-|                                    |                | (``closed_loop_nmse`` in                 |
-|                                    |                | ``engine_selftest``) -47.4 dB against    |
-|                                    |                | -50.8 dB, for the same cause             |
+| Fixed-point NMSE within 1 dB of    | Missed target  | ``recommended_mild`` in                  |
+| double precision, path 0 at the    |                | ``engine_selftest`` measures -64.7 dB    |
+| mild point                         |                | against -66.0 dB. The other three paths  |
+|                                    |                | and every path at the hard point are     |
+|                                    |                | within 0.5 dB, and the ACLR improvement  |
+|                                    |                | is 21.8 to 28.5 dB on every path at both |
+|                                    |                | points. The fixed-point loop settles at  |
+|                                    |                | an in-loop NMSE about 4 dB above the     |
+|                                    |                | double-precision loop on this path, for  |
+|                                    |                | a cause not yet found                    |
 +------------------------------------+----------------+------------------------------------------+
 | ``eng_miss_overrun``,              | Failing test   | With a period of one slot the design     |
 | ``eng_random`` (seed 2)            |                | drops and counts fewer jobs than the     |

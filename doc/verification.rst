@@ -190,8 +190,9 @@ its second seed at 200. The refresh test uses 64, which adds 2^-10 of the
 unit diagonal. At 32 basis functions the delayed high powers are nearly
 collinear and a Cholesky pivot can fall to the rounding level of the 2^30
 scale, which the solver reports as a fault. With the ridge every pivot stays
-at least 2^20 LSB above that level, while the coefficients shrink by about
-0.1 %, far below the linearization targets.
+at least 2^20 LSB above that level. Because the ridge is centred on the
+applied vector, it damps the change of the coefficients from one refresh
+to the next and does not shrink them.
 
 Every engine test sets ``ENG_SLOT_LEN`` to the work of a dispatch slot at
 its basis count (section 5.6 of the interface specification) plus 10 % and
@@ -236,41 +237,76 @@ the table below for the four paths at both operating points.
 +---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
 | Arithmetic in fixed point up to       | Mild 0 | 1     | 2     | 3     | Hard 0 | 1     | 2     | 3     |
 +=======================================+========+=======+=======+=======+========+=======+=======+=======+
-| Double precision, own held delay      | -66.1  | -63.0 | -62.2 | -59.6 | -52.7  | -49.6 | -49.3 | -49.1 |
+| Double precision, own held delay      | -65.6  | -65.3 | -64.4 | -63.1 | -52.6  | -49.4 | -49.2 | -49.0 |
 +---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
-| Delay estimate, 1/32 sample, held     | -66.3  | -63.0 | -62.2 | -59.7 | -52.7  | -49.6 | -49.3 | -49.2 |
+| Delay estimate, 1/32 sample, held     | -65.8  | -65.3 | -64.4 | -63.2 | -52.6  | -49.4 | -49.1 | -49.1 |
 +---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
-| Fractional-delay filter               | -66.0  | -62.9 | -62.2 | -59.6 | -52.8  | -49.7 | -49.3 | -49.2 |
+| Fractional-delay filter               | -65.6  | -65.1 | -64.5 | -63.1 | -52.6  | -49.5 | -49.2 | -49.1 |
 +---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
-| Gain CORDIC and error                 | -66.0  | -62.9 | -62.2 | -59.6 | -52.8  | -49.7 | -49.3 | -49.2 |
+| Gain CORDIC and error                 | -65.6  | -65.1 | -64.5 | -63.1 | -52.6  | -49.5 | -49.2 | -49.1 |
 +---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
-| Accumulator, block floating point     | -66.0  | -62.9 | -62.2 | -59.6 | -52.8  | -49.7 | -49.3 | -49.2 |
+| Accumulator, block floating point     | -65.6  | -65.1 | -64.5 | -63.1 | -52.6  | -49.5 | -49.2 | -49.1 |
 +---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
-| Equilibration and regularization      | -65.6  | -62.7 | -62.0 | -59.5 | -52.6  | -49.5 | -49.2 | -49.1 |
+| Equilibration and regularization      | -65.6  | -65.1 | -64.5 | -63.1 | -52.6  | -49.5 | -49.2 | -49.1 |
 +---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
-| Cholesky and substitution             | -65.6  | -62.7 | -62.0 | -59.5 | -52.6  | -49.5 | -49.2 | -49.1 |
+| Cholesky and substitution             | -65.6  | -65.1 | -64.5 | -63.1 | -52.6  | -49.5 | -49.2 | -49.1 |
 +---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
-| Conversion, LUT and actuator rounding | -65.6  | -62.7 | -61.9 | -59.5 | -52.7  | -49.5 | -49.2 | -49.2 |
+| Conversion, LUT and actuator rounding | -65.6  | -65.1 | -64.4 | -63.1 | -52.7  | -49.5 | -49.2 | -49.2 |
 +---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
-| All fixed, delay estimated afresh     | -64.6  | -61.3 | -61.0 | -58.4 | -52.4  | -49.2 | -48.9 | -48.4 |
+| All fixed, delay estimated afresh     | -64.6  | -62.9 | -63.0 | -61.0 | -52.4  | -49.2 | -48.9 | -48.4 |
 +---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
-| All fixed, ridge towards zero         | -46.2  | -46.3 | -46.6 | -45.8 | -46.4  | -45.5 | -45.5 | -45.1 |
+| All fixed, ridge towards zero         | -46.2  | -46.1 | -46.6 | -45.8 | -46.4  | -45.5 | -45.5 | -45.1 |
 +---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
 
-Once both loops hold their delay, the whole fixed-point chain costs at
-most 0.5 dB against double precision, and no single stage more than 0.4 dB.
-The held 1/32-sample delay matches the exact held delay within 0.2 dB,
-because the memory terms absorb a constant delay error of up to 1/64
-sample, so no finer step is needed. An estimate taken afresh at every
-capture costs up to 1.7 dB in the block loop. In the closed loop with the
-health monitor it cost more, because a converged candidate measured at a
-delay one step away was rolled back (``engine_selftest`` closed loop, fixed
--47.4 dB against double -50.8 dB before the hold). The largest loss was the
-regularization towards zero, which shrank the whole vector at every
-refresh and cost up to 20 dB. Section 6.5 of the interface specification
-now centres it on the applied vector.
+Once both loops hold their delay and the double-precision loop applies
+the ridge of the solver (``ENG_LAMBDA`` on the power-of-4 equilibrated
+diagonal), the whole fixed-point chain is within 0.2 dB of double
+precision on every path at both points, and no stage costs more than that.
+The held 1/32-sample delay matches the exact held delay, because the memory
+terms absorb a constant delay error of up to 1/64 sample, so no finer step
+is needed. An estimate taken afresh at every capture costs up to 2.4 dB in
+the block loop. In the closed loop with the health monitor it cost more,
+because a converged candidate measured at a delay one step away was rolled
+back (``engine_selftest`` closed loop, fixed -47.4 dB against double
+-50.8 dB before the hold). The largest loss was the regularization towards
+zero, which shrank the whole vector at every refresh and cost up to 19 dB.
+Section 6.5 of the interface specification now centres it on the applied
+vector. The fill above the highest bin of the capture was a second limit
+shared by both loops: the peaks of the traffic above that bin were left
+uncorrected, and the ACLR improvement of two paths stayed near 15 dB.
+Section 6.4 now fills from a quarter above the highest bin.
 
-The two operating points of each path are given in the table below. At the
+The closed loop of ``engine_selftest`` (``recommended_mild`` and
+``recommended_hard``, run by ``make -C dv/model engine``) runs the four
+paths of the fixed-point model with the recommended configuration and the
+double-precision loop on the same captures of each path. Its results after
+six refreshes are given in the table below. Path 0 at the mild point misses
+the 1 dB limit. Its fixed-point loop settles at an in-loop NMSE about 4 dB
+above the double-precision loop, which the block loop does not show, and
+the cause is not found yet.
+
++-------------+-------------+------------+-------------+------------+-------------+
+| Point, path | ACLR before | ACLR after | Improvement | NMSE fixed | NMSE double |
++=============+=============+============+=============+============+=============+
+| Mild, 0     | -47.3       | -74.8      | 27.5        | -64.72     | -65.95      |
++-------------+-------------+------------+-------------+------------+-------------+
+| Mild, 1     | -46.6       | -68.4      | 21.8        | -60.68     | -61.11      |
++-------------+-------------+------------+-------------+------------+-------------+
+| Mild, 2     | -45.8       | -72.2      | 26.4        | -63.60     | -64.03      |
++-------------+-------------+------------+-------------+------------+-------------+
+| Mild, 3     | -44.5       | -71.9      | 27.5        | -63.31     | -63.28      |
++-------------+-------------+------------+-------------+------------+-------------+
+| Hard, 0     | -33.2       | -60.4      | 27.2        | -52.15     | -52.40      |
++-------------+-------------+------------+-------------+------------+-------------+
+| Hard, 1     | -31.7       | -56.6      | 24.8        | -49.23     | -49.13      |
++-------------+-------------+------------+-------------+------------+-------------+
+| Hard, 2     | -30.5       | -56.5      | 26.0        | -49.10     | -49.04      |
++-------------+-------------+------------+-------------+------------+-------------+
+| Hard, 3     | -29.2       | -57.7      | 28.5        | -49.37     | -49.38      |
++-------------+-------------+------------+-------------+------------+-------------+
+
+The two operating points of each path are given in the table below, with
+the ACLR of the ``engine_selftest`` closed loop. At the
 hard point the linearized peaks come close to the saturation of the PA
 models, which turns over at an input of about 1.2. Without the crest limit
 and the 1 dB of gain back-off of section 6.9 the loop of paths 0 to 2
@@ -279,9 +315,9 @@ diverges there, in double precision as well.
 +-----------------+--------------------------------------+----------+-----------------------------+----------------------------+
 | Operating point | Stimulus                             | PA drive | ``GAIN_REF``                | ACLR without predistortion |
 +=================+======================================+==========+=============================+============================+
-| Mild            | Multitone, RMS 8,000, no crest limit | 1.0      | 0 (latched)                 | -47.3 to -45.3 dBc (study) |
+| Mild            | 36 MHz band, RMS 8,000, no limit     | 1.0      | 0 (latched)                 | -47.3 to -44.5 dBc         |
 +-----------------+--------------------------------------+----------+-----------------------------+----------------------------+
-| Hard            | Same, crest-limited to 5 dB          | 2.6      | 1.122 times the latch value | -33.1 to -29.4 dBc (study) |
+| Hard            | Same, crest-limited to 5 dB          | 2.6      | 1.122 times the latch value | -33.2 to -29.2 dBc         |
 +-----------------+--------------------------------------+----------+-----------------------------+----------------------------+
 
 3. Test list

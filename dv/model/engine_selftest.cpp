@@ -820,6 +820,14 @@ void test_closed_loop(int iterations) {
   bench.run(20000);
   result.aclr_before = measure_aclr(bench, 60000);
 
+  // One period of the actuator input of path 0, for the double loop
+  const int period = (int)bench.stimulus[0].size();
+  bench.record_all = true;
+  bench.run(period);
+  bench.record_all = false;
+  const std::vector<HldCx> u_period = bench.taps_all[0];
+  const std::vector<uint32_t> index_period = bench.index_all[0];
+
   for (int p = 0; p < 4; p++) bench.write(path_reg(p, kMode), 2);
   uint32_t start = bench.engine->slot_index();
   uint32_t last_complete[4] = {0, 0, 0, 0};
@@ -866,17 +874,27 @@ void test_closed_loop(int iterations) {
   std::vector<double> nmse_fixed_list, nmse_double_list;
   for (const auto& job : bench.engine->jobs())
     if (job.path == 0 && job.captured && job.kind == HldEngineModel::kAdapt) nmse_fixed_list.push_back(job.nmse / 256.0);
-  for (size_t k = 0; k < bench.captures.size(); k++) {
-    std::vector<HldCx> u(kHldEngSamples), y(kHldEngSamples, HldCx(0.0, 0.0));
-    for (int n = 0; n < kHldEngSamples; n++) u[n] = HldCx(bench.captures[k][n].i / 32768.0, bench.captures[k][n].q / 32768.0);
-    std::vector<HldCx> x = reference.actuate(u, reference.applied(), reference.applied_bin());
+  // The windows are cut from the periodic record, so the PA and the loop delay see their history
+  std::vector<uint32_t> starts;
+  for (const auto& job : bench.engine->jobs())
+    if (job.path == 0 && job.captured && job.kind == HldEngineModel::kAdapt) starts.push_back(job.capture_index);
+  const int length = (int)u_period.size();
+  bool periodic = length == 2 * period;
+  for (int b = 1; b < period && periodic; b++) periodic = index_period[b] == index_period[0] + (uint32_t)b;
+  check(periodic, "one period of path 0 recorded for the double loop");
+  std::vector<HldCx> twice(u_period);
+  twice.insert(twice.end(), u_period.begin(), u_period.end());
+  const HldCx rotate = std::polar(bench.receiver.feedback, bench.receiver.mixer_phase);
+  for (size_t k = 0; k < starts.size() && periodic; k++) {
+    std::vector<HldCx> x = reference.actuate(twice, reference.applied(), reference.applied_bin());
     for (HldCx& v : x)
       v = HldCx(std::max(-1.0, std::min(32767.0 / 32768, v.real())), std::max(-1.0, std::min(32767.0 / 32768, v.imag())));
-    std::vector<HldCx> y_full = pa0.delay_block(pa0.run(x));
-    HldCx rotate = std::polar(bench.receiver.feedback, bench.receiver.mixer_phase);
+    std::vector<HldCx> full = pa0.delay_block(pa0.run(x));
+    int begin = 2 * (int)((starts[k] - index_period[0]) % (uint32_t)period);
+    std::vector<HldCx> u(kHldEngSamples), y(kHldEngSamples);
     for (int n = 0; n < kHldEngSamples; n++) {
-      int m = n + 2 * 16 - 36;
-      if (m >= 0) y[n] = y_full[m] * rotate;
+      u[n] = u_period[(begin + n) % length];
+      y[n] = full[length + (begin + n - 4 + length) % length] * rotate;
     }
     HldEngineDoubleStep step = reference.step(u, y);
     if (!step.aligned || !step.solved) {

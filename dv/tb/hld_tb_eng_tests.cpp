@@ -324,7 +324,8 @@ void test_eng_refresh(HldEnv& env) {
   e.cfg.num_basis = 32;
   // The delayed high powers are nearly collinear, so a pivot of the Cholesky
   // can fall to its rounding level. A ridge of 2^-10 of the unit diagonal keeps
-  // every pivot 2^20 LSB clear of it and shrinks the coefficients by about 0.1 %.
+  // every pivot 2^20 LSB clear of it. Centred on the applied vector, it damps
+  // the change between refreshes and does not shrink the coefficients.
   e.cfg.lambda = 64;
   for (int p = 0; p < kPaths; p++) e.cfg.mode[p] = HLD_MODE_ADAPT;
   start(e);
