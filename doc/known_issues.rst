@@ -25,16 +25,24 @@ them without failing.
 |                                    |                | first solve. The model meets the ACLR    |
 |                                    |                | target on every path, see the next row   |
 +------------------------------------+----------------+------------------------------------------+
-| Fixed-point NMSE within 1 dB of    | Missed target  | ``recommended_mild`` in                  |
-| double precision, path 0 at the    |                | ``engine_selftest`` measures -64.7 dB    |
-| mild point                         |                | against -66.0 dB. The other three paths  |
-|                                    |                | and every path at the hard point are     |
-|                                    |                | within 0.5 dB, and the ACLR improvement  |
-|                                    |                | is 21.8 to 28.5 dB on every path at both |
-|                                    |                | points. The fixed-point loop settles at  |
-|                                    |                | an in-loop NMSE about 4 dB above the     |
-|                                    |                | double-precision loop on this path, for  |
-|                                    |                | a cause not yet found                    |
+| Fixed-point NMSE within 1 dB of    | Missed target  | Output NMSE after six refreshes          |
+| double precision                   |                | (``recommended_mild`` in                 |
+|                                    |                | ``engine_selftest``): -64.7 dB against   |
+|                                    |                | -66.0 dB on path 0 at the mild point.    |
+|                                    |                | The other three paths and every path at  |
+|                                    |                | the hard point are within 0.5 dB, and    |
+|                                    |                | the ACLR improvement is 21.8 to 28.5 dB  |
+|                                    |                | on every path at both points. In-loop    |
+|                                    |                | NMSE (``closed_loop_nmse``): -60.3 dB    |
+|                                    |                | against -64.9 dB. In the clock-level     |
+|                                    |                | model loop the fixed-point in-loop NMSE  |
+|                                    |                | settles near -60 dB on every path, while |
+|                                    |                | the block loop of the linearization      |
+|                                    |                | study, with the same arithmetic, stays   |
+|                                    |                | within 0.2 dB of double precision. A     |
+|                                    |                | 16-tap fractional-delay filter in place  |
+|                                    |                | of the 8-tap one moved it by 0.8 dB      |
+|                                    |                | only. The cause is not found yet         |
 +------------------------------------+----------------+------------------------------------------+
 | ``eng_miss_overrun``,              | Failing test   | With a period of one slot the design     |
 | ``eng_random`` (seed 2)            |                | drops and counts fewer jobs than the     |

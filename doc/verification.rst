@@ -267,8 +267,7 @@ terms absorb a constant delay error of up to 1/64 sample, so no finer step
 is needed. An estimate taken afresh at every capture costs up to 2.4 dB in
 the block loop. In the closed loop with the health monitor it cost more,
 because a converged candidate measured at a delay one step away was rolled
-back (``engine_selftest`` closed loop, fixed -47.4 dB against double
--50.8 dB before the hold). The largest loss was the regularization towards
+back. The largest loss was the regularization towards
 zero, which shrank the whole vector at every refresh and cost up to 19 dB.
 Section 6.5 of the interface specification now centres it on the applied
 vector. The fill above the highest bin of the capture was a second limit
