@@ -34,15 +34,14 @@ them without failing.
 |                                    |                | the ACLR improvement is 21.8 to 28.5 dB  |
 |                                    |                | on every path at both points. In-loop    |
 |                                    |                | NMSE (``closed_loop_nmse``): -60.3 dB    |
-|                                    |                | against -64.9 dB. In the clock-level     |
-|                                    |                | model loop the fixed-point in-loop NMSE  |
-|                                    |                | settles near -60 dB on every path, while |
-|                                    |                | the block loop of the linearization      |
-|                                    |                | study, with the same arithmetic, stays   |
-|                                    |                | within 0.2 dB of double precision. A     |
-|                                    |                | 16-tap fractional-delay filter in place  |
-|                                    |                | of the 8-tap one moved it by 0.8 dB      |
-|                                    |                | only. The cause is not found yet         |
+|                                    |                | against -64.9 dB. The 8-tap fractional-  |
+|                                    |                | delay filter cannot follow the half-band |
+|                                    |                | images near half the DAC rate, which     |
+|                                    |                | costs about 3.5 dB in-loop and up to 1.2 |
+|                                    |                | dB of output NMSE (linearization study   |
+|                                    |                | of the verification plan). A 16-tap      |
+|                                    |                | filter recovered 0.8 dB only, and no fix |
+|                                    |                | is decided yet                           |
 +------------------------------------+----------------+------------------------------------------+
 | ``eng_miss_overrun``,              | Failing test   | With a period of one slot the design     |
 | ``eng_random`` (seed 2)            |                | drops and counts fewer jobs than the     |

@@ -275,14 +275,36 @@ shared by both loops: the peaks of the traffic above that bin were left
 uncorrected, and the ACLR improvement of two paths stayed near 15 dB.
 Section 6.4 now fills from a quarter above the highest bin.
 
+The record above is generated at the DAC rate. At the actuator input the
+traffic has passed the half-band interpolator, whose images near half the
+DAC rate reach the observation. ``--halfband`` (the second run of the
+make target) interpolates the record by the half-band of the path first.
+The fractional-delay filter cannot follow those images, and it then costs
+up to 1.2 dB of output NMSE and about 3.5 dB of in-loop NMSE at the mild
+point, as the table below shows. The stages between the rows shown change
+nothing by more than 0.1 dB. A 16-tap filter recovered only 0.8 dB of the
+in-loop loss, so it was not adopted.
+
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| Arithmetic in fixed point up to       | Mild 0 | 1     | 2     | 3     | Hard 0 | 1     | 2     | 3     |
++=======================================+========+=======+=======+=======+========+=======+=======+=======+
+| Double precision, own held delay      | -65.5  | -65.1 | -64.3 | -63.1 | -52.3  | -49.1 | -49.0 | -49.0 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| Delay estimate, 1/32 sample, held     | -65.6  | -65.0 | -64.3 | -63.2 | -52.3  | -49.0 | -48.9 | -49.1 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| Fractional-delay filter               | -64.8  | -63.9 | -63.9 | -63.1 | -52.2  | -49.1 | -49.0 | -49.1 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| Conversion, LUT and actuator rounding | -64.8  | -63.8 | -63.9 | -63.1 | -52.2  | -49.1 | -49.0 | -49.1 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+
 The closed loop of ``engine_selftest`` (``recommended_mild`` and
 ``recommended_hard``, run by ``make -C dv/model engine``) runs the four
 paths of the fixed-point model with the recommended configuration and the
 double-precision loop on the same captures of each path. Its results after
 six refreshes are given in the table below. Path 0 at the mild point misses
-the 1 dB limit. Its fixed-point loop settles at an in-loop NMSE about 4 dB
-above the double-precision loop, which the block loop does not show, and
-the cause is not found yet.
+the 1 dB limit by 0.2 dB. Its fixed-point loop settles at an in-loop NMSE
+about 4 dB above the double-precision loop, which matches the cost of the
+fractional-delay filter on the half-band images above.
 
 +-------------+-------------+------------+-------------+------------+-------------+
 | Point, path | ACLR before | ACLR after | Improvement | NMSE fixed | NMSE double |

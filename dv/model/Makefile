@@ -50,6 +50,7 @@ engine: $(BUILD)/engine_selftest
 STUDY_BASIS := 0:0:0-6,1:1:0-4,2:2:0-4,0:1:1-4,3:3:0-2
 study: $(BUILD)/engine_selftest
 	$(BUILD)/engine_selftest --table $(STUDY_BASIS) --captures 6 --lambda 64
+	$(BUILD)/engine_selftest --table $(STUDY_BASIS) --captures 6 --lambda 64 --halfband
 
 # Both models on every case, then PAPR and EVM against the targets
 metrics: $(BUILD)/model_run waves

@@ -1075,6 +1075,8 @@ struct StudyConfig {
   double drive = 0.0;
   // GAIN_REF over its latched value
   double gain_scale = 1.0;
+  // record interpolated by the half-band of the path, with its images near half the rate
+  bool halfband = false;
   // held delay and regularization towards the applied vector, off for the rows before the fixes
   bool hold = true;
   bool centre = true;
@@ -1102,6 +1104,7 @@ const int kStudyRecord = 1 << 15;
 const double kStudyHardPapr = 5.0;
 const double kStudyHardBackOff = 1.122;
 bool g_study_verbose = false;
+bool g_study_halfband = false;
 double g_study_drive = 0.0;
 double g_study_gain_scale = 1.0;
 uint32_t g_study_mu = 0x8000;
@@ -1261,6 +1264,19 @@ StudyResult run_study(const StudyConfig& config) {
 
   std::vector<HldCx> noise = hld_band_noise(kStudyRecord, config.band, config.rms, 101 + 13 * config.path);
   if (config.papr > 0.0) hld_crest_limit(&noise, config.band, config.papr, 8);
+  if (config.halfband) {
+    // input-rate record interpolated by the half-band of the path, images included
+    const double taps[6] = {82377, -24393, 11479, -5541, 2387, -773};
+    std::vector<HldCx> in = hld_band_noise(kStudyRecord / 2, 2.0 * config.band, config.rms, 101 + 13 * config.path);
+    if (config.papr > 0.0) hld_crest_limit(&in, 2.0 * config.band, config.papr, 8);
+    const int half = kStudyRecord / 2;
+    for (int k = 0; k < half; k++) {
+      HldCx odd = 0.0;
+      for (int j = 0; j < 6; j++) odd += taps[j] * (in[(k - j + half) % half] + in[(k + 1 + j) % half]);
+      noise[2 * k] = in[k];
+      noise[2 * k + 1] = odd / 131072.0;
+    }
+  }
   double peak = 0.0;
   for (const HldCx& v : noise) peak = std::max(peak, std::abs(v));
   if (g_study_verbose) std::printf("[papr %.2f dB] ", 20.0 * std::log10(peak / config.rms));
@@ -1491,8 +1507,8 @@ HldEngBasis parse_basis(const std::string& text) {
 // Output NMSE of every path after the given captures, stage by stage, and the two rules before their fixes
 void study_table(const std::string& basis_text, int captures, uint32_t lambda) {
   HldEngBasis basis = parse_basis(basis_text);
-  std::printf("study table: basis %s (%d entries), %d captures, lambda %u\n", basis_text.c_str(), basis.count,
-              captures, lambda);
+  std::printf("study table: basis %s (%d entries), %d captures, lambda %u%s\n", basis_text.c_str(), basis.count,
+              captures, lambda, g_study_halfband ? ", half-band record" : "");
   struct Row {
     const char* name;
     int stage;
@@ -1520,6 +1536,7 @@ void study_table(const std::string& basis_text, int captures, uint32_t lambda) {
         config.stage_fixed = row.stage;
         config.hold = row.hold;
         config.centre = row.centre;
+        config.halfband = g_study_halfband;
         if (point == kHldPaHard) {
           config.papr = kStudyHardPapr;
           config.gain_scale = kStudyHardBackOff;
@@ -1552,6 +1569,7 @@ void study_main(const std::string& basis_text, int point, int captures, uint32_t
       config.drive = g_study_drive;
       config.mu = g_study_mu;
       config.gain_scale = g_study_gain_scale;
+      config.halfband = g_study_halfband;
       StudyResult r = run_study(config);
       double tail = 0.0;
       for (size_t k = r.loop_nmse.size() / 2; k < r.loop_nmse.size(); k++) tail += std::pow(10.0, r.loop_nmse[k] / 10.0);
@@ -1751,6 +1769,8 @@ int main(int argc, char** argv) {
       g_study_mu = (uint32_t)std::strtoul(argv[++k], nullptr, 0);
     else if (!std::strcmp(argv[k], "--gain-scale") && k + 1 < argc)
       g_study_gain_scale = std::atof(argv[++k]);
+    else if (!std::strcmp(argv[k], "--halfband"))
+      g_study_halfband = true;
     else if (!std::strcmp(argv[k], "--verbose"))
       g_study_verbose = true;
 
