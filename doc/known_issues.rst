@@ -17,18 +17,31 @@ them without failing.
 +------------------------------------+----------------+------------------------------------------+
 | Item                               | Kind           | Reason                                   |
 +====================================+================+==========================================+
-| ACLR improvement of at least 15 dB | Missed target  | ``eng_linearization`` measures 21.7,     |
-| on every path                      |                | 9.7, 11.6 and 12.6 dB on paths 0 to 3.   |
-|                                    |                | Converged candidates are rolled back     |
-|                                    |                | when the 1/32-sample delay estimate      |
-|                                    |                | flips by one step between captures       |
+| ``eng_linearization``,             | Failing test   | The RTL does not yet centre the          |
+| ``eng_linearization_hard``,        |                | regularization on the applied vector and |
+| ``eng_linearization_32``           |                | fill the tables from the fill bin        |
+|                                    |                | (interface specification, sections 6.4   |
+|                                    |                | and 6.5), so it leaves the model at the  |
+|                                    |                | first solve. The model meets the ACLR    |
+|                                    |                | target on every path, see the next row   |
 +------------------------------------+----------------+------------------------------------------+
-| Fixed-point NMSE within 1 dB of    | Missed target  | ``eng_linearization`` measures -53.4 dB  |
-| double precision                   |                | against -62.1 dB on path 0 (best path),  |
-|                                    |                | and the model's own closed loop          |
-|                                    |                | (``closed_loop_nmse`` in                 |
-|                                    |                | ``engine_selftest``) -47.4 dB against    |
-|                                    |                | -50.8 dB, for the same cause             |
+| Fixed-point NMSE within 1 dB of    | Missed target  | Output NMSE after six refreshes          |
+| double precision                   |                | (``recommended_mild`` in                 |
+|                                    |                | ``engine_selftest``): -64.7 dB against   |
+|                                    |                | -66.0 dB on path 0 at the mild point.    |
+|                                    |                | The other three paths and every path at  |
+|                                    |                | the hard point are within 0.5 dB, and    |
+|                                    |                | the ACLR improvement is 21.8 to 28.5 dB  |
+|                                    |                | on every path at both points. In-loop    |
+|                                    |                | NMSE (``closed_loop_nmse``): -60.3 dB    |
+|                                    |                | against -64.9 dB. The 8-tap fractional-  |
+|                                    |                | delay filter cannot follow the half-band |
+|                                    |                | images near half the DAC rate, which     |
+|                                    |                | costs about 3.5 dB in-loop and up to 1.2 |
+|                                    |                | dB of output NMSE (linearization study   |
+|                                    |                | of the verification plan). A 16-tap      |
+|                                    |                | filter recovered 0.8 dB only, and no fix |
+|                                    |                | is decided yet                           |
 +------------------------------------+----------------+------------------------------------------+
 | ``eng_refresh``                    | Failing test,  | The harness health check counts the      |
 |                                    | testbench      | refresh interval from the start of       |

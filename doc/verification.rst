@@ -190,15 +190,19 @@ output NMSE is the residual of the PA output after the best five-tap
 linear fit of the actuator input. Basis entry ``j`` is term ``j/4`` at
 power ``j mod 4``. Most engine tests use 4 basis functions (term 0, powers
 0 to 3), the linearization and solver tests use 8 (terms 0 and 1), the
-random test 1 to 8 and the refresh test 32.
+random test 1 to 8 and the refresh test 32. The linearization tests use
+the basis sets and registers of the recommended configuration (section 6.9
+of the interface specification) instead.
 
-``ENG_LAMBDA`` is 0 in every engine test except two. The solver test runs
+``ENG_LAMBDA`` is 0 in every engine test except the linearization tests,
+which use the recommended 64, and two more. The solver test runs
 its second seed at 200. The refresh test uses 64, which adds 2^-10 of the
 unit diagonal. At 32 basis functions the delayed high powers are nearly
 collinear and a Cholesky pivot can fall to the rounding level of the 2^30
 scale, which the solver reports as a fault. With the ridge every pivot stays
-at least 2^20 LSB above that level, while the coefficients shrink by about
-0.1 %, far below the linearization targets.
+at least 2^20 LSB above that level. Because the ridge is centred on the
+applied vector, it damps the change of the coefficients from one refresh
+to the next and does not shrink them.
 
 Every engine test sets ``ENG_SLOT_LEN`` to the work of a dispatch slot at
 its basis count (section 5.6 of the interface specification) plus 10 % and
@@ -217,8 +221,135 @@ design needs.
 +----------------------+--------------------+
 | 8                    | 55,000             |
 +----------------------+--------------------+
+| 24                   | 131,000            |
++----------------------+--------------------+
+| 32 (linearization)   | 175,000            |
++----------------------+--------------------+
 | 32 (refresh test)    | 180,000            |
 +----------------------+--------------------+
+
+2.1 Linearization study
+-----------------------
+
+The fixed-point loop was compared with the double-precision loop by taking
+its stages into fixed point one at a time, in the order of the engine.
+``make -C dv/model study`` runs the study, which is the block loop of one
+path in ``engine_selftest --table``. Each capture is cut at a new place from
+a periodic record of 32,768 samples at 737.28 MS/s (band edge 36 MHz, RMS
+8,000), the actuator runs over the whole record with the set applied, and
+the observation is the PA model output after its loop delay, gain and
+mixer, quantized by the 16-bit ADC. Every row uses the recommended
+configuration of the interface specification (section 6.9, 24 basis
+functions, ``ENG_MU`` 0x8000, ``ENG_LAMBDA`` 64) and no health monitor.
+The output NMSE of the set applied after six refreshes is given in dB in
+the table below for the four paths at both operating points.
+
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| Arithmetic in fixed point up to       | Mild 0 | 1     | 2     | 3     | Hard 0 | 1     | 2     | 3     |
++=======================================+========+=======+=======+=======+========+=======+=======+=======+
+| Double precision, own held delay      | -65.6  | -65.3 | -64.4 | -63.1 | -52.6  | -49.4 | -49.2 | -49.0 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| Delay estimate, 1/32 sample, held     | -65.8  | -65.3 | -64.4 | -63.2 | -52.6  | -49.4 | -49.1 | -49.1 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| Fractional-delay filter               | -65.6  | -65.1 | -64.5 | -63.1 | -52.6  | -49.5 | -49.2 | -49.1 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| Gain CORDIC and error                 | -65.6  | -65.1 | -64.5 | -63.1 | -52.6  | -49.5 | -49.2 | -49.1 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| Accumulator, block floating point     | -65.6  | -65.1 | -64.5 | -63.1 | -52.6  | -49.5 | -49.2 | -49.1 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| Equilibration and regularization      | -65.6  | -65.1 | -64.5 | -63.1 | -52.6  | -49.5 | -49.2 | -49.1 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| Cholesky and substitution             | -65.6  | -65.1 | -64.5 | -63.1 | -52.6  | -49.5 | -49.2 | -49.1 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| Conversion, LUT and actuator rounding | -65.6  | -65.1 | -64.4 | -63.1 | -52.7  | -49.5 | -49.2 | -49.2 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| All fixed, delay estimated afresh     | -64.6  | -62.9 | -63.0 | -61.0 | -52.4  | -49.2 | -48.9 | -48.4 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| All fixed, ridge towards zero         | -46.2  | -46.1 | -46.6 | -45.8 | -46.4  | -45.5 | -45.5 | -45.1 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+
+Once both loops hold their delay and the double-precision loop applies
+the ridge of the solver (``ENG_LAMBDA`` on the power-of-4 equilibrated
+diagonal), the whole fixed-point chain is within 0.2 dB of double
+precision on every path at both points, and no stage costs more than that.
+The held 1/32-sample delay matches the exact held delay, because the memory
+terms absorb a constant delay error of up to 1/64 sample, so no finer step
+is needed. An estimate taken afresh at every capture costs up to 2.4 dB in
+the block loop. In the closed loop with the health monitor it cost more,
+because a converged candidate measured at a delay one step away was rolled
+back. The largest loss was the regularization towards
+zero, which shrank the whole vector at every refresh and cost up to 19 dB.
+Section 6.5 of the interface specification now centres it on the applied
+vector. The fill above the highest bin of the capture was a second limit
+shared by both loops: the peaks of the traffic above that bin were left
+uncorrected, and the ACLR improvement of two paths stayed near 15 dB.
+Section 6.4 now fills from a quarter above the highest bin.
+
+The record above is generated at the DAC rate. At the actuator input the
+traffic has passed the half-band interpolator, whose images near half the
+DAC rate reach the observation. ``--halfband`` (the second run of the
+make target) interpolates the record by the half-band of the path first.
+The fractional-delay filter cannot follow those images, and it then costs
+up to 1.2 dB of output NMSE and about 3.5 dB of in-loop NMSE at the mild
+point, as the table below shows. The stages between the rows shown change
+nothing by more than 0.1 dB. A 16-tap filter recovered only 0.8 dB of the
+in-loop loss, so it was not adopted.
+
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| Arithmetic in fixed point up to       | Mild 0 | 1     | 2     | 3     | Hard 0 | 1     | 2     | 3     |
++=======================================+========+=======+=======+=======+========+=======+=======+=======+
+| Double precision, own held delay      | -65.5  | -65.1 | -64.3 | -63.1 | -52.3  | -49.1 | -49.0 | -49.0 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| Delay estimate, 1/32 sample, held     | -65.6  | -65.0 | -64.3 | -63.2 | -52.3  | -49.0 | -48.9 | -49.1 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| Fractional-delay filter               | -64.8  | -63.9 | -63.9 | -63.1 | -52.2  | -49.1 | -49.0 | -49.1 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+| Conversion, LUT and actuator rounding | -64.8  | -63.8 | -63.9 | -63.1 | -52.2  | -49.1 | -49.0 | -49.1 |
++---------------------------------------+--------+-------+-------+-------+--------+-------+-------+-------+
+
+The closed loop of ``engine_selftest`` (``recommended_mild`` and
+``recommended_hard``, run by ``make -C dv/model engine``) runs the four
+paths of the fixed-point model with the recommended configuration and the
+double-precision loop on the same captures of each path. Its results after
+six refreshes are given in the table below. Path 0 at the mild point misses
+the 1 dB limit by 0.2 dB. Its fixed-point loop settles at an in-loop NMSE
+about 4 dB above the double-precision loop, which matches the cost of the
+fractional-delay filter on the half-band images above.
+
++-------------+-------------+------------+-------------+------------+-------------+
+| Point, path | ACLR before | ACLR after | Improvement | NMSE fixed | NMSE double |
++=============+=============+============+=============+============+=============+
+| Mild, 0     | -47.3       | -74.8      | 27.5        | -64.72     | -65.95      |
++-------------+-------------+------------+-------------+------------+-------------+
+| Mild, 1     | -46.6       | -68.4      | 21.8        | -60.68     | -61.11      |
++-------------+-------------+------------+-------------+------------+-------------+
+| Mild, 2     | -45.8       | -72.2      | 26.4        | -63.60     | -64.03      |
++-------------+-------------+------------+-------------+------------+-------------+
+| Mild, 3     | -44.5       | -71.9      | 27.5        | -63.31     | -63.28      |
++-------------+-------------+------------+-------------+------------+-------------+
+| Hard, 0     | -33.2       | -60.4      | 27.2        | -52.15     | -52.40      |
++-------------+-------------+------------+-------------+------------+-------------+
+| Hard, 1     | -31.7       | -56.6      | 24.8        | -49.23     | -49.13      |
++-------------+-------------+------------+-------------+------------+-------------+
+| Hard, 2     | -30.5       | -56.5      | 26.0        | -49.10     | -49.04      |
++-------------+-------------+------------+-------------+------------+-------------+
+| Hard, 3     | -29.2       | -57.7      | 28.5        | -49.37     | -49.38      |
++-------------+-------------+------------+-------------+------------+-------------+
+
+The two operating points of each path are given in the table below, with
+the ACLR of the ``engine_selftest`` closed loop. At the
+hard point the linearized peaks come close to the saturation of the PA
+models, which turns over at an input of about 1.2. Without the crest limit
+and the 1 dB of gain back-off of section 6.9 the loop of paths 0 to 2
+diverges there, in double precision as well.
+
++-----------------+--------------------------------------+----------+-----------------------------+----------------------------+
+| Operating point | Stimulus                             | PA drive | ``GAIN_REF``                | ACLR without predistortion |
++=================+======================================+==========+=============================+============================+
+| Mild            | 36 MHz band, RMS 8,000, no limit     | 1.0      | 0 (latched)                 | -47.3 to -44.5 dBc         |
++-----------------+--------------------------------------+----------+-----------------------------+----------------------------+
+| Hard            | Same, crest-limited to 5 dB          | 2.6      | 1.122 times the latch value | -33.2 to -29.2 dBc         |
++-----------------+--------------------------------------+----------+-----------------------------+----------------------------+
 
 3. Test list
 ============
@@ -360,12 +491,34 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | (``SWAP_INDEX``) at most 737,280 clocks   |                  |        |
 |                             | (2 ms), no miss, no fault                 |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
-| ``eng_linearization``       | Four paths in ADAPT on the GMP PAs. ACLR  | Targets          | 1      |
-|                             | of each PA output improved by at least    |                  |        |
-|                             | 15 dB over the unpredistorted output, and |                  |        |
-|                             | the output NMSE at most 1 dB above that   |                  |        |
-|                             | of ``HldEngineDouble`` run for the same   |                  |        |
-|                             | number of captures on the same signal     |                  |        |
+| ``eng_linearization``       | Four paths in ADAPT on the GMP PAs at the | Targets, 6.9     | 1      |
+|                             | mild operating point, with the            |                  |        |
+|                             | recommended configuration of section 6.9  |                  |        |
+|                             | (24 basis functions). After six refreshes |                  |        |
+|                             | of each path, the ACLR of each PA output  |                  |        |
+|                             | improved by at least 15 dB over the       |                  |        |
+|                             | unpredistorted output, and the output     |                  |        |
+|                             | NMSE at most 1 dB above that of           |                  |        |
+|                             | ``HldEngineDouble`` run on the same       |                  |        |
+|                             | captures of the engine with the same      |                  |        |
+|                             | basis, mu and lambda                      |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_linearization_hard``  | Same at the hard operating point:         | Targets, 6.9     | 1      |
+|                             | stimulus crest-limited to 5 dB, PA drive  |                  |        |
+|                             | 2.6, ``GAIN_REF`` 1.122 times the latch   |                  |        |
+|                             | value                                     |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_linearization_32``    | Same as ``eng_linearization`` with the    | Targets, 6.9     | 1      |
+|                             | 32-entry set of section 6.9               |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_delay_hold``          | Path 0 in MONITOR, capture every second   | 6.3              | 1      |
+|                             | slot. ``ENG_DELAY`` set at the first      |                  |        |
+|                             | capture and held over four captures and   |                  |        |
+|                             | over a loop delay half a sample longer,   |                  |        |
+|                             | acquired again after 4 more samples of    |                  |        |
+|                             | cable delay, ``HELD`` cleared with ``DH`` |                  |        |
+|                             | kept by ``QUARANTINE_CLEAR`` and by       |                  |        |
+|                             | ``MODE`` OFF, both 0 in the engine reset  |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_lstsq``               | First solved candidate. The normal        | 6.4, 6.5         | 1, 2   |
 |                             | equations and ``cn`` read through the     |                  |        |

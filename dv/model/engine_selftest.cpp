@@ -84,12 +84,20 @@ struct Bench {
   std::vector<std::vector<HldIq>> captures;
   int capture_slot = -1;
 
-  explicit Bench(double rms = 0.2) {
+  // all paths: actuator input and DAC records at full scale 1.0
+  bool record_all = false;
+  std::vector<HldCx> taps_all[4];
+  std::vector<uint32_t> index_all[4];
+  std::vector<HldCx> dac_all[4];
+  std::vector<std::vector<HldIq>> captures_all[4];
+
+  explicit Bench(double rms = 0.2, double band = 0.12, double papr = 0.0, int point = kHldPaMild) {
     for (int p = 0; p < 4; p++) ptr[p] = &path[p];
     engine.reset(new HldEngineModel(ptr));
     for (int p = 0; p < 4; p++) {
-      pa.emplace_back(new HldPaPath(hld_pa_params(p)));
-      std::vector<HldCx> noise = hld_band_noise(1 << 16, 0.12, rms, 11 + 7 * p);
+      pa.emplace_back(new HldPaPath(hld_pa_params(p, point)));
+      std::vector<HldCx> noise = hld_band_noise(1 << 16, band, rms, 11 + 7 * p);
+      if (papr > 0.0) hld_crest_limit(&noise, band, papr, 8);
       std::vector<HldIq> samples(noise.size());
       for (size_t n = 0; n < noise.size(); n++)
         samples[n] = HldIq{hld_sat16(std::lround(noise[n].real() * 32768.0)),
@@ -119,6 +127,15 @@ struct Bench {
       in.dac_tready = true;
       if (in.tx_tvalid && out.tx_tready) position[p]++;
       pa[p]->clock(out.dac_tvalid, out.dac0, out.dac1);
+      if (record_all) {
+        const HldTap& tap = path[p].tap();
+        if (tap.adv && tap.real) {
+          index_all[p].push_back(tap.index);
+          for (int lane = 0; lane < 2; lane++) taps_all[p].push_back(HldCx(tap.lane[lane].i, tap.lane[lane].q) / 32768.0);
+        }
+        dac_all[p].push_back(out.dac_tvalid ? HldCx(out.dac0.i, out.dac0.q) / 32768.0 : HldCx(0, 0));
+        dac_all[p].push_back(out.dac_tvalid ? HldCx(out.dac1.i, out.dac1.q) / 32768.0 : HldCx(0, 0));
+      }
       if (record_dac && p == 0) {
         dac.push_back(out.dac_tvalid ? HldCx(out.dac0.i / 32768.0, out.dac0.q / 32768.0) : HldCx(0, 0));
         dac.push_back(out.dac_tvalid ? HldCx(out.dac1.i / 32768.0, out.dac1.q / 32768.0) : HldCx(0, 0));
@@ -134,6 +151,7 @@ struct Bench {
     if (last.slot != capture_slot) {
       capture_slot = last.slot;
       if (last.path == 0) captures.push_back(last.u);
+      if (last.path >= 0) captures_all[last.path].push_back(last.u);
     }
     clocks++;
   }
@@ -812,6 +830,14 @@ void test_closed_loop(int iterations) {
   bench.run(20000);
   result.aclr_before = measure_aclr(bench, 60000);
 
+  // One period of the actuator input of path 0, for the double loop
+  const int period = (int)bench.stimulus[0].size();
+  bench.record_all = true;
+  bench.run(period);
+  bench.record_all = false;
+  const std::vector<HldCx> u_period = bench.taps_all[0];
+  const std::vector<uint32_t> index_period = bench.index_all[0];
+
   for (int p = 0; p < 4; p++) bench.write(path_reg(p, kMode), 2);
   uint32_t start = bench.engine->slot_index();
   uint32_t last_complete[4] = {0, 0, 0, 0};
@@ -858,17 +884,27 @@ void test_closed_loop(int iterations) {
   std::vector<double> nmse_fixed_list, nmse_double_list;
   for (const auto& job : bench.engine->jobs())
     if (job.path == 0 && job.captured && job.kind == HldEngineModel::kAdapt) nmse_fixed_list.push_back(job.nmse / 256.0);
-  for (size_t k = 0; k < bench.captures.size(); k++) {
-    std::vector<HldCx> u(kHldEngSamples), y(kHldEngSamples, HldCx(0.0, 0.0));
-    for (int n = 0; n < kHldEngSamples; n++) u[n] = HldCx(bench.captures[k][n].i / 32768.0, bench.captures[k][n].q / 32768.0);
-    std::vector<HldCx> x = reference.actuate(u, reference.applied(), reference.applied_bin());
+  // The windows are cut from the periodic record, so the PA and the loop delay see their history
+  std::vector<uint32_t> starts;
+  for (const auto& job : bench.engine->jobs())
+    if (job.path == 0 && job.captured && job.kind == HldEngineModel::kAdapt) starts.push_back(job.capture_index);
+  const int length = (int)u_period.size();
+  bool periodic = length == 2 * period;
+  for (int b = 1; b < period && periodic; b++) periodic = index_period[b] == index_period[0] + (uint32_t)b;
+  check(periodic, "one period of path 0 recorded for the double loop");
+  std::vector<HldCx> twice(u_period);
+  twice.insert(twice.end(), u_period.begin(), u_period.end());
+  const HldCx rotate = std::polar(bench.receiver.feedback, bench.receiver.mixer_phase);
+  for (size_t k = 0; k < starts.size() && periodic; k++) {
+    std::vector<HldCx> x = reference.actuate(twice, reference.applied(), reference.applied_bin());
     for (HldCx& v : x)
       v = HldCx(std::max(-1.0, std::min(32767.0 / 32768, v.real())), std::max(-1.0, std::min(32767.0 / 32768, v.imag())));
-    std::vector<HldCx> y_full = pa0.delay_block(pa0.run(x));
-    HldCx rotate = std::polar(bench.receiver.feedback, bench.receiver.mixer_phase);
+    std::vector<HldCx> full = pa0.delay_block(pa0.run(x));
+    int begin = 2 * (int)((starts[k] - index_period[0]) % (uint32_t)period);
+    std::vector<HldCx> u(kHldEngSamples), y(kHldEngSamples);
     for (int n = 0; n < kHldEngSamples; n++) {
-      int m = n + 2 * 16 - 36;
-      if (m >= 0) y[n] = y_full[m] * rotate;
+      u[n] = u_period[(begin + n) % length];
+      y[n] = full[length + (begin + n - 4 + length) % length] * rotate;
     }
     HldEngineDoubleStep step = reference.step(u, y);
     if (!step.aligned || !step.solved) {
@@ -987,15 +1023,753 @@ void test_capture_start() {
         "JOB_STATUS of a MONITOR path is committed");
 }
 
+// ============================================================================
+// Linearization study
+// ============================================================================
+// Block loop of one path: the captures are cut from a periodic record, the
+// actuator runs over the whole record with the set applied, and the stages
+// of the engine are taken in fixed point from the first up to stage_fixed.
+enum StudyStage {
+  kStageDouble      = 0,
+  kStageDelay       = 1,
+  kStageFilter      = 2,
+  kStageGain        = 3,
+  kStageAccumulate  = 4,
+  kStageEquilibrate = 5,
+  kStageCholesky    = 6,
+  kStageConvert     = 7,
+};
+
+const char* const kStageNames[8] = {
+    "double precision, own held delay", "delay estimate (1/32 sample, held)", "fractional-delay filter",
+    "gain CORDIC and error",            "accumulator, block floating point",  "equilibration and regularization",
+    "Cholesky and substitution",        "conversion, LUT and actuator rounding"};
+
+struct StudyConfig {
+  int path = 0;
+  int point = kHldPaMild;
+  double rms = 0.244;
+  double band = 36.0 / 737.28;
+  // crest limit of the record in dB, 0 for none
+  double papr = 0.0;
+  // PA drive in place of the operating point's, 0 for none
+  double drive = 0.0;
+  // GAIN_REF over its latched value
+  double gain_scale = 1.0;
+  // record interpolated by the half-band of the path, with its images near half the rate
+  bool halfband = false;
+  // held delay and regularization towards the applied vector, off for the rows before the fixes
+  bool hold = true;
+  bool centre = true;
+  HldEngBasis basis;
+  uint32_t mu = 0x8000;
+  uint32_t lambda = 2;
+  int stage_fixed = kStageConvert;
+  int captures = 8;
+  // observed window: y(n) is the loop output of sample n - 4, so the lag is the loop delay plus 4
+  int obs_advance = 4;
+};
+
+struct StudyResult {
+  double aclr_before = 0.0;
+  double aclr_after = 0.0;
+  double nmse_before = 0.0;
+  double nmse_after = 0.0;
+  std::vector<double> loop_nmse;
+  std::vector<double> delay;
+  bool failed = false;
+};
+
+const int kStudyRecord = 1 << 15;
+// hard operating point: crest limit of the record and GAIN_REF over its latched value (1 dB)
+const double kStudyHardPapr = 5.0;
+const double kStudyHardBackOff = 1.122;
+bool g_study_verbose = false;
+bool g_study_halfband = false;
+double g_study_drive = 0.0;
+double g_study_gain_scale = 1.0;
+uint32_t g_study_mu = 0x8000;
+
+// Output against the best 5-tap linear fit of the input, y behind u by lag
+double study_output_nmse(const std::vector<HldCx>& u_in, const std::vector<HldCx>& y_in, int lag = 0) {
+  const int taps = 5, half = 2;
+  const int size = (int)std::min(u_in.size(), y_in.size() - lag);
+  std::vector<HldCx> u(u_in.begin(), u_in.begin() + size), y(y_in.begin() + lag, y_in.begin() + lag + size);
+  std::vector<HldDcx> a(taps * taps, 0.0), b(taps, 0.0);
+  const int n0 = 64, n1 = (int)u.size() - 64;
+  for (int n = n0; n < n1; n++)
+    for (int i = 0; i < taps; i++) {
+      HldDcx ui = u[n - i + half];
+      for (int j = 0; j < taps; j++) a[i * taps + j] += std::conj(ui) * u[n - j + half];
+      b[i] += std::conj(ui) * y[n];
+    }
+  bool ok = false;
+  std::vector<HldDcx> h = HldEngineDouble::solve(a, b, taps, 0.0, &ok);
+  if (!ok) return 0.0;
+  double err = 0.0, sig = 0.0;
+  for (int n = n0; n < n1; n++) {
+    HldDcx fit = 0.0;
+    for (int i = 0; i < taps; i++) fit += h[i] * u[n - i + half];
+    err += std::norm(y[n] - fit);
+    sig += std::norm(fit);
+  }
+  return 10.0 * std::log10(err / sig);
+}
+
+double study_aclr(const std::vector<HldCx>& x, double band) {
+  return hld_aclr_db(x, band + 4.0 / 737.28, band + 4.0 / 737.28, 3.0 * (band + 4.0 / 737.28));
+}
+
+HldIq study_adc(const HldCx& v) {
+  auto code = [](double x) { return (int32_t)std::max(-32768.0, std::min(32767.0, std::floor(x * 32768.0 + 0.5))); };
+  return HldIq{code(v.real()), code(v.imag())};
+}
+
+// Section 4.4 actuator on a periodic record
+std::vector<HldCx> study_actuate_fixed(const std::vector<HldIq>& u, const HldEngTables& tables) {
+  const int size = (int)u.size();
+  std::vector<HldCx> out(size);
+  for (int n = 0; n < size; n++) {
+    int64_t acc_i = 0, acc_q = 0;
+    for (int t = 0; t < kHldDpdTerms; t++) {
+      uint32_t cfg = tables.term_cfg[t];
+      if (!(cfg & 1)) continue;
+      const HldIq& s = u[(n - (int)((cfg >> 1) & 3) + size) % size];
+      int idx = (int)hld_eng_index(u[(n - (int)((cfg >> 3) & 3) + size) % size]);
+      int64_t cr = tables.lut_re[t][idx], ci = tables.lut_im[t][idx];
+      acc_i += (int64_t)s.i * cr - (int64_t)s.q * ci;
+      acc_q += (int64_t)s.i * ci + (int64_t)s.q * cr;
+    }
+    out[n] = HldCx(hld_sat16((acc_i + (1 << 15)) >> 16), hld_sat16((acc_q + (1 << 15)) >> 16)) / 32768.0;
+  }
+  return out;
+}
+
+std::vector<HldCx> study_actuate_double(const std::vector<HldIq>& u, const HldEngBasis& basis,
+                                        const std::vector<HldDcx>& c, int highest_bin) {
+  const int size = (int)u.size();
+  std::vector<HldCx> out(size, 0.0);
+  for (int n = 0; n < size; n++)
+    for (int j = 0; j < basis.count; j++) {
+      int t = basis.term[j];
+      const HldIq& s = u[(n - basis.sig_delay[t] + size) % size];
+      int bin = std::min((int)hld_eng_index(u[(n - basis.env_delay[t] + size) % size]), highest_bin);
+      out[n] += c[j] * HldCx(s.i, s.q) / 32768.0 * std::pow((bin + 0.5) / 64.0, basis.power[j]);
+    }
+  return out;
+}
+
+// Exact delay by a golden-section search on the correlation around the whole-sample peak
+double study_double_delay(const std::vector<HldDcx>& u, const std::vector<HldDcx>& y, int* lag) {
+  auto correlation = [&](double delay) {
+    std::vector<HldDcx> ys = HldEngineDouble::shift(y, delay, kHldEngCorrLen);
+    HldDcx acc = 0.0;
+    for (int n = 0; n < kHldEngCorrLen; n++) acc += u[n] * std::conj(ys[n]);
+    return std::abs(acc);
+  };
+  int best = 0;
+  double best_value = -1.0;
+  for (int l = 0; l < kHldEngCorrLags; l++) {
+    HldDcx acc = 0.0;
+    for (int n = 0; n < kHldEngCorrLen; n++) acc += u[n] * std::conj(y[n + l]);
+    if (std::abs(acc) > best_value) best_value = std::abs(acc), best = l;
+  }
+  *lag = best;
+  double low = best - 1.0, high = best + 1.0;
+  const double ratio = (std::sqrt(5.0) - 1.0) / 2.0;
+  for (int k = 0; k < 40; k++) {
+    double a = high - ratio * (high - low), b = low + ratio * (high - low);
+    if (correlation(a) > correlation(b))
+      high = b;
+    else
+      low = a;
+  }
+  return 0.5 * (low + high);
+}
+
+// Equilibrated system of section 6.5 in exact integers, then solved in long double
+std::vector<HldDcx> study_solve_equilibrated(const HldEngNormal& normal, uint32_t lambda, const std::vector<HldDcx>& centre,
+                                             bool* ok) {
+  const int count = normal.count;
+  auto exact = [](const HldEngEntry& e) { return HldDcx(std::ldexp((double)e.re, e.exp), std::ldexp((double)e.im, e.exp)); };
+  std::vector<int> ei(count);
+  for (int i = 0; i < count; i++) {
+    const HldEngEntry& d = normal.at(i, i);
+    __int128 v = (__int128)d.re << d.exp;
+    int e = -40;
+    auto shifted = [](__int128 x, int s) { return s >= 0 ? x >> s : x << -s; };
+    while (shifted(v, 2 * e) >= ((__int128)1 << 30)) e++;
+    ei[i] = e;
+  }
+  int eb = 0;
+  for (;; eb++) {
+    bool fits = true;
+    for (int i = 0; i < count; i++) {
+      HldDcx b = exact(normal.b[i]);
+      double limit = std::ldexp(1.0, 30 + eb + ei[i]);
+      fits = fits && std::fabs(b.real()) < limit && std::fabs(b.imag()) < limit;
+    }
+    if (fits) break;
+  }
+  // At and Bt rounded as the arithmetic shifts of the specification
+  std::vector<HldDcx> at(count * count), bt(count);
+  auto floor_shift = [](double v, int s) { return std::floor(std::ldexp(v, -s)); };
+  for (int i = 0; i < count; i++) {
+    for (int j = i; j < count; j++) {
+      HldDcx v = exact(normal.at(i, j));
+      HldDcx r(floor_shift(v.real(), ei[i] + ei[j]), floor_shift(v.imag(), ei[i] + ei[j]));
+      at[i * count + j] = r;
+      at[j * count + i] = std::conj(r);
+    }
+    at[i * count + i] += (double)lambda * 16384.0;
+    HldDcx b = exact(normal.b[i]);
+    bt[i] = HldDcx(floor_shift(floor_shift(b.real(), ei[i]), eb), floor_shift(floor_shift(b.imag(), ei[i]), eb));
+    bt[i] += centre[i] * (double)lambda * 16384.0 * std::ldexp(1.0, ei[i] - eb);
+  }
+  std::vector<HldDcx> x = HldEngineDouble::solve(at, bt, count, 0.0, ok);
+  if (!*ok) return x;
+  // the equilibration of solve() is undone inside it, so x solves at x = bt
+  for (int i = 0; i < count; i++) x[i] *= std::ldexp(1.0, 30 + eb - ei[i] - 30);
+  return x;
+}
+
+StudyResult run_study(const StudyConfig& config) {
+  StudyResult result;
+  const HldEngBasis& basis = config.basis;
+  const int count = basis.count;
+  const int fixed = config.stage_fixed;
+  HldPaParams params = hld_pa_params(config.path, config.point);
+  if (config.drive > 0.0) params.drive = config.drive;
+  HldPaPath pa(params);
+  const HldCx rotate = std::polar(1.0, 0.2);
+
+  std::vector<HldCx> noise = hld_band_noise(kStudyRecord, config.band, config.rms, 101 + 13 * config.path);
+  if (config.papr > 0.0) hld_crest_limit(&noise, config.band, config.papr, 8);
+  if (config.halfband) {
+    // input-rate record interpolated by the half-band of the path, images included
+    const double taps[6] = {82377, -24393, 11479, -5541, 2387, -773};
+    std::vector<HldCx> in = hld_band_noise(kStudyRecord / 2, 2.0 * config.band, config.rms, 101 + 13 * config.path);
+    if (config.papr > 0.0) hld_crest_limit(&in, 2.0 * config.band, config.papr, 8);
+    const int half = kStudyRecord / 2;
+    for (int k = 0; k < half; k++) {
+      HldCx odd = 0.0;
+      for (int j = 0; j < 6; j++) odd += taps[j] * (in[(k - j + half) % half] + in[(k + 1 + j) % half]);
+      noise[2 * k] = in[k];
+      noise[2 * k + 1] = odd / 131072.0;
+    }
+  }
+  double peak = 0.0;
+  for (const HldCx& v : noise) peak = std::max(peak, std::abs(v));
+  if (g_study_verbose) std::printf("[papr %.2f dB] ", 20.0 * std::log10(peak / config.rms));
+  std::vector<HldIq> u(kStudyRecord);
+  for (int n = 0; n < kStudyRecord; n++)
+    u[n] = HldIq{hld_sat16(std::lround(noise[n].real() * 32768.0)), hld_sat16(std::lround(noise[n].imag() * 32768.0))};
+  std::vector<HldCx> u_cx(kStudyRecord);
+  for (int n = 0; n < kStudyRecord; n++) u_cx[n] = HldCx(u[n].i, u[n].q) / 32768.0;
+
+  // Periodic PA run: two periods, the second is kept
+  auto pa_out = [&](const std::vector<HldCx>& x) {
+    std::vector<HldCx> twice(x);
+    twice.insert(twice.end(), x.begin(), x.end());
+    std::vector<HldCx> y = pa.run(twice);
+    return std::vector<HldCx>(y.begin() + kStudyRecord, y.end());
+  };
+  auto loop_out = [&](const std::vector<HldCx>& x) {
+    std::vector<HldCx> twice(x);
+    twice.insert(twice.end(), x.begin(), x.end());
+    std::vector<HldCx> y = pa.delay_block(pa.run(twice));
+    return std::vector<HldCx>(y.begin() + kStudyRecord, y.end());
+  };
+
+  std::vector<HldCx> before = pa_out(u_cx);
+  result.aclr_before = study_aclr(before, config.band);
+  result.nmse_before = study_output_nmse(u_cx, before);
+
+  // Applied set: unit starting vector over all bins
+  std::vector<HldDcx> c(count, 0.0);
+  c[0] = 1.0;
+  std::vector<HldEngCoef> cn(kHldEngMaxBasis);
+  cn[0].re = 65536;
+  int applied_bin = 63;
+  uint32_t term_cfg[kHldDpdTerms];
+  for (int t = 0; t < kHldDpdTerms; t++) term_cfg[t] = (uint32_t)(basis.sig_delay[t] << 1 | basis.env_delay[t] << 3);
+  HldEngTables tables;
+  hld_eng_convert(cn.data(), basis, term_cfg, applied_bin, &tables);
+
+  HldEngHeldDelay held;
+  bool double_held = false;
+  double double_delay = 0.0;
+  uint32_t gain_fixed = 0;
+  double gain_double = 0.0;
+
+  // GAIN_REF written before the first capture, as for a PA in compression
+  if (config.gain_scale != 1.0) {
+    HldCx cross = 0.0;
+    double power = 0.0;
+    const HldCx loop_gain = params.loop_gain;
+    for (int n = 0; n < kStudyRecord; n++) {
+      HldCx y = before[n] * loop_gain;
+      cross += u_cx[n] * std::conj(y);
+      power += std::norm(y);
+    }
+    gain_fixed = (uint32_t)std::lround(config.gain_scale * 32768.0 * std::abs(cross) / power);
+    gain_double = gain_fixed / 32768.0;
+  }
+
+  auto actuate = [&]() {
+    return fixed >= kStageConvert ? study_actuate_fixed(u, tables) : study_actuate_double(u, basis, c, applied_bin);
+  };
+
+  for (int k = 0; k < config.captures; k++) {
+    // Capture k
+    std::vector<HldCx> obs = loop_out(actuate());
+    const int start = 4096 + 3001 * k % (kStudyRecord - 12288);
+    std::vector<HldIq> uc(kHldEngSamples), yc(kHldEngSamples);
+    std::vector<HldDcx> ud(kHldEngSamples), yd(kHldEngSamples);
+    for (int n = 0; n < kHldEngSamples; n++) {
+      uc[n] = u[start + n];
+      yc[n] = study_adc(obs[start + n - config.obs_advance] * rotate);
+      ud[n] = HldDcx(uc[n].i, uc[n].q) / 32768.0;
+      yd[n] = HldDcx(yc[n].i, yc[n].q) / 32768.0;
+    }
+
+    // Delay
+    HldEngAlign al;
+    double delay = 0.0;
+    if (fixed >= kStageDelay) {
+      al = hld_eng_align(uc, yc, 0x4000, gain_fixed, true, config.hold ? &held : nullptr);
+      if (al.outcome != kHldOutNone) {
+        result.failed = true;
+        break;
+      }
+      if (al.latched) gain_fixed = al.gain_ref;
+      delay = al.delay / 32.0;
+    } else {
+      int lag = 0;
+      double estimate = study_double_delay(ud, yd, &lag);
+      if (!double_held || std::abs(lag - (int)std::floor(double_delay + 0.5)) > 1) {
+        double_held = true;
+        double_delay = estimate;
+      }
+      delay = double_delay;
+    }
+    result.delay.push_back(delay);
+
+    // Filter
+    std::vector<HldDcx> ya(kHldEngAlignLen);
+    if (fixed >= kStageFilter) {
+      for (int n = 0; n < kHldEngAlignLen; n++) ya[n] = HldDcx(al.ya[n].i, al.ya[n].q) / 32768.0;
+    } else {
+      ya = HldEngineDouble::shift(yd, delay, kHldEngAlignLen);
+    }
+
+    // Gain and error
+    std::vector<HldDcx> e(kHldEngAlignLen);
+    if (fixed >= kStageGain) {
+      for (int n = 0; n < kHldEngAlignLen; n++) e[n] = HldDcx(al.error[n].i, al.error[n].q) / 32768.0;
+      result.loop_nmse.push_back(al.nmse / 256.0);
+    } else {
+      HldDcx cg = 0.0;
+      double eya = 0.0, ee = 0.0, eu = 0.0;
+      for (int n = 0; n < kHldEngAlignLen; n++) cg += ud[n] * std::conj(ya[n]), eya += std::norm(ya[n]);
+      if (gain_double == 0.0) gain_double = std::abs(cg) / eya;
+      HldDcx g = std::polar(gain_double, std::arg(cg));
+      for (int n = 0; n < kHldEngAlignLen; n++) {
+        e[n] = g * ya[n] - ud[n];
+        ee += std::norm(e[n]);
+        eu += std::norm(ud[n]);
+      }
+      result.loop_nmse.push_back(10.0 * std::log10(ee / eu));
+    }
+
+    // Normal equations
+    int highest = hld_eng_highest_bin(uc);
+    std::vector<HldDcx> a(count * count, 0.0), b(count, 0.0);
+    HldEngNormal normal;
+    if (fixed >= kStageAccumulate) {
+      std::vector<HldEngCoef> applied(kHldEngMaxBasis);
+      for (int j = 0; j < count; j++)
+        applied[j] = HldEngCoef{(int32_t)std::lround(c[j].real() * 65536.0), (int32_t)std::lround(c[j].imag() * 65536.0)};
+      if (fixed >= kStageCholesky) applied = cn;
+      std::vector<HldIq> ei(kHldEngAlignLen);
+      for (int n = 0; n < kHldEngAlignLen; n++)
+        ei[n] = fixed >= kStageGain ? al.error[n]
+                                    : HldIq{(int32_t)std::lround(e[n].real() * 32768.0), (int32_t)std::lround(e[n].imag() * 32768.0)};
+      normal = hld_eng_accumulate(uc, ei, basis, applied.data(), applied_bin, config.mu);
+      auto exact = [](const HldEngEntry& v) { return HldDcx(std::ldexp((double)v.re, v.exp), std::ldexp((double)v.im, v.exp)); };
+      for (int i = 0; i < count; i++) {
+        for (int j = i; j < count; j++) {
+          a[i * count + j] = exact(normal.at(i, j));
+          a[j * count + i] = std::conj(a[i * count + j]);
+        }
+        b[i] = exact(normal.b[i]);
+      }
+    } else {
+      std::vector<HldDcx> phi(count);
+      for (int n = 3; n < kHldEngAlignLen; n++) {
+        HldDcx xa = 0.0;
+        for (int j = 0; j < count; j++) {
+          int t = basis.term[j];
+          int bin = (int)hld_eng_index(uc[n - basis.env_delay[t]]);
+          phi[j] = ud[n - basis.sig_delay[t]] * std::pow((bin + 0.5) / 64.0, basis.power[j]);
+          xa += c[j] * ud[n - basis.sig_delay[t]] * std::pow((std::min(bin, applied_bin) + 0.5) / 64.0, basis.power[j]);
+        }
+        HldDcx z = xa - (config.mu / 32768.0) * e[n];
+        for (int i = 0; i < count; i++) {
+          for (int j = 0; j < count; j++) a[i * count + j] += std::conj(phi[i]) * phi[j];
+          b[i] += std::conj(phi[i]) * z;
+        }
+      }
+    }
+
+    // Solve
+    bool ok = false;
+    std::vector<HldDcx> next;
+    if (fixed >= kStageCholesky) {
+      HldEngSolve solve = hld_eng_solve(normal, config.lambda, config.centre ? cn.data() : nullptr);
+      ok = !solve.fault;
+      if (ok) {
+        next.resize(count);
+        for (int j = 0; j < count; j++) {
+          cn[j] = solve.cn[j];
+          next[j] = HldDcx(cn[j].re, cn[j].im) / 65536.0;
+        }
+      }
+    } else if (fixed >= kStageEquilibrate) {
+      next = study_solve_equilibrated(normal, config.lambda, c, &ok);
+    } else {
+      next = HldEngineDouble::solve(a, b, count, config.lambda / 65536.0, &ok, &c);
+    }
+    if (!ok) {
+      if (g_study_verbose) std::printf("[solver fault at capture %d] ", k);
+      result.failed = true;
+      break;
+    }
+    c = next;
+    applied_bin = hld_eng_fill_bin(highest);
+    if (fixed >= kStageConvert && !hld_eng_convert(cn.data(), basis, term_cfg, applied_bin, &tables)) {
+      if (g_study_verbose) std::printf("[conversion fault at capture %d] ", k);
+      result.failed = true;
+      break;
+    }
+  }
+
+  std::vector<HldCx> after = pa_out(actuate());
+  result.aclr_after = study_aclr(after, config.band);
+  result.nmse_after = study_output_nmse(u_cx, after);
+  return result;
+}
+
+// Basis from a text "m:l:p0-p1,m:l:p0-p1,...", one term per group
+HldEngBasis parse_basis(const std::string& text) {
+  HldEngBasis basis;
+  int t = 0, j = 0;
+  size_t pos = 0;
+  while (pos < text.size() && t < kHldDpdTerms) {
+    size_t end = text.find(',', pos);
+    if (end == std::string::npos) end = text.size();
+    int m = 0, l = 0, p0 = 0, p1 = 0;
+    if (std::sscanf(text.substr(pos, end - pos).c_str(), "%d:%d:%d-%d", &m, &l, &p0, &p1) == 4) {
+      basis.sig_delay[t] = m;
+      basis.env_delay[t] = l;
+      for (int p = p0; p <= p1 && j < kHldEngMaxBasis; p++) {
+        basis.term[j] = t;
+        basis.power[j] = p;
+        j++;
+      }
+      t++;
+    }
+    pos = end + 1;
+  }
+  basis.count = j;
+  return basis;
+}
+
+// Output NMSE of every path after the given captures, stage by stage, and the two rules before their fixes
+void study_table(const std::string& basis_text, int captures, uint32_t lambda) {
+  HldEngBasis basis = parse_basis(basis_text);
+  std::printf("study table: basis %s (%d entries), %d captures, lambda %u%s\n", basis_text.c_str(), basis.count,
+              captures, lambda, g_study_halfband ? ", half-band record" : "");
+  struct Row {
+    const char* name;
+    int stage;
+    bool hold;
+    bool centre;
+  };
+  const Row rows[] = {
+      {kStageNames[0], 0, true, true},           {kStageNames[1], 1, true, true},
+      {kStageNames[2], 2, true, true},           {kStageNames[3], 3, true, true},
+      {kStageNames[4], 4, true, true},           {kStageNames[5], 5, true, true},
+      {kStageNames[6], 6, true, true},           {kStageNames[7], 7, true, true},
+      {"all fixed, delay estimated afresh", 7, false, true},
+      {"all fixed, regularization towards zero", 7, true, false},
+  };
+  for (const Row& row : rows) {
+    std::printf("%-40s", row.name);
+    for (int point = 0; point < 2; point++)
+      for (int p = 0; p < 4; p++) {
+        StudyConfig config;
+        config.path = p;
+        config.point = point;
+        config.basis = basis;
+        config.captures = captures;
+        config.lambda = lambda;
+        config.stage_fixed = row.stage;
+        config.hold = row.hold;
+        config.centre = row.centre;
+        config.halfband = g_study_halfband;
+        if (point == kHldPaHard) {
+          config.papr = kStudyHardPapr;
+          config.gain_scale = kStudyHardBackOff;
+        }
+        StudyResult r = run_study(config);
+        std::printf(" %6.1f%s", r.nmse_after, r.failed ? "!" : "");
+        std::fflush(stdout);
+      }
+    std::printf("\n");
+  }
+}
+
+void study_main(const std::string& basis_text, int point, int captures, uint32_t lambda, int stage_low, int stage_high,
+                double rms, double papr) {
+  HldEngBasis basis = parse_basis(basis_text);
+  std::printf("study: basis %s (%d entries), point %d, %d captures, lambda %u, rms %.3f\n", basis_text.c_str(),
+              basis.count, point, captures, lambda, rms);
+  for (int stage = stage_low; stage <= stage_high; stage++) {
+    std::printf("%-40s", kStageNames[stage]);
+    for (int p = 0; p < 4; p++) {
+      StudyConfig config;
+      config.path = p;
+      config.point = point;
+      config.basis = basis;
+      config.captures = captures;
+      config.lambda = lambda;
+      config.stage_fixed = stage;
+      config.rms = rms;
+      config.papr = papr;
+      config.drive = g_study_drive;
+      config.mu = g_study_mu;
+      config.gain_scale = g_study_gain_scale;
+      config.halfband = g_study_halfband;
+      StudyResult r = run_study(config);
+      double tail = 0.0;
+      for (size_t k = r.loop_nmse.size() / 2; k < r.loop_nmse.size(); k++) tail += std::pow(10.0, r.loop_nmse[k] / 10.0);
+      tail = 10.0 * std::log10(tail / std::max<size_t>(1, r.loop_nmse.size() - r.loop_nmse.size() / 2));
+      if (g_study_verbose) {
+        std::printf(" [");
+        for (double v : r.loop_nmse) std::printf(" %.1f", v);
+        std::printf(" ]");
+      }
+      std::printf(" | %5.1f %5.1f %6.1f %6.1f %6.1f%s", r.aclr_before, r.aclr_before - r.aclr_after, r.nmse_before,
+                  r.nmse_after, tail, r.failed ? "!" : "");
+      std::fflush(stdout);
+    }
+    std::printf("\n");
+  }
+}
+
+
+// ============================================================================
+// Recommended configuration, closed loop on every path
+// ============================================================================
+// Whole-sample lag of y behind u from the cross-correlation
+int best_lag(const std::vector<HldCx>& u, const std::vector<HldCx>& y, int max_lag) {
+  int best = 0;
+  double best_value = -1.0;
+  for (int lag = 0; lag <= max_lag; lag++) {
+    HldCx acc = 0.0;
+    for (size_t n = 0; n + lag < y.size() && n < u.size(); n++) acc += y[n + lag] * std::conj(u[n]);
+    if (std::abs(acc) > best_value) best_value = std::abs(acc), best = lag;
+  }
+  return best;
+}
+
+int g_rec_refreshes = 6;
+uint32_t g_rec_lambda = 64;
+
+void test_recommended(int point, const char* name) {
+  const uint32_t slot_len = 40000;
+  const uint32_t lambda = g_rec_lambda;
+  const int refreshes = g_rec_refreshes;
+  HldEngBasis basis = parse_basis("0:0:0-6,1:1:0-4,2:2:0-4,0:1:1-4,3:3:0-2");
+  const bool hard = point == kHldPaHard;
+  Bench bench(0.244, 36.0 / 368.64, hard ? kStudyHardPapr : 0.0, point);
+
+  bench.write(kSlotLen, slot_len);
+  bench.write(kObsOffset, 16);
+  bench.write(kNumBasis, basis.count);
+  bench.write(kLambda, lambda);
+  for (int t = 0; t < kHldDpdTerms; t++) bench.write(kTermCfg + 4 * t, (basis.sig_delay[t] << 1) | (basis.env_delay[t] << 3));
+  for (int j = 0; j < basis.count; j++) bench.write(kBasis + 4 * j, basis.term[j] | (basis.power[j] << 3));
+  for (int p = 0; p < 4; p++) {
+    bench.write(kCoefStore + 0x100 * p, 65536);
+    bench.write(path_reg(p, kGainRef), 0);
+  }
+
+  // Without predistortion, one period of the stimulus
+  const int period = (int)bench.stimulus[0].size();
+  bench.run(2000);
+  bench.record_all = true;
+  bench.run(period);
+  bench.record_all = false;
+  double aclr_before[4];
+  uint32_t gain_ref[4] = {0, 0, 0, 0};
+  std::vector<HldCx> u_period[4];
+  std::vector<uint32_t> index_period[4];
+  for (int p = 0; p < 4; p++) {
+    u_period[p] = bench.taps_all[p];
+    index_period[p] = bench.index_all[p];
+    std::vector<HldCx> out = bench.pa[p]->run(bench.dac_all[p]);
+    aclr_before[p] = hld_aclr_db(out, 40.0 / 737.28, 40.0 / 737.28, 120.0 / 737.28);
+    if (hard) {
+      HldCx loop_gain = bench.pa[p]->params().loop_gain, cross = 0.0;
+      double power = 0.0;
+      for (size_t n = 0; n < out.size(); n++) {
+        cross += bench.dac_all[p][n] * std::conj(out[n] * loop_gain);
+        power += std::norm(out[n] * loop_gain);
+      }
+      gain_ref[p] = (uint32_t)std::lround(kStudyHardBackOff * 32768.0 * std::abs(cross) / power);
+      bench.write(path_reg(p, kGainRef), gain_ref[p]);
+    }
+    bench.dac_all[p].clear();
+    bench.taps_all[p].clear();
+    bench.index_all[p].clear();
+  }
+
+  // Path p captures refresh k in slot p + 4k, the set of the sixth is applied through slot p + 29
+  for (int p = 0; p < 4; p++) bench.write(path_reg(p, kMode), 2);
+  const uint32_t measure = 3 + 4 * refreshes + 2;
+  bench.run_to_slot(measure);
+  bench.run(1000);
+  bench.record_all = true;
+  bench.run(32768);
+  bench.record_all = false;
+
+  for (int p = 0; p < 4; p++) {
+    const std::vector<HldCx>& u = bench.taps_all[p];
+    std::vector<HldCx> out = bench.pa[p]->run(bench.dac_all[p]);
+    double aclr_after = hld_aclr_db(out, 40.0 / 737.28, 40.0 / 737.28, 120.0 / 737.28);
+    int lag = best_lag(u, out, 64);
+    double nmse_fixed = study_output_nmse(u, out, lag);
+
+    // Double precision on the same captures
+    HldEngineDoubleConfig config;
+    config.basis = basis;
+    config.mu = 1.0;
+    config.lambda = lambda / 65536.0;
+    config.gain_ref = gain_ref[p] / 32768.0;
+    HldEngineDouble reference(config);
+    std::vector<HldCx> start_vector(basis.count, 0.0);
+    start_vector[0] = 1.0;
+    reference.set_applied(start_vector, 63);
+    HldPaPath pa(hld_pa_params(p, point));
+
+    // Captures of the engine, cut from the periodic record with their history
+    std::vector<uint32_t> starts;
+    for (const auto& job : bench.engine->jobs())
+      if (job.path == p && job.captured && job.kind == HldEngineModel::kAdapt) starts.push_back(job.capture_index);
+    const std::vector<HldCx>& up = u_period[p];
+    const int length = (int)up.size();
+    bool double_ok = (int)starts.size() >= refreshes && length == 2 * period;
+    for (int b = 1; b < period && double_ok; b++) double_ok = index_period[p][b] == index_period[p][0] + (uint32_t)b;
+    std::vector<HldCx> twice(up);
+    twice.insert(twice.end(), up.begin(), up.end());
+    for (int k = 0; k < refreshes && double_ok; k++) {
+      std::vector<HldCx> full = pa.delay_block(pa.run(reference.actuate(twice, reference.applied(), reference.applied_bin())));
+      int begin = 2 * (int)((starts[k] - index_period[p][0]) % (uint32_t)period);
+      std::vector<HldCx> uc(kHldEngSamples), yc(kHldEngSamples);
+      for (int n = 0; n < kHldEngSamples; n++) {
+        uc[n] = up[(begin + n) % length];
+        yc[n] = full[length + (begin + n - 4 + length) % length];
+      }
+      HldEngineDoubleStep step = reference.step(uc, yc);
+      double_ok = step.aligned && step.solved;
+      if (getenv("HLD_ENGINE_TRACE")) std::printf("double path %d step %d nmse %.2f delay %.3f bin %d\n", p, k, step.nmse_db, step.delay, step.highest_bin);
+    }
+    if (getenv("HLD_ENGINE_TRACE"))
+      for (const auto& job : bench.engine->jobs())
+        if (job.path == p && job.captured)
+          std::printf("fixed path %d slot %d outcome %d nmse %.2f delay %.3f bin %d\n", p, job.slot, job.outcome, job.nmse / 256.0, job.delay / 32.0, job.highest_bin);
+    std::string label = std::string(name) + fmt(": path %.0f", p);
+    check(double_ok, label + fmt(" double loop on %.0f captures", (double)starts.size()));
+    std::vector<HldCx> x = reference.actuate(u, reference.applied(), reference.applied_bin());
+    std::vector<HldCx> out_double = pa.run(x);
+    double nmse_double = study_output_nmse(u, out_double, 0);
+    double aclr_double = hld_aclr_db(out_double, 40.0 / 737.28, 40.0 / 737.28, 120.0 / 737.28);
+
+    uint32_t faults = bench.read(path_reg(p, kFaultCount)), misses = bench.read(path_reg(p, kMissCount));
+    std::printf("%s: path %d ACLR %.1f -> %.1f dB (%.1f dB), NMSE fixed %.2f dB, double %.2f dB (ACLR %.1f dB), "
+                "faults %u, misses %u, ENG_DELAY 0x%05X, GAIN_REF 0x%04X\n",
+                name, p, aclr_before[p], aclr_after, aclr_before[p] - aclr_after, nmse_fixed, nmse_double, aclr_double,
+                faults, misses, bench.read(path_reg(p, 0x34)), bench.read(path_reg(p, kGainRef)));
+    check(aclr_before[p] - aclr_after >= 15.0, label + fmt(" ACLR improvement %.1f dB, at least 15", aclr_before[p] - aclr_after));
+    check(nmse_fixed - nmse_double <= 1.0, label + fmt(" fixed NMSE %.2f dB within 1 dB of double %.2f dB", nmse_fixed, nmse_double));
+    check(misses == 0, label + " no misses");
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   int iterations = 12;
+  std::string study, table;
+  bool recommended = false;
+  int point = kHldPaMild, captures = 8, stage_low = 0, stage_high = kStageConvert;
+  uint32_t lambda = 2;
+  double rms = 0.244, papr = 0.0;
   for (int k = 1; k < argc; k++)
     if (!std::strcmp(argv[k], "--iterations") && k + 1 < argc)
       iterations = std::atoi(argv[++k]);
     else if (!std::strcmp(argv[k], "--dump") && k + 1 < argc)
       g_dump = argv[++k];
+    else if (!std::strcmp(argv[k], "--recommended"))
+      recommended = true;
+    else if (!std::strcmp(argv[k], "--rec-lambda") && k + 1 < argc)
+      g_rec_lambda = (uint32_t)std::strtoul(argv[++k], nullptr, 0);
+    else if (!std::strcmp(argv[k], "--refreshes") && k + 1 < argc)
+      g_rec_refreshes = std::atoi(argv[++k]);
+    else if (!std::strcmp(argv[k], "--table") && k + 1 < argc)
+      table = argv[++k];
+    else if (!std::strcmp(argv[k], "--study") && k + 1 < argc)
+      study = argv[++k];
+    else if (!std::strcmp(argv[k], "--point") && k + 1 < argc)
+      point = std::atoi(argv[++k]);
+    else if (!std::strcmp(argv[k], "--captures") && k + 1 < argc)
+      captures = std::atoi(argv[++k]);
+    else if (!std::strcmp(argv[k], "--lambda") && k + 1 < argc)
+      lambda = (uint32_t)std::atoi(argv[++k]);
+    else if (!std::strcmp(argv[k], "--stages") && k + 2 < argc)
+      stage_low = std::atoi(argv[++k]), stage_high = std::atoi(argv[++k]);
+    else if (!std::strcmp(argv[k], "--rms") && k + 1 < argc)
+      rms = std::atof(argv[++k]);
+    else if (!std::strcmp(argv[k], "--papr") && k + 1 < argc)
+      papr = std::atof(argv[++k]);
+    else if (!std::strcmp(argv[k], "--drive") && k + 1 < argc)
+      g_study_drive = std::atof(argv[++k]);
+    else if (!std::strcmp(argv[k], "--mu") && k + 1 < argc)
+      g_study_mu = (uint32_t)std::strtoul(argv[++k], nullptr, 0);
+    else if (!std::strcmp(argv[k], "--gain-scale") && k + 1 < argc)
+      g_study_gain_scale = std::atof(argv[++k]);
+    else if (!std::strcmp(argv[k], "--halfband"))
+      g_study_halfband = true;
+    else if (!std::strcmp(argv[k], "--verbose"))
+      g_study_verbose = true;
+
+  // Linearization study only
+  if (recommended) {
+    test_recommended(kHldPaMild, "recommended_mild");
+    test_recommended(kHldPaHard, "recommended_hard");
+    std::printf("engine_selftest: %d passed, %d failed\n", g_passed, g_failed);
+    return g_failed == 0 ? 0 : 1;
+  }
+  if (!table.empty()) {
+    study_table(table, captures, lambda);
+    return 0;
+  }
+  if (!study.empty()) {
+    study_main(study, point, captures, lambda, stage_low, stage_high, rms, papr);
+    return 0;
+  }
 
   test_tables();
   test_alignment();
@@ -1009,6 +1783,8 @@ int main(int argc, char** argv) {
   test_engine_reset_schedule();
   test_swap_hold();
   test_closed_loop(iterations);
+  test_recommended(kHldPaMild, "recommended_mild");
+  test_recommended(kHldPaHard, "recommended_hard");
 
   std::printf("engine_selftest: %d passed, %d failed\n", g_passed, g_failed);
   return g_failed == 0 ? 0 : 1;
