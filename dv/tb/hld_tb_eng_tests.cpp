@@ -10,6 +10,7 @@
 #include <memory>
 #include <string>
 
+#include "hld_engine_model.h"
 #include "hld_tb_engine_ref.h"
 #include "hld_tb_tests.h"
 
