@@ -1265,6 +1265,40 @@ void test_eng_monitor(HldEnv& env) {
   stop_traffic(env);
 }
 
+// A fault of a MONITOR job while the last ADAPT candidate is still applied.
+// In MONITOR software owns the inactive bank, so the engine arms no swap.
+void test_eng_monitor_fault(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  Eng e(env);
+  env.mark_unhealthy(0);
+  single_path(e, 8000.0);
+  Trace trace;
+  trace_slots(e, 1, 8, &trace, 1);
+  env.check(trace.back()[0].complete >= 3, "no candidate applied by slot 8");
+
+  // MONITOR from slot 9, whose capture loses its feedback
+  env.wr_ok(HLD_MODE(0), HLD_MODE_MONITOR);
+  Eng* ep = &e;
+  env.obs.on_clock = [ep, &env](int64_t clock, uint32_t, int64_t) {
+    int64_t since = clock - ep->slot0;
+    int slot = int(since / int64_t(ep->cfg.slot_len));
+    int64_t in_slot = since % int64_t(ep->cfg.slot_len);
+    env.obs.vanish[0] = slot == 9 && in_slot >= 1000 && in_slot < 2000;
+  };
+  uint32_t bank = env.rd(HLD_PATH_STATUS(0)) & HLD_PATH_STATUS_DPD_BANK;
+  Trace monitor;
+  trace_slots(e, 9, 12, &monitor, 1);
+  env.obs.on_clock = nullptr;
+  auto list = outcomes(monitor, 0);
+  uint32_t status = env.rd(HLD_PATH_STATUS(0));
+  env.check(((status >> HLD_PATH_STATUS_MODE_SHIFT) & 3) == HLD_MODE_MONITOR, "path 0 not in MONITOR, PATH_STATUS " + hld_hex(status));
+  env.check(count_of(list, 4) >= 1, "no feedback-loss outcome in MONITOR, outcomes " + list_text(list));
+  env.check((status & HLD_PATH_STATUS_DPD_BANK) == bank && (status & HLD_PATH_STATUS_SWAP_ARMED) == 0,
+            "the engine swapped or armed a bank of a MONITOR path, PATH_STATUS " + hld_hex(status));
+  env.note("MONITOR outcomes " + list_text(list));
+  stop_traffic(env);
+}
+
 // ============================================================================
 // Resets in mid-job
 // ============================================================================
@@ -1487,7 +1521,9 @@ RandomPlan random_plan(HldRng& rng) {
   // A transient of 60 samples leaves no trace in any bit of the observed
   // window, so the receiver itself couples no paths in the twin comparison.
   c.transient = 60.0;
-  uint32_t period = uint32_t(rng.range(4, 6));
+  // the feedback floor of the low-drive tests, as the lowest level reaches it
+  c.obs_power_min = 0x20;
+  uint32_t period = uint32_t(rng.range(4, 5));
   std::vector<uint32_t> phases;
   for (uint32_t k = 0; k < period; k++) phases.push_back(k);
   for (size_t k = phases.size() - 1; k > 0; k--) std::swap(phases[k], phases[size_t(rng.range(0, int(k)))]);
@@ -1504,29 +1540,42 @@ RandomPlan random_plan(HldRng& rng) {
   for (int k = 3; k > 0; k--) std::swap(order[size_t(k)], order[size_t(rng.range(0, k))]);
   for (int k = 0; k < count; k++) plan.event_paths |= 1u << order[size_t(k)];
 
-  // Each event falls in a later slot than the one before. The engine reset
-  // falls between two of them and restarts the slot count, so the events
-  // after it start again one period in.
+  // Events follow each other 4,000 to 8,000 clocks apart, a feedback event
+  // in the observed window of the next ADAPT capture of its path. The engine
+  // reset falls between two of them and restarts the slot count, so the
+  // events after it start again one period in.
   const int kinds[] = {kVanish, kSaturate, kCarrierOff, kPathReset, kModeChange, kSwapRequest, kBackpressure};
+  const int64_t kLatest = 24000;
   int reset_after = rng.range(2, 5), slot = int(period);
+  int64_t clock = 0;
+  auto advance = [&]() {
+    clock += rng.range(4000, 8000);
+    if (clock > kLatest) {
+      slot++;
+      clock = rng.range(1000, 5000);
+    }
+  };
   for (int k = 0; k < 7; k++) {
     RandomEvent ev;
     ev.kind = kinds[k];
     ev.path = order[size_t(rng.range(0, count - 1))];
     if (ev.kind == kVanish || ev.kind == kSaturate) {
-      // in the observed window of an ADAPT capture of the path
       int first = slot + 1;
       ev.slot = first + int((c.phase[ev.path] + period - uint32_t(first) % period) % period);
       ev.clock = kSelectClock + int64_t(c.settle) + 64 + rng.range(0, 1500);
+      slot = ev.slot;
+      clock = ev.clock + 1200;
     } else {
-      ev.slot = slot + 1;
-      ev.clock = rng.range(3000, 20000);
+      advance();
+      ev.slot = slot;
+      ev.clock = clock;
     }
     plan.events.push_back(ev);
-    slot = ev.slot;
     if (k + 1 == reset_after) {
-      plan.events.push_back(RandomEvent{kEngineReset, 0, slot + 1, rng.range(500, 20000)});
+      advance();
+      plan.events.push_back(RandomEvent{kEngineReset, 0, slot, clock});
       slot = int(period);
+      clock = 0;
     }
   }
   plan.trace_from = slot + 1;
@@ -1582,7 +1631,7 @@ void random_run(HldEnv& env, const RandomPlan& plan, bool path_events, RunRecord
   for (const RandomEvent& ev : plan.events) {
     if (ev.kind != kEngineReset && !path_events) continue;
     int64_t at = e.slot_start(ev.slot) + ev.clock;
-    if (at <= env.now()) continue;
+    if (!env.check(at > env.now(), std::string(event_name(ev.kind)) + " planned for clock " + num(at) + " already passed")) continue;
     run_to(e, ev.slot, ev.clock);
     int p = ev.path;
     switch (ev.kind) {
@@ -1613,6 +1662,8 @@ void random_run(HldEnv& env, const RandomPlan& plan, bool path_events, RunRecord
         env.wait(clear);
         e.resets.push_back({set->perform + 1, clear->perform + 1});
         e.slot0 = clear->perform + 1;
+        env.note("engine reset from clock " + num(set->perform + 1) + ", slot 0 from clock " + num(e.slot0) + ", slots of " +
+                 num(e.cfg.slot_len) + " clocks");
         break;
       }
       default: break;
@@ -1622,6 +1673,14 @@ void random_run(HldEnv& env, const RandomPlan& plan, bool path_events, RunRecord
   }
   Trace trace;
   trace_slots(e, plan.trace_from, plan.last_slot, &trace);
+  for (int p = 0; p < kPaths; p++) {
+    if (!((plan.event_paths >> p) & 1) || !path_events) continue;
+    std::string text;
+    for (auto& row : trace)
+      text += " " + num(row[size_t(p)].slot) + ":" + num((row[size_t(p)].path_status >> HLD_PATH_STATUS_MODE_SHIFT) & 3) + "/" +
+              hld_hex(row[size_t(p)].status);
+    env.note(path_name(p) + ": slot:mode/JOB_STATUS" + text);
+  }
   env.obs.on_clock = nullptr;
   for (auto& line : done) env.note(line);
   for (int p = 0; p < kPaths; p++) {
@@ -1715,6 +1774,7 @@ void hld_add_engine_tests(std::vector<HldTestInfo>* list) {
       {"eng_late_swap",           test_eng_late_swap,           true, false, {1},       800000},
       {"eng_no_signal",           test_eng_no_signal,           true, false, {1},       1300000},
       {"eng_monitor",             test_eng_monitor,             true, false, {1},       600000},
+      {"eng_monitor_fault",       test_eng_monitor_fault,       true, false, {1},       700000},
       {"eng_reset_engine",        test_eng_reset_engine,        true, false, {1},       1800000},
       {"eng_reset_rstn",          test_eng_reset_rstn,          true, false, {1},       450000},
       {"eng_random",              test_eng_random,              true, false, {1, 2, 3, 4, 5, 6, 7, 8}, 1200000},
