@@ -30,26 +30,36 @@ them without failing.
 |                                    |                | ``engine_selftest``) -47.4 dB against    |
 |                                    |                | -50.8 dB, for the same cause             |
 +------------------------------------+----------------+------------------------------------------+
-| ``eng_miss_overrun``,              | Failing test   | With a period of one slot the design     |
-| ``eng_random`` (seed 2)            |                | drops and counts fewer jobs than the     |
-|                                    |                | model for a path whose previous job is   |
-|                                    |                | still completing. Not yet decided which  |
-|                                    |                | side breaks section 6.1                  |
+| ``eng_monitor_fault``              | Failing test   | After a fault of a MONITOR job on a path |
+|                                    |                | whose last ADAPT candidate is still      |
+|                                    |                | applied, the design arms a swap back to  |
+|                                    |                | the last good bank. Sections 6.6 and 6.8 |
+|                                    |                | judge sets only in ADAPT and give the    |
+|                                    |                | inactive bank to software in MONITOR     |
 +------------------------------------+----------------+------------------------------------------+
-| ``eng_late_swap``                  | Failing test   | A path whose swap waits past its         |
-|                                    |                | deadline moves the capture instants of   |
-|                                    |                | another path, which the isolation        |
-|                                    |                | requirement forbids                      |
+| ACLR improvement of the model's    | Failing test   | ``closed_loop_aclr`` in                  |
+| closed loop                        |                | ``engine_selftest`` measures 15.0 dB     |
+|                                    |                | (just under the 15 dB target) since the  |
+|                                    |                | model captures in the exact clocks of    |
+|                                    |                | section 6.2, 6 clocks later in the slot  |
+|                                    |                | than before                              |
 +------------------------------------+----------------+------------------------------------------+
-| ``eng_reset_engine``               | Failing test   | Design and model disagree on the         |
-|                                    |                | observation select and the job state     |
-|                                    |                | after an engine reset                    |
+| Engine reset phases and           | Weakness       | ``eng_reset_engine`` places its          |
+| ``ENG_DELAY``                      |                | alignment and accumulation resets by the |
+|                                    |                | approximate work figures of section 5.6, |
+|                                    |                | as no register shows those phases. The   |
+|                                    |                | engine model has no held loop delay yet, |
+|                                    |                | so ``ENG_DELAY`` after a reset is not    |
+|                                    |                | checked                                  |
 +------------------------------------+----------------+------------------------------------------+
-| ``eng_swap_capture``               | Failing test,  | The model learns the design's capture    |
-|                                    | testbench      | start from ``CAPTURE_INDEX`` only after  |
-|                                    | weakness       | the held swap has been handed over, so   |
-|                                    |                | its swap beat is early by the difference |
-|                                    |                | between its own and the design's start   |
+| Receiver coupling in twin runs     | Weakness       | The harness receiver leaks the previous  |
+|                                    |                | path into the next capture at about      |
+|                                    |                | 1e-12 of full scale with its default     |
+|                                    |                | 120-sample transient, which can flip an  |
+|                                    |                | observed LSB. ``eng_random`` uses a      |
+|                                    |                | 60-sample transient, which leaves no     |
+|                                    |                | trace. ``eng_isolation`` and             |
+|                                    |                | ``eng_late_swap`` keep the default       |
 +------------------------------------+----------------+------------------------------------------+
 | Whole-design synthesis and layout  | Not run        | ``make synth`` was run per unit (one     |
 |                                    |                | transmit path, the register file, the    |

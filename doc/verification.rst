@@ -459,6 +459,11 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | bank swapped, each capture starting       |                  |        |
 |                             | ``ENG_SETTLE`` clocks after the switch    |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_monitor_fault``       | Path 0 changed to MONITOR with a          | 6.6, 6.8         | 1      |
+|                             | candidate applied, its MONITOR capture    |                  |        |
+|                             | loses the feedback: no swap, bank and     |                  |        |
+|                             | armed flag unchanged                      |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_reset_engine``        | Engine reset in settling, capture,        | 3.1, 6.1, 6.2    | 1      |
 |                             | alignment (clock 9,000), accumulation     |                  |        |
 |                             | (clock 20,000), solve, load (just before  |                  |        |

@@ -1347,6 +1347,16 @@ void HldEngineModel::clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1
   if (engine_reset_) {
     for (const PendingWrite& write : pending_) apply_write(write);
     pending_.clear();
+    // A capture already ended by one of its checks is no longer in flight, so its fault still counts
+    for (int p = 0; p < kHldEngPaths; p++) {
+      const Job& job = job_[p];
+      bool check_fault = job.outcome == kHldOutCaptureGap || job.outcome == kHldOutFeedback ||
+                         job.outcome == kHldOutSaturation;
+      if (job.state != kCapture || !job.ended || !check_fault) continue;
+      count_up(&fault_count_[p]);
+      ev_fault_[p] = true;
+      irq_events_ |= 1u << (16 + p);
+    }
     clear_runtime();
     restart_due_ = true;
     hand_over((int64_t)clock_);
