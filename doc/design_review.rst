@@ -136,8 +136,8 @@ swaps at least every 2 ms while in ADAPT) runs in every test.
 |       | still completing is released      |              | (section 6.1)                      | ``eng_random``            |
 +-------+-----------------------------------+--------------+------------------------------------+---------------------------+
 | EC-6  | Feedback vanishes or saturates in | Bad set on   | Segment checks end the job, a      | ``eng_feedback_faults``,  |
-|       | mid-capture                       | air          | candidate is swapped back          | ``eng_random``            |
-|       |                                   |              | (sections 6.2 and 6.6)             |                           |
+|       | mid-capture                       | air          | candidate is swapped back in ADAPT | ``eng_random``,           |
+|       |                                   |              | only (sections 6.2, 6.6 and 6.8)   | ``eng_monitor_fault``     |
 +-------+-----------------------------------+--------------+------------------------------------+---------------------------+
 | EC-7  | A carrier is disabled while its   | EVM, model   | Pulses in flight are kept, peaks   | ``cfr_disable``,          |
 |       | pulses are in flight              | mismatch     | from the switch use the new bank   | ``eng_random``            |
@@ -150,6 +150,6 @@ swaps at least every 2 ms while in ADAPT) runs in every test.
 |       | phase of a job                    | corruption   |                                    | ``eng_random``            |
 +-------+-----------------------------------+--------------+------------------------------------+---------------------------+
 
-Every covering test of both tables passes in the current release except
-``eng_late_swap`` (DR-13), which shows that a late swap of one path still
-moves the capture instants of another. It is listed in the known issues.
+The covering tests that fail in the current release are listed in the
+known issues. Among the engine cases ``eng_monitor_fault`` fails, because
+the design swaps the bank of a MONITOR path back after a fault.

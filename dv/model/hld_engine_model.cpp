@@ -1347,12 +1347,12 @@ void HldEngineModel::clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1
   if (engine_reset_) {
     for (const PendingWrite& write : pending_) apply_write(write);
     pending_.clear();
-    // A capture already ended by one of its checks is no longer in flight, so its fault still counts
+    // A job that ended with a fault in its dispatch slot is no longer in flight, so the fault still
+    // counts. The model decides alignment faults and roll-backs at the capture end, which matches the
+    // design only for a reset after the work of the slot.
     for (int p = 0; p < kHldEngPaths; p++) {
       const Job& job = job_[p];
-      bool check_fault = job.outcome == kHldOutCaptureGap || job.outcome == kHldOutFeedback ||
-                         job.outcome == kHldOutSaturation;
-      if (job.state != kCapture || !job.ended || !check_fault) continue;
+      if (job.state != kCapture || !job.ended || !hld_eng_outcome_is_fault(job.outcome)) continue;
       count_up(&fault_count_[p]);
       ev_fault_[p] = true;
       irq_events_ |= 1u << (16 + p);

@@ -1572,8 +1572,9 @@ RandomPlan random_plan(HldRng& rng) {
     }
     plan.events.push_back(ev);
     if (k + 1 == reset_after) {
-      advance();
-      plan.events.push_back(RandomEvent{kEngineReset, 0, slot, clock});
+      // after the work of the slot, where every job has either ended or waits for its solve
+      int64_t work = int64_t(work_clocks(c.num_basis));
+      plan.events.push_back(RandomEvent{kEngineReset, 0, slot + 1, work + rng.range(1000, 2000)});
       slot = int(period);
       clock = 0;
     }
