@@ -486,7 +486,8 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | disabled with pulses in flight, a path    |                  |        |
 |                             | reset, a change to MONITOR, a swap        |                  |        |
 |                             | request and DAC backpressure. An engine   |                  |        |
-|                             | reset in between. Every path against the  |                  |        |
+|                             | reset after the work of a slot in         |                  |        |
+|                             | between. Every path against the           |                  |        |
 |                             | model, every other path bit for bit and   |                  |        |
 |                             | swap for swap against a run with the      |                  |        |
 |                             | engine reset alone                        |                  |        |
@@ -600,6 +601,17 @@ choices in the table below.
 | Engine status in the first clocks | A read sampled in the first 8 clocks of a     |
 | of a slot                         | slot belongs to the slot that just ended, as  |
 |                                   | the boundary steps take these clocks          |
++-----------------------------------+-----------------------------------------------+
+| Engine reset after a job ended    | A job that ended with a fault in its dispatch |
+| with a fault                      | slot before the reset is not in flight, so    |
+|                                   | its fault is counted. The model decides       |
+|                                   | alignment faults and roll-backs at the        |
+|                                   | capture end, so tests reset after the work of |
+|                                   | a slot, where the design has decided them too |
++-----------------------------------+-----------------------------------------------+
+| Mode change and a swap beat in    | The swap is armed up to and including the     |
+| clock 1                           | clock of its beat, so a beat in clock 1 holds |
+|                                   | the mode change to the next boundary          |
 +-----------------------------------+-----------------------------------------------+
 | Coefficient store after ``rst_n`` | Not defined until written. Any value is       |
 |                                   | accepted                                      |

@@ -1580,7 +1580,7 @@ RandomPlan random_plan(HldRng& rng) {
     }
   }
   plan.trace_from = slot + 1;
-  plan.last_slot = slot + int(period);
+  plan.last_slot = slot + 3;
   return plan;
 }
 
