@@ -43,11 +43,36 @@ them without failing.
 |                                    |                | filter recovered 0.8 dB only, and no fix |
 |                                    |                | is decided yet                           |
 +------------------------------------+----------------+------------------------------------------+
-| ``eng_refresh``                    | Failing test,  | The harness health check counts the      |
-|                                    | testbench      | refresh interval from the start of       |
-|                                    | weakness       | ADAPT, so the first swap of path 3, due  |
-|                                    |                | in slot 5 by its phase, is taken as a    |
-|                                    |                | missed refresh                           |
+| ``eng_monitor_fault``              | Failing test   | After a fault of a MONITOR job on a path |
+|                                    |                | whose last ADAPT candidate is still      |
+|                                    |                | applied, the design arms a swap back to  |
+|                                    |                | the last good bank. Sections 6.6 and 6.8 |
+|                                    |                | judge sets only in ADAPT and give the    |
+|                                    |                | inactive bank to software in MONITOR     |
++------------------------------------+----------------+------------------------------------------+
+| ACLR improvement of the model's    | Failing test   | ``closed_loop_aclr`` in                  |
+| closed loop                        |                | ``engine_selftest`` measures 15.0 dB     |
+|                                    |                | (just under the 15 dB target) since the  |
+|                                    |                | model captures in the exact clocks of    |
+|                                    |                | section 6.2, 6 clocks later in the slot  |
+|                                    |                | than before                              |
++------------------------------------+----------------+------------------------------------------+
+| Engine reset phases and           | Weakness       | ``eng_reset_engine`` places its          |
+| ``ENG_DELAY``                      |                | alignment and accumulation resets by the |
+|                                    |                | approximate work figures of section 5.6, |
+|                                    |                | as no register shows those phases. The   |
+|                                    |                | engine model has no held loop delay yet, |
+|                                    |                | so ``ENG_DELAY`` after a reset is not    |
+|                                    |                | checked                                  |
++------------------------------------+----------------+------------------------------------------+
+| Receiver coupling in twin runs     | Weakness       | The harness receiver leaks the previous  |
+|                                    |                | path into the next capture at about      |
+|                                    |                | 1e-12 of full scale with its default     |
+|                                    |                | 120-sample transient, which can flip an  |
+|                                    |                | observed LSB. ``eng_random`` uses a      |
+|                                    |                | 60-sample transient, which leaves no     |
+|                                    |                | trace. ``eng_isolation`` and             |
+|                                    |                | ``eng_late_swap`` keep the default       |
 +------------------------------------+----------------+------------------------------------------+
 | Whole-design synthesis and layout  | Not run        | ``make synth`` was run per unit (one     |
 |                                    |                | transmit path, the register file, the    |

@@ -1377,6 +1377,16 @@ void HldEngineModel::clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1
   if (engine_reset_) {
     for (const PendingWrite& write : pending_) apply_write(write);
     pending_.clear();
+    // A job that ended with a fault in its dispatch slot is no longer in flight, so the fault still
+    // counts. The model decides alignment faults and roll-backs at the capture end, which matches the
+    // design only for a reset after the work of the slot.
+    for (int p = 0; p < kHldEngPaths; p++) {
+      const Job& job = job_[p];
+      if (job.state != kCapture || !job.ended || !hld_eng_outcome_is_fault(job.outcome)) continue;
+      count_up(&fault_count_[p]);
+      ev_fault_[p] = true;
+      irq_events_ |= 1u << (16 + p);
+    }
     clear_runtime();
     restart_due_ = true;
     hand_over((int64_t)clock_);
