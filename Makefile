@@ -23,7 +23,7 @@ SLANG_LINT     := slang -Werror --top $(TOP)
 
 export JOBS SEED WAVES_ARGS MODEL_ARGS
 
-.PHONY: all lint lint-behavioural lint-macros lint-checkers test elab mutants synth clean
+.PHONY: all lint lint-behavioural lint-macros lint-checkers test elab mutants synth clean formal
 
 all: lint test elab
 
@@ -78,6 +78,13 @@ elab:
 
 mutants:
 	bash scripts/run_mutants.sh
+
+# ============================================================================
+# Formal proofs
+# ============================================================================
+
+formal:
+	JOBS=2 bash scripts/run_formal.sh
 
 # ============================================================================
 # Synthesis
