@@ -35,7 +35,7 @@ for proof in $PROOFS; do
 done
 
 printf '%s\n' "${tasks[@]}" | xargs -P "$JOBS" -L 1 bash -c \
-    'sby -f --prefix "'"$OUT"'/$0" "dv/formal/$0/hld_$0_formal.sby" "$1" \
+    'sby -f -d "'"$OUT"'/$0_$1" "dv/formal/$0/hld_$0_formal.sby" "$1" \
         > "'"$OUT"'/$0_$1.out" 2>&1 || true'
 
 # ----------------------------------------------------------------------------

@@ -92,6 +92,34 @@ module hld_axil_chk (
         end
     end
 
+    // One response per request, counted modulo 4
+    logic [1:0] write_requests;
+    logic [1:0] write_responses;
+    logic [1:0] read_requests;
+    logic [1:0] read_responses;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            write_requests  <= '0;
+            write_responses <= '0;
+            read_requests   <= '0;
+            read_responses  <= '0;
+        end else begin
+            if (pair_done) write_requests <= write_requests + 2'd1;
+            if (b_handshake) write_responses <= write_responses + 2'd1;
+            if (ar_handshake) read_requests <= read_requests + 2'd1;
+            if (r_handshake) read_responses <= read_responses + 2'd1;
+        end
+    end
+
+    a_write_response_count :
+    assert property (@(posedge clk) disable iff (!rst_n || !run)
+        (write_requests - write_responses) == (aw_held && w_held ? 2'd1 : 2'd0));
+
+    a_read_response_count :
+    assert property (@(posedge clk) disable iff (!rst_n || !run)
+        (read_requests - read_responses) == (ar_held ? 2'd1 : 2'd0));
+
     // ------------------------------------------------------------------------
     // Reset
     // ------------------------------------------------------------------------

@@ -12,6 +12,13 @@ module hld_cfr_chk #(
     input logic               rst_n,
     input logic               clear,
     input logic               adv,
+    input logic               in_real,
+    input logic [       31:0] in_data,
+    input logic               in_bank,
+    input logic [       14:0] thresh_bank0,
+    input logic [       14:0] thresh_bank1,
+    input logic               null_bank0,
+    input logic               null_bank1,
     input logic               peak_found,
     input logic [NUM_GEN-1:0] gen_start,
     input logic [NUM_GEN-1:0] gen_busy,
@@ -104,6 +111,56 @@ module hld_cfr_chk #(
         ev_pulse |-> (((gen_start - 1'b1) & ~shadow_busy) == '0));
 
     // ------------------------------------------------------------------------
+    // Peaks after the specification
+    // ------------------------------------------------------------------------
+
+    // Peak of sample n is known when n+1 enters and due when n+15 enters
+    localparam DUE_DELAY = 14;
+
+    logic signed [15:0] entry_i;
+    logic signed [15:0] entry_q;
+    logic        [31:0] entry_power;
+    logic        [31:0] power_line  [2];
+    logic        [29:0] entered_limit;
+    logic               entered_real;
+    logic               entered_bank;
+    logic        [14:0] entered_thresh;
+    logic               spec_peak;
+    logic [DUE_DELAY-1:0] spec_line;
+
+    assign entry_i = in_real ? in_data[15:0] : 16'sd0;
+    assign entry_q = in_real ? in_data[31:16] : 16'sd0;
+    assign entry_power = 32'(entry_i * entry_i) + 32'(entry_q * entry_q);
+
+    // The threshold is read in the advance after the sample enters
+    assign entered_thresh = !entered_real ? 15'd0 : entered_bank ?
+        (null_bank1 ? 15'd0 : thresh_bank1) : (null_bank0 ? 15'd0 : thresh_bank0);
+
+    assign entered_limit = 30'(entered_thresh * entered_thresh);
+    assign spec_peak = (entered_limit != '0) && (power_line[0] > {2'b00, entered_limit})
+        && (power_line[0] >= power_line[1]) && (power_line[0] > entry_power);
+
+    always_ff @(posedge clk) begin
+        if (!rst_n || clear) begin
+            power_line[0] <= '0;
+            power_line[1] <= '0;
+            entered_real  <= 1'b0;
+            entered_bank  <= 1'b0;
+            spec_line     <= '0;
+        end else if (adv) begin
+            power_line[0] <= entry_power;
+            power_line[1] <= power_line[0];
+            entered_real  <= in_real;
+            entered_bank  <= in_bank;
+            spec_line     <= {spec_line[DUE_DELAY-2:0], spec_peak};
+        end
+    end
+
+    a_spec_peak :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (adv && !clear) |-> ((ev_pulse || ev_clip) == spec_line[DUE_DELAY-1]));
+
+    // ------------------------------------------------------------------------
     // Banks in use
     // ------------------------------------------------------------------------
 
@@ -141,7 +198,14 @@ bind hld_cfr_stage hld_cfr_chk u_hld_cfr_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .clear      (clear),
-    .adv        (adv),
+    .adv         (adv),
+    .in_real     (in_real),
+    .in_data     (in_data),
+    .in_bank     (in_bank),
+    .thresh_bank0(thresh_bank0),
+    .thresh_bank1(thresh_bank1),
+    .null_bank0  (null_bank0),
+    .null_bank1  (null_bank1),
     .peak_found (peak_reg[5]),
     .gen_start  (gen_start),
     .gen_busy   (gen_busy),

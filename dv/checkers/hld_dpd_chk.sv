@@ -19,6 +19,9 @@ module hld_dpd_chk #(
     input logic                       term_wr,
     input logic                       lut_wr,
 
+    input logic [`HLD_INDEX_W-1:0] in_index,
+    input logic [`HLD_INDEX_W-1:0] swap_index,
+
     input logic                   out_real,
     input logic [`HLD_BEAT_W-1:0] out_data,
     input logic                   bank,
@@ -150,6 +153,17 @@ module hld_dpd_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) ev_swap_done == swap_reg)
     else $error("hld_dpd_chk: swap done event differs from the swap");
 
+    swap_inside_period :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        shadow_swap |-> boundary_offset < ((boundary_period == '0) ? 1 : boundary_period))
+    else $error("hld_dpd_chk: swap on an offset not below the period");
+
+    swap_index_of_beat :
+    assert property (@(posedge clk) disable iff (!rst_n) shadow_swap |=> swap_index == $past(
+        in_index
+    ))
+    else $error("hld_dpd_chk: swap index is not the index of the swap beat");
+
     request_not_armed :
     assert property (@(posedge clk) disable iff (!rst_n) swap_req |-> !swap_armed)
     else $error("hld_dpd_chk: swap request while armed");
@@ -191,6 +205,8 @@ bind hld_dpd_actuator hld_dpd_chk u_hld_dpd_chk (
     .boundary_restart(boundary_restart),
     .term_wr         (term_wr),
     .lut_wr          (lut_wr),
+    .in_index        (in_index),
+    .swap_index      (swap_index),
     .out_real        (out_real),
     .out_data        (out_data),
     .bank            (bank),

@@ -11,6 +11,10 @@ module hld_sched_chk (
 
     input logic                        stage_end,
     input logic                        stage_mode,
+    input logic                        stage_release,
+    input logic [  `HLD_NUM_PATHS-1:0] release_due,
+    input logic [  `HLD_NUM_PATHS-1:0] eligible,
+    input logic [`HLD_NUM_PATHS*10-1:0] time_left,
     input logic                        dispatch_valid,
     input logic [ `HLD_PATH_SEL_W-1:0] chosen,
     input logic [  `HLD_NUM_PATHS-1:0] quarantined,
@@ -73,6 +77,54 @@ module hld_sched_chk (
     ));
 
     // ------------------------------------------------------------------------
+    // Dispatch rule
+    // ------------------------------------------------------------------------
+    // Jobs released at this boundary compete, pending jobs only when no path
+    // released. The time left orders the deadlines within one slot.
+    localparam NUM_PATHS = `HLD_NUM_PATHS;
+
+    logic [NUM_PATHS-1:0] released;
+    logic [NUM_PATHS-1:0] fresh;
+    logic                 release_seen;
+    logic [NUM_PATHS-1:0] competing;
+    logic                 chosen_earliest;
+
+    for (genvar p = 0; p < NUM_PATHS; p++) begin : g_released
+        assign released[p] = stage_release && release_due[p] && !quarantined[p]
+            && mode[2*p+:2] != 2'd0;
+    end
+
+    always_ff @(posedge clk) begin
+        if (!rst_n || clear || stage_end) begin
+            fresh        <= '0;
+            release_seen <= 1'b0;
+        end else begin
+            fresh <= fresh | released;
+            if (released != '0) release_seen <= 1'b1;
+        end
+    end
+
+    assign competing = release_seen ? (eligible & fresh) : eligible;
+
+    always_comb begin
+        chosen_earliest = competing[chosen];
+        for (int p = 0; p < NUM_PATHS; p++) begin
+            if (competing[p]) begin
+                if ($signed(time_left[10*p+:10]) < $signed(time_left[10*chosen+:10])) begin
+                    chosen_earliest = 1'b0;
+                end
+                if (p < int'(chosen) && time_left[10*p+:10] == time_left[10*chosen+:10]) begin
+                    chosen_earliest = 1'b0;
+                end
+            end
+        end
+    end
+
+    a_dispatch_rule :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        dispatch_valid |-> chosen_earliest);
+
+    // ------------------------------------------------------------------------
     // Unit starts
     // ------------------------------------------------------------------------
     a_front_one_start :
@@ -102,6 +154,15 @@ bind hld_eng_sched hld_sched_chk u_hld_sched_chk (
     .clear         (clear),
     .stage_end     (stage_end),
     .stage_mode    (stage_mode),
+    .stage_release (stage_release),
+    .release_due   ({
+        g_path[3].u_path.release_due,
+        g_path[2].u_path.release_due,
+        g_path[1].u_path.release_due,
+        g_path[0].u_path.release_due
+    }),
+    .eligible      (eligible),
+    .time_left     (time_left),
     .dispatch_valid(dispatch_valid),
     .chosen        (chosen),
     .quarantined   (quarantined),

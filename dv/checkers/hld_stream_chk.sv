@@ -246,6 +246,18 @@ module hld_tx_path_chk (
     assert property (@(posedge clk) disable iff (!rst_n) path_reset |-> !m_axis_dac_tvalid)
     else $error("hld_tx_path_chk: m_axis_dac_tvalid high in path reset");
 
+    a_rst_quiet :
+    assert property (@(posedge clk) !rst_n |=> !s_axis_tx_tready && !m_axis_dac_tvalid)
+    else $error("hld_tx_path_chk: port open in rst_n");
+
+    a_rst_exit_ready :
+    assert property (@(posedge clk) $rose(rst_n) |=> path_reset || s_axis_tx_tready)
+    else $error("hld_tx_path_chk: s_axis_tx_tready low after rst_n");
+
+    a_reset_exit_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) run && $fell(path_reset) |-> s_axis_tx_tready)
+    else $error("hld_tx_path_chk: s_axis_tx_tready low after the path reset");
+
     a_reset_index :
     assert property (@(posedge clk) disable iff (!rst_n) path_reset |=> sample_index == 32'd0)
     else $error("hld_tx_path_chk: sample index not cleared");
