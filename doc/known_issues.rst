@@ -56,8 +56,47 @@ them without failing.
 |                                    |                | engine). The whole design would take     |
 |                                    |                | over two hours. No layout was run        |
 +------------------------------------+----------------+------------------------------------------+
-| Coverage and formal targets        | Unbuilt        | The coverage and formal make targets     |
-|                                    | feature        | are not written yet                      |
+| Coverage target                    | Unbuilt        | The coverage make target is not written  |
+|                                    | feature        | yet                                      |
++------------------------------------+----------------+------------------------------------------+
+| Formal ``sched dispatch``          | Failing proof  | The scheduler dispatches the earliest    |
+|                                    |                | pending job even in a slot in which      |
+|                                    |                | another path released. Slot 0: paths 0   |
+|                                    |                | and 1 release with deadlines 129 and     |
+|                                    |                | 255, path 0 is dispatched. Slot 1: path  |
+|                                    |                | 3 releases with deadline 255. Path 3     |
+|                                    |                | must be dispatched, path 1 is            |
++------------------------------------+----------------+------------------------------------------+
+| Formal ``sched dropped``           | Failing proof, | When every job released at a boundary is |
+|                                    | open question  | dropped in step 3, the scheduler         |
+|                                    |                | dispatches a pending job. Section 6.1 of |
+|                                    |                | the interface specification does not say |
+|                                    |                | whether such a slot counts               |
+|                                    |                | as one with a release. The proof takes   |
+|                                    |                | it as one, so no job is dispatched       |
++------------------------------------+----------------+------------------------------------------+
+| Formal ``sched account``           | Failing proof  | A swap armed in step 1 that takes effect |
+|                                    |                | in the release clock (boundary beat in   |
+|                                    |                | the second clock of the slot) completes  |
+|                                    |                | its job before the release, which is     |
+|                                    |                | then pending. Section 6.1 of the         |
+|                                    |                | interface specification drops it with    |
+|                                    |                | one miss. A swap armed earlier that      |
+|                                    |                | takes effect between step 1 and step 2   |
+|                                    |                | is treated the same way                  |
++------------------------------------+----------------+------------------------------------------+
+| Formal ``sched modeoff``           | Failing proof, | A pending job of a path whose ``MODE``   |
+|                                    | open question  | changes to OFF disappears with no miss   |
+|                                    |                | and no completion. Section 6.8 of the    |
+|                                    |                | interface specification does not say how |
+|                                    |                | it is counted                            |
++------------------------------------+----------------+------------------------------------------+
+| Formal abstractions                | Weakness       | The crest reduction proof uses 5-bit     |
+|                                    |                | samples and held thresholds, the         |
+|                                    |                | scheduler proof cuts the release units   |
+|                                    |                | and the coefficient store, uses 8- and   |
+|                                    |                | 12-clock slots, is bounded at 24 clocks  |
+|                                    |                | and does not model software swaps        |
 +------------------------------------+----------------+------------------------------------------+
 | Surviving mutants m09, m11, m14,   | Weakness       | Reset values of datapath registers and   |
 | m15, m25                           |                | redundant sign bits in the crest         |

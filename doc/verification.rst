@@ -598,3 +598,193 @@ only, because the linear reference does not implement it. The engine
 arithmetic is checked against the fixed-point engine model, and
 independently only through the solver check, the targets and the
 scenario outcomes of each engine test.
+
+7. Formal proofs
+================
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal``, two tasks at a
+time, and prints one line per task with its result and its time. Each area
+has a wrapper ``hld_<area>_formal.sv`` that instantiates the unit, drives
+its neighbours as free inputs and keeps a reference model of the
+specification in plain ``always`` blocks, so every property is an immediate
+assertion. Every task must end in PASS. A failed, undecided or unrun task,
+and a missing tool or file, fails the target. The outputs are written under
+``build/formal``.
+
+The same properties are written as concurrent assertions in the bound
+checkers, which every testbench run executes: ``a_spec_peak`` in
+``hld_cfr_chk``, ``swap_inside_period`` and ``swap_index_of_beat`` in
+``hld_dpd_chk``, ``a_rst_quiet``, ``a_rst_exit_ready`` and
+``a_reset_exit_ready`` in ``hld_tx_path_chk``, the response counts in
+``hld_axil_chk``, and ``a_dispatch_rule``, ``a_release_drop`` and the
+own-path assertions in ``hld_sched_chk``, next to the checks that were
+there before. The crest reduction checker reads the threshold of a sample
+in the advance after the sample enters, which is when the stage reads it.
+
+7.1 Proofs
+----------
+
+The proofs are listed in the table below. A prove task is a k-induction
+(``smtbmc``) or a property-directed reachability proof (``abc pdr``) and
+holds for every depth. A bmc task is bounded at the depth given, in clocks.
+Wrapper assertions on internal registers that only shorten the induction are
+not listed.
+
++------------------------+--------------------------------------------------+----------------------+
+| Proof and task         | Properties                                       | Method               |
++========================+==================================================+======================+
+| ``stream slice_prove`` | Slice entries leave in order, none lost or       | k-induction, depth 4 |
+|                        | repeated. Ready and valid follow the occupancy,  |                      |
+|                        | and the slice is empty after a clear             |                      |
++------------------------+--------------------------------------------------+----------------------+
+| ``stream path_prove``  | The path port slices keep order. The taken       | k-induction, depth 4 |
+|                        | sample is the oldest entry, or empty and zero    |                      |
+|                        | with an underflow. No port accepts a transfer in |                      |
+|                        | ``rst_n`` or a path reset, and                   |                      |
+|                        | ``s_axis_tx_tready`` is 1 in the first clock     |                      |
+|                        | after either                                     |                      |
++------------------------+--------------------------------------------------+----------------------+
+| ``axil prove``         | One response per request, in order, with the     | k-induction, depth 8 |
+|                        | held address and data. The write is performed in |                      |
+|                        | the clock after both are held and the read data  |                      |
+|                        | are sampled when the register file is ready.     |                      |
+|                        | Quiet in reset and ready after it                |                      |
++------------------------+--------------------------------------------------+----------------------+
+| ``cfr prove``          | Every peak (section 4.1 of the interface         | k-induction, depth 4 |
+|                        | specification) gets the lowest free generator or |                      |
+|                        | is clipped, once, in the advance of sample ``n + |                      |
+|                        | 15``. No generator starts while busy, each is    |                      |
+|                        | free again 48 advances after its start and keeps |                      |
+|                        | the bank of its peak                             |                      |
++------------------------+--------------------------------------------------+----------------------+
+| ``dpd prove``          | No write reaches the selected bank or the bank   | k-induction, depth 4 |
+|                        | of a real beat up to the term enable stage.      |                      |
+|                        | Writes are refused exactly while armed or in the |                      |
+|                        | 16-advance drain. The bank changes only on an    |                      |
+|                        | armed boundary beat (section 4.4 of the          |                      |
+|                        | interface specification), which validates it and |                      |
+|                        | records its index                                |                      |
++------------------------+--------------------------------------------------+----------------------+
+| ``sched dispatch``     | At most one dispatch per slot, of the earliest   | bmc, depth 24        |
+|                        | deadline (lowest path on a tie) among the jobs   |                      |
+|                        | released at this boundary, or among the pending  |                      |
+|                        | jobs when none was released                      |                      |
++------------------------+--------------------------------------------------+----------------------+
+| ``sched dropped``      | No dispatch when every job released at this      | bmc, depth 24        |
+|                        | boundary was dropped                             |                      |
++------------------------+--------------------------------------------------+----------------------+
+| ``sched account``      | A release whose previous job has not completed   | bmc, depth 24        |
+|                        | by step 1 is dropped with a miss. A pending job  |                      |
+|                        | leaves only by dispatch or a counted drop, and a |                      |
+|                        | dispatched job only by completion, with a miss   |                      |
+|                        | when it completes after its deadline slot        |                      |
++------------------------+--------------------------------------------------+----------------------+
+| ``sched modeoff``      | A pending job taken by a change to OFF is        | bmc, depth 24        |
+|                        | counted as a miss                                |                      |
++------------------------+--------------------------------------------------+----------------------+
+| ``sched own``          | Swap arming, ``GAIN_REF`` writes, capture and    | abc pdr              |
+|                        | solve reach only the path of the job they belong |                      |
+|                        | to                                               |                      |
++------------------------+--------------------------------------------------+----------------------+
+
+Each proof has cover tasks that reach the trigger of every property, so
+that no assumption leaves a property vacuous: a full slice with a push and
+a pop, every AXI4-Lite ordering and an error response, an exhausted pulse
+pool, a generator reused after a clip, a swap on an offset, with period 0,
+next to a boundary write and on a second swap, a write in the first clock
+after the drain, two releases in one slot, a pending job dispatched in a
+slot without release, release and slack drops, a late completion, a swap
+completion, a swap arming and a ``GAIN_REF`` write. The cover tasks are
+bounded at 8 (``stream``), 12 (``axil``), 70 (``cfr``), 24 (``dpd``), and
+30 and 36 (``sched``) clocks.
+
+7.2 Abstractions
+----------------
+
+The configurations are kept small so that the proofs finish in CI. The
+table below gives what each proof leaves free or restricts.
+
++------------+------------------------------------------------------------------+
+| Proof      | Abstraction                                                      |
++============+==================================================================+
+| ``stream`` | The slice proof uses an 8-bit word. The path proof cuts the      |
+|            | pulse builder, both crest reduction stages, the interpolator and |
+|            | the actuator, whose outputs are free, and keeps the real widths  |
++------------+------------------------------------------------------------------+
+| ``axil``   | The register file side (``wr_error``, ``rd_ready``, ``rd_data``, |
+|            | ``rd_error``) is free. The master is free and need not hold its  |
+|            | requests                                                         |
++------------+------------------------------------------------------------------+
+| ``cfr``    | Sample components are 5-bit signed values sign-extended to 16    |
+|            | bits and thresholds are below 32. Thresholds and null flags are  |
+|            | held, and the pulse tables are zero, as they are outside the     |
+|            | pool logic. The cover task drives a fixed train of peaks on      |
+|            | every second sample                                              |
++------------+------------------------------------------------------------------+
+| ``dpd``    | Beat data are zero. ``BOUNDARY_PERIOD`` and ``BOUNDARY_OFFSET``  |
+|            | change only through a write, which raises the restart in its     |
+|            | clock and shows the value from the next clock. Swap requests and |
+|            | bank writes are free                                             |
++------------+------------------------------------------------------------------+
+| ``sched``  | The release units and the coefficient store are cut, so every    |
+|            | path may release at any slot and the store is ready at any time. |
+|            | Capture, alignment, accumulation and solver are free units that  |
+|            | are busy from their start to a done, and after an abort go idle  |
+|            | at a free clock. The actuator arms in the clock after            |
+|            | ``arm_req`` and takes a free boundary beat. Software swaps are   |
+|            | not modelled. The slot is 8 clocks (12 for ``own`` and the       |
+|            | ``GAIN_REF`` cover, so that a capturing job can finish). A swap  |
+|            | completion in the first clock of a slot is judged against the    |
+|            | slot that ended                                                  |
++------------+------------------------------------------------------------------+
+
+7.3 Results
+-----------
+
+The results of the last ``make formal`` run are given in the table below.
+The run took 4 minutes 21 seconds and 4 minutes of processor time, two
+tasks at a time on a machine shared with other builds. The seconds are the
+elapsed time of each task.
+
++------------------------+----------+----------+
+| Proof and task         | Result   | Seconds  |
++========================+==========+==========+
+| ``cfr prove``          | PASS     | 22       |
++------------------------+----------+----------+
+| ``cfr cover``          | PASS     | 186      |
++------------------------+----------+----------+
+| ``sched dispatch``     | FAIL     | 11       |
++------------------------+----------+----------+
+| ``sched dropped``      | FAIL     | 11       |
++------------------------+----------+----------+
+| ``sched account``      | FAIL     | 41       |
++------------------------+----------+----------+
+| ``sched modeoff``      | FAIL     | 11       |
++------------------------+----------+----------+
+| ``sched own``          | PASS     | 75       |
++------------------------+----------+----------+
+| ``sched cover_main``   | PASS     | 75       |
++------------------------+----------+----------+
+| ``sched cover_gain``   | PASS     | 34       |
++------------------------+----------+----------+
+| ``dpd prove``          | PASS     | 4        |
++------------------------+----------+----------+
+| ``dpd cover``          | PASS     | 6        |
++------------------------+----------+----------+
+| ``stream slice_prove`` | PASS     | 1        |
++------------------------+----------+----------+
+| ``stream slice_cover`` | PASS     | 1        |
++------------------------+----------+----------+
+| ``stream path_prove``  | PASS     | 2        |
++------------------------+----------+----------+
+| ``stream path_cover``  | PASS     | 3        |
++------------------------+----------+----------+
+| ``axil prove``         | PASS     | 2        |
++------------------------+----------+----------+
+| ``axil cover``         | PASS     | 3        |
++------------------------+----------+----------+
+
+The four failing scheduler tasks are counterexamples on the current
+scheduler and are listed in the known issues. The ``dispatch`` task checks
+the dispatch rule of section 6.1 of the interface specification, which the
+scheduler does not implement yet.

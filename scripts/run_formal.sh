@@ -7,7 +7,7 @@ set -uo pipefail
 
 JOBS=${JOBS:-2}
 OUT=${FORMAL_OUT:-build/formal}
-PROOFS=${FORMAL_PROOFS:-"stream axil cfr dpd sched"}
+PROOFS=${FORMAL_PROOFS:-"cfr sched dpd stream axil"}
 
 for tool in sby yosys yosys-smtbmc yices-smt2; do
     if ! command -v "$tool" > /dev/null; then

@@ -117,16 +117,16 @@ module hld_cfr_chk #(
     // Peak of sample n is known when n+1 enters and due when n+15 enters
     localparam DUE_DELAY = 14;
 
-    logic signed [15:0] entry_i;
-    logic signed [15:0] entry_q;
-    logic        [31:0] entry_power;
-    logic        [31:0] power_line  [2];
-    logic        [29:0] entered_limit;
-    logic               entered_real;
-    logic               entered_bank;
-    logic        [14:0] entered_thresh;
-    logic               spec_peak;
-    logic [DUE_DELAY-1:0] spec_line;
+    logic signed [         15:0] entry_i;
+    logic signed [         15:0] entry_q;
+    logic        [         31:0] entry_power;
+    logic        [         31:0] power_line     [2];
+    logic        [         29:0] entered_limit;
+    logic                        entered_real;
+    logic                        entered_bank;
+    logic        [         14:0] entered_thresh;
+    logic                        spec_peak;
+    logic        [DUE_DELAY-1:0] spec_line;
 
     assign entry_i = in_real ? in_data[15:0] : 16'sd0;
     assign entry_q = in_real ? in_data[31:16] : 16'sd0;
@@ -195,9 +195,9 @@ module hld_cfr_chk #(
 endmodule
 
 bind hld_cfr_stage hld_cfr_chk u_hld_cfr_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (clear),
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear       (clear),
     .adv         (adv),
     .in_real     (in_real),
     .in_data     (in_data),
@@ -206,16 +206,16 @@ bind hld_cfr_stage hld_cfr_chk u_hld_cfr_chk (
     .thresh_bank1(thresh_bank1),
     .null_bank0  (null_bank0),
     .null_bank1  (null_bank1),
-    .peak_found (peak_reg[5]),
-    .gen_start  (gen_start),
-    .gen_busy   (gen_busy),
-    .gen_active (gen_active),
-    .gen_bank   (gen_bank),
-    .ev_pulse   (ev_pulse),
-    .ev_clip    (ev_clip),
-    .bank_in_use(bank_in_use),
-    .real_line  (real_line),
-    .tag_line   (tag_line),
-    .out_real   (out_real),
-    .out_data   (out_data)
+    .peak_found  (peak_reg[5]),
+    .gen_start   (gen_start),
+    .gen_busy    (gen_busy),
+    .gen_active  (gen_active),
+    .gen_bank    (gen_bank),
+    .ev_pulse    (ev_pulse),
+    .ev_clip     (ev_clip),
+    .bank_in_use (bank_in_use),
+    .real_line   (real_line),
+    .tag_line    (tag_line),
+    .out_real    (out_real),
+    .out_data    (out_data)
 );

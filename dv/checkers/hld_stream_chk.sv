@@ -255,7 +255,9 @@ module hld_tx_path_chk (
     else $error("hld_tx_path_chk: s_axis_tx_tready low after rst_n");
 
     a_reset_exit_ready :
-    assert property (@(posedge clk) disable iff (!rst_n) run && $fell(path_reset) |-> s_axis_tx_tready)
+    assert property (@(posedge clk) disable iff (!rst_n) run && $fell(
+        path_reset
+    ) |-> s_axis_tx_tready)
     else $error("hld_tx_path_chk: s_axis_tx_tready low after the path reset");
 
     a_reset_index :

@@ -219,7 +219,8 @@ module hld_axil_formal (
             assert (rd_start == (read_state == READ_SAMPLE));
             if (read_sampling) assert (rd_addr == read_addr);
             assert (s_axil_rvalid == (read_state == READ_RESPOND));
-            if (s_axil_rvalid) assert (s_axil_rdata == expect_rdata && s_axil_rresp == expect_rresp);
+            if (s_axil_rvalid)
+                assert (s_axil_rdata == expect_rdata && s_axil_rresp == expect_rresp);
 
             // counts agree with the channel state
             assert ((write_requests - write_responses == 3'd1) == (aw_held && w_held));

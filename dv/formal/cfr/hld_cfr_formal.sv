@@ -73,35 +73,35 @@ module hld_cfr_formal #(
     // ------------------------------------------------------------------------
     // Peak detection after the specification
     // ------------------------------------------------------------------------
-    logic                     started = 1'b0;
-    logic                     step;
-    logic signed [DATA_W-1:0] entry_i;
-    logic signed [DATA_W-1:0] entry_q;
-    logic        [THRESH_W-1:0] entry_thresh;
-    logic        [POWER_W-1:0] entry_power;
-    logic        [LIMIT_W-1:0] entry_limit;
+    logic                        started = 1'b0;
+    logic                        step;
+    logic signed [   DATA_W-1:0] entry_i;
+    logic signed [   DATA_W-1:0] entry_q;
+    logic        [ THRESH_W-1:0] entry_thresh;
+    logic        [  POWER_W-1:0] entry_power;
+    logic        [  LIMIT_W-1:0] entry_limit;
 
     // index k holds the sample that entered k advances before the newest
-    logic        [POWER_W-1:0] power_line  [5];
-    logic        [LIMIT_W-1:0] limit_line  [5];
-    logic        [THRESH_W-1:0] thresh_line [2];
-    logic        [2*DATA_W-2:0] square_i_line;
-    logic        [2*DATA_W-2:0] square_q_line;
-    logic signed [DATA_W-1:0] newest_i;
-    logic signed [DATA_W-1:0] newest_q;
-    logic        [DUE_DELAY:0] bank_line;
-    logic        [DUE_DELAY:0] real_line;
+    logic        [  POWER_W-1:0] power_line     [5];
+    logic        [  LIMIT_W-1:0] limit_line     [5];
+    logic        [ THRESH_W-1:0] thresh_line    [2];
+    logic        [ 2*DATA_W-2:0] square_i_line;
+    logic        [ 2*DATA_W-2:0] square_q_line;
+    logic signed [   DATA_W-1:0] newest_i;
+    logic signed [   DATA_W-1:0] newest_q;
+    logic        [  DUE_DELAY:0] bank_line;
+    logic        [  DUE_DELAY:0] real_line;
 
-    logic                      peak_new;
+    logic                        peak_new;
     logic        [DUE_DELAY-1:0] peak_line;
-    logic                      peak_due;
+    logic                        peak_due;
 
-    assign step         = rst_n && !clear && adv;
-    assign entry_i      = in_real ? in_i : '0;
-    assign entry_q      = in_real ? in_q : '0;
+    assign step = rst_n && !clear && adv;
+    assign entry_i = in_real ? in_i : '0;
+    assign entry_q = in_real ? in_q : '0;
     assign entry_thresh = !in_real ? '0 : in_bank ? (null1 ? '0 : thresh1) : (null0 ? '0 : thresh0);
-    assign entry_power  = POWER_W'(entry_i * entry_i) + POWER_W'(entry_q * entry_q);
-    assign entry_limit  = LIMIT_W'(entry_thresh * entry_thresh);
+    assign entry_power = POWER_W'(entry_i * entry_i) + POWER_W'(entry_q * entry_q);
+    assign entry_limit = LIMIT_W'(entry_thresh * entry_thresh);
 
     // p(n) > A*A with A nonzero, p(n) >= p(n-1), p(n) > p(n+1)
     assign peak_new = (limit_line[0] != '0) && (power_line[0] > {1'b0, limit_line[0]})
@@ -247,8 +247,15 @@ module hld_cfr_formal #(
     // The cover build leaves these out, they only shorten the induction
     always @(posedge clk) begin
         if (started && rst_n) begin
-            assert (power_line[0] == POWER_W'($signed(newest_i) * $signed(newest_i))
-                + POWER_W'($signed(newest_q) * $signed(newest_q)));
+            assert (power_line[0] == POWER_W'($signed(
+                newest_i
+            ) * $signed(
+                newest_i
+            )) + POWER_W'($signed(
+                newest_q
+            ) * $signed(
+                newest_q
+            )));
             assert (power_line[1] == POWER_W'(square_i_line) + POWER_W'(square_q_line));
             assert (limit_line[0] == LIMIT_W'(thresh_line[0] * thresh_line[0]));
             assert (limit_line[1] == LIMIT_W'(thresh_line[1] * thresh_line[1]));

@@ -19,11 +19,11 @@ module hld_dpd_formal (
     input logic                       write_offset,
     input logic [`HLD_BOUNDARY_W-1:0] write_value,
 
-    input logic                        term_wr,
-    input logic [ `HLD_DPD_TERM_W-1:0] term_sel,
-    input logic                        lut_wr,
-    input logic [ `HLD_DPD_TERM_W-1:0] lut_term,
-    input logic [ `HLD_LUT_ADDR_W-1:0] lut_idx
+    input logic                       term_wr,
+    input logic [`HLD_DPD_TERM_W-1:0] term_sel,
+    input logic                       lut_wr,
+    input logic [`HLD_DPD_TERM_W-1:0] lut_term,
+    input logic [`HLD_LUT_ADDR_W-1:0] lut_idx
 );
 
     localparam BOUND_W = `HLD_BOUNDARY_W;
@@ -97,22 +97,22 @@ module hld_dpd_formal (
     // ------------------------------------------------------------------------
     // Boundary rule and swap after the specification
     // ------------------------------------------------------------------------
-    logic                   started = 1'b0;
-    logic                   step;
-    logic [    BOUND_W-1:0] period_used;
-    logic [    BOUND_W-1:0] count;
-    logic                   boundary;
-    logic                   swap;
-    logic                   select;
-    logic [            1:0] valid;
-    logic                   armed;
-    logic [    DRAIN_W-1:0] drain;
-    logic                   swap_last;
-    logic [    DRAIN_W-1:0] drain_last;
-    logic [    INDEX_W-1:0] index_at_swap;
-    logic                   entry_bank;
-    logic [READ_STAGES:1]   flight_real;
-    logic [READ_STAGES:1]   flight_bank;
+    logic                 started = 1'b0;
+    logic                 step;
+    logic [  BOUND_W-1:0] period_used;
+    logic [  BOUND_W-1:0] count;
+    logic                 boundary;
+    logic                 swap;
+    logic                 select;
+    logic [          1:0] valid;
+    logic                 armed;
+    logic [  DRAIN_W-1:0] drain;
+    logic                 swap_last;
+    logic [  DRAIN_W-1:0] drain_last;
+    logic [  INDEX_W-1:0] index_at_swap;
+    logic                 entry_bank;
+    logic [READ_STAGES:1] flight_real;
+    logic [READ_STAGES:1] flight_bank;
 
     assign step        = rst_n && !clear && adv;
     assign period_used = (period == '0) ? BOUND_W'(1) : period;
@@ -140,10 +140,10 @@ module hld_dpd_formal (
             end
 
             if (swap) begin
-                select              <= !select;
-                valid[!select]      <= 1'b1;
-                armed               <= 1'b0;
-                index_at_swap       <= in_index;
+                select         <= !select;
+                valid[!select] <= 1'b1;
+                armed          <= 1'b0;
+                index_at_swap  <= in_index;
             end else if (!armed && swap_req) begin
                 armed <= 1'b1;
             end

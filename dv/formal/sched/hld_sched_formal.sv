@@ -16,13 +16,13 @@ module hld_sched_formal #(
     input logic clear,
 
     // configuration, free
-    input logic [                 7:0] fault_limit,
-    input logic [                15:0] nmse_margin,
-    input logic [                15:0] nmse_ceiling,
-    input logic [`HLD_NUM_PATHS*2-1:0] mode_req,
-    input logic [`HLD_NUM_PATHS*8-1:0] deadline,
+    input logic [                  7:0] fault_limit,
+    input logic [                 15:0] nmse_margin,
+    input logic [                 15:0] nmse_ceiling,
+    input logic [ `HLD_NUM_PATHS*2-1:0] mode_req,
+    input logic [ `HLD_NUM_PATHS*8-1:0] deadline,
     input logic [`HLD_NUM_PATHS*16-1:0] gain_ref,
-    input logic [  `HLD_NUM_PATHS-1:0] quarantine_clear,
+    input logic [   `HLD_NUM_PATHS-1:0] quarantine_clear,
 
     // units, free within their handshake
     input logic                       cap_done,
@@ -56,27 +56,27 @@ module hld_sched_formal #(
     // ------------------------------------------------------------------------
     // Scheduler under proof
     // ------------------------------------------------------------------------
-    logic                 cap_start;
-    logic [   PATH_W-1:0] cap_path;
-    logic                 cap_abort;
-    logic                 align_start;
-    logic                 align_abort;
-    logic                 acc_start;
-    logic                 acc_abort;
-    logic                 sol_start;
-    logic [   PATH_W-1:0] sol_path;
-    logic                 sol_abort;
-    logic [NUM_PATHS-1:0] arm_req;
-    logic [NUM_PATHS-1:0] gain_ref_wr;
-    logic [NUM_PATHS-1:0] ev_miss;
-    logic [NUM_PATHS-1:0] ev_complete;
-    logic [NUM_PATHS-1:0] ev_swap_done;
-    logic [NUM_PATHS-1:0] dpd_bank;
+    logic                   cap_start;
+    logic [     PATH_W-1:0] cap_path;
+    logic                   cap_abort;
+    logic                   align_start;
+    logic                   align_abort;
+    logic                   acc_start;
+    logic                   acc_abort;
+    logic                   sol_start;
+    logic [     PATH_W-1:0] sol_path;
+    logic                   sol_abort;
+    logic [  NUM_PATHS-1:0] arm_req;
+    logic [  NUM_PATHS-1:0] gain_ref_wr;
+    logic [  NUM_PATHS-1:0] ev_miss;
+    logic [  NUM_PATHS-1:0] ev_complete;
+    logic [  NUM_PATHS-1:0] ev_swap_done;
+    logic [  NUM_PATHS-1:0] dpd_bank;
     logic [2*NUM_PATHS-1:0] mode;
-    logic                 cap_busy;
-    logic                 align_busy;
-    logic                 acc_busy;
-    logic                 sol_busy;
+    logic                   cap_busy;
+    logic                   align_busy;
+    logic                   acc_busy;
+    logic                   sol_busy;
 
     hld_eng_sched dut (
         .clk             (clk),
@@ -240,52 +240,52 @@ module hld_sched_formal #(
     // ------------------------------------------------------------------------
     // Jobs after the specification
     // ------------------------------------------------------------------------
-    logic        [ NUM_PATHS-1:0][       1:0] job;
-    logic        [ NUM_PATHS-1:0][LEFT_W-1:0] left;
-    logic        [ NUM_PATHS-1:0] fresh;
-    logic        [ NUM_PATHS-1:0] idle_slot;
-    logic        [ NUM_PATHS-1:0] after_step;
-    logic        [ NUM_PATHS-1:0] released;
-    logic        [ NUM_PATHS-1:0] release_ok;
-    logic        [ NUM_PATHS-1:0] release_drop;
-    logic        [ NUM_PATHS-1:0] slack_drop;
-    logic        [ NUM_PATHS-1:0] mode_off;
-    logic        [ NUM_PATHS-1:0] mode_off_seen;
-    logic        [ NUM_PATHS-1:0] completing;
-    logic        [ NUM_PATHS-1:0][       2:0] path_state;
-    logic        [ NUM_PATHS-1:0] pending;
-    logic        [ NUM_PATHS-1:0] active;
-    logic        [ NUM_PATHS-1:0] late;
-    logic        [ NUM_PATHS-1:0] drop_seen;
-    logic        [ NUM_PATHS-1:0] late_seen;
-    logic        [ NUM_PATHS-1:0] candidate;
-    logic        [ NUM_PATHS-1:0] release_due;
-    logic                         any_release;
-    logic                         release_seen;
-    logic                         expect_dispatch;
-    logic        [    PATH_W-1:0] expect_path;
-    logic signed [    LEFT_W-1:0] best_left;
-    logic                         slot_dispatched;
-    logic                         front_valid;
-    logic        [    PATH_W-1:0] front_path;
-    logic                         back_valid;
-    logic        [    PATH_W-1:0] back_path;
+    logic        [NUM_PATHS-1:0][       1:0] job;
+    logic        [NUM_PATHS-1:0][LEFT_W-1:0] left;
+    logic        [NUM_PATHS-1:0]             fresh;
+    logic        [NUM_PATHS-1:0]             idle_slot;
+    logic        [NUM_PATHS-1:0]             after_step;
+    logic        [NUM_PATHS-1:0]             released;
+    logic        [NUM_PATHS-1:0]             release_ok;
+    logic        [NUM_PATHS-1:0]             release_drop;
+    logic        [NUM_PATHS-1:0]             slack_drop;
+    logic        [NUM_PATHS-1:0]             mode_off;
+    logic        [NUM_PATHS-1:0]             mode_off_seen;
+    logic        [NUM_PATHS-1:0]             completing;
+    logic        [NUM_PATHS-1:0][       2:0] path_state;
+    logic        [NUM_PATHS-1:0]             pending;
+    logic        [NUM_PATHS-1:0]             active;
+    logic        [NUM_PATHS-1:0]             late;
+    logic        [NUM_PATHS-1:0]             drop_seen;
+    logic        [NUM_PATHS-1:0]             late_seen;
+    logic        [NUM_PATHS-1:0]             candidate;
+    logic        [NUM_PATHS-1:0]             release_due;
+    logic                                    any_release;
+    logic                                    release_seen;
+    logic                                    expect_dispatch;
+    logic        [   PATH_W-1:0]             expect_path;
+    logic signed [   LEFT_W-1:0]             best_left;
+    logic                                    slot_dispatched;
+    logic                                    front_valid;
+    logic        [   PATH_W-1:0]             front_path;
+    logic                                    back_valid;
+    logic        [   PATH_W-1:0]             back_path;
 
     for (genvar p = 0; p < NUM_PATHS; p++) begin : g_job
         assign release_due[p] = dut.g_path[p].u_path.release_due;
-        assign completing[p]  = dut.g_path[p].u_path.ev_complete_next;
-        assign path_state[p]  = dut.g_path[p].u_path.state_reg;
-        assign pending[p]     = job[p] == JOB_PENDING;
-        assign active[p]      = job[p] == JOB_ACTIVE;
-        assign late[p]        = $signed(left[p]) < 0;
+        assign completing[p] = dut.g_path[p].u_path.ev_complete_next;
+        assign path_state[p] = dut.g_path[p].u_path.state_reg;
+        assign pending[p] = job[p] == JOB_PENDING;
+        assign active[p] = job[p] == JOB_ACTIVE;
+        assign late[p] = $signed(left[p]) < 0;
 
         // released in step 2, dropped when the job before it has not
         // completed by step 1
         assign released[p]     = step_release && release_due[p] && mode[2*p+:2] != 2'd0
             && !dut.g_path[p].u_path.quarantined_reg;
         assign release_drop[p] = released[p] && (job[p] != JOB_NONE || after_step[p]);
-        assign release_ok[p]   = released[p] && !release_drop[p];
-        assign slack_drop[p]   = step_slack && pending[p] && ($signed(left[p]) - 10'sd2 < 0);
+        assign release_ok[p] = released[p] && !release_drop[p];
+        assign slack_drop[p] = step_slack && pending[p] && ($signed(left[p]) - 10'sd2 < 0);
 
         // a mode change to OFF takes a pending job with it
         assign mode_off[p] = run && pending[p] && mode[2*p+:2] != 2'd0
@@ -337,7 +337,7 @@ module hld_sched_formal #(
         end else begin
             drop_seen     <= release_drop | slack_drop;
             mode_off_seen <= mode_off;
-            late_seen <= late;
+            late_seen     <= late;
             if (|released) release_seen <= 1'b1;
             if (step_end) begin
                 release_seen    <= 1'b0;

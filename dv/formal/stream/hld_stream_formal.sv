@@ -41,7 +41,7 @@ module hld_stream_formal #(
     logic [      2:0] write_pointer;
     logic [      2:0] read_pointer;
     logic [      2:0] queue_count;
-    logic [WIDTH-1:0] queue         [4];
+    logic [WIDTH-1:0] queue          [4];
     logic             push;
     logic             pop;
 

@@ -110,21 +110,21 @@ module hld_stream_path_formal (
     // ------------------------------------------------------------------------
     // Reference queues
     // ------------------------------------------------------------------------
-    logic [     2:0] in_write;
-    logic [     2:0] in_read;
-    logic [     2:0] in_count;
-    logic [IQ_W-1:0] in_queue        [4];
-    logic            in_push;
-    logic            take_real;
-    logic [IQ_W-1:0] take_data;
-    logic            take_seen;
-    logic            take_real_seen;
-    logic [IQ_W-1:0] take_data_seen;
+    logic [       2:0] in_write;
+    logic [       2:0] in_read;
+    logic [       2:0] in_count;
+    logic [  IQ_W-1:0] in_queue       [4];
+    logic              in_push;
+    logic              take_real;
+    logic [  IQ_W-1:0] take_data;
+    logic              take_seen;
+    logic              take_real_seen;
+    logic [  IQ_W-1:0] take_data_seen;
 
     logic [       2:0] out_write;
     logic [       2:0] out_read;
     logic [       2:0] out_count;
-    logic [BEAT_W-1:0] out_queue [4];
+    logic [BEAT_W-1:0] out_queue      [4];
     logic              out_push;
     logic              out_pop;
 

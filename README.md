@@ -68,6 +68,7 @@ of the units listed in `dv/mutants/ci_units.txt`.
 | `make test` | Unit testbenches, model self-tests and the top-level testbench, with assertions on and random initial state; tests listed in `dv/known_failing.txt` are reported but do not fail the target |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | Runs the mutant table of `dv/mutants/` against the tests named in it |
+| `make formal` | SymbiYosys proofs of the stream slices, the AXI4-Lite slave, the pulse pool, the predistortion banks and the scheduler (Top-Level Verification, section 7) |
 | `make synth` | OpenROAD flow synthesis on ASAP7 with the RAM macros, `HLD_TOP` selects a unit |
 
 Verilator 5.052, slang, Verible, Yosys with `read_slang` and Icarus 13 are
