@@ -9,7 +9,7 @@ JOBS=${JOBS:-2}
 OUT=${FORMAL_OUT:-build/formal}
 PROOFS=${FORMAL_PROOFS:-"cfr sched dpd stream axil"}
 
-for tool in sby yosys yosys-smtbmc yices-smt2; do
+for tool in sby yosys yosys-smtbmc yosys-abc yices-smt2; do
     if ! command -v "$tool" > /dev/null; then
         echo "formal: $tool not found" >&2
         exit 1
@@ -29,7 +29,12 @@ for proof in $PROOFS; do
         echo "formal: $sby_file missing" >&2
         exit 1
     fi
-    for task in $(sby --dumptasks "$sby_file"); do
+    proof_tasks=$(sby --dumptasks "$sby_file")
+    if [[ -z $proof_tasks ]]; then
+        echo "formal: $sby_file has no task" >&2
+        exit 1
+    fi
+    for task in $proof_tasks; do
         tasks+=("$proof $task")
     done
 done
