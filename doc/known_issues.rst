@@ -91,6 +91,12 @@ them without failing.
 |                                    |                | interface specification does not say how |
 |                                    |                | it is counted                            |
 +------------------------------------+----------------+------------------------------------------+
+| Release drop and swap arming rules | Weakness       | ``hld_sched_chk`` has no concurrent      |
+| of section 6.1 in the checker      |                | assertion for the drop of a release      |
+|                                    |                | whose previous job has not completed, or |
+|                                    |                | for swap arming on the job's own path.   |
+|                                    |                | Only the formal proof checks them        |
++------------------------------------+----------------+------------------------------------------+
 | Formal abstractions                | Weakness       | The crest reduction proof uses 5-bit     |
 |                                    |                | samples and held thresholds, the         |
 |                                    |                | scheduler proof cuts the release units   |

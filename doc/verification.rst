@@ -615,10 +615,9 @@ The same properties are written as concurrent assertions in the bound
 checkers, which every testbench run executes: ``a_spec_peak`` in
 ``hld_cfr_chk``, ``swap_inside_period`` and ``swap_index_of_beat`` in
 ``hld_dpd_chk``, ``a_rst_quiet``, ``a_rst_exit_ready`` and
-``a_reset_exit_ready`` in ``hld_tx_path_chk``, the response counts in
-``hld_axil_chk``, and ``a_dispatch_rule``, ``a_release_drop`` and the
-own-path assertions in ``hld_sched_chk``, next to the checks that were
-there before. The crest reduction checker reads the threshold of a sample
+``a_reset_exit_ready`` in ``hld_tx_path_chk`` and the response counts in
+``hld_axil_chk``, next to the checks that were there before. The scheduler
+rules belong to ``hld_sched_chk``. The crest reduction checker reads the threshold of a sample
 in the advance after the sample enters, which is when the stage reads it.
 
 7.1 Proofs

@@ -77,6 +77,7 @@ module hld_sched_formal #(
     logic                   align_busy;
     logic                   acc_busy;
     logic                   sol_busy;
+    logic [  NUM_PATHS-1:0] path_armed;
 
     hld_eng_sched dut (
         .clk             (clk),
@@ -135,6 +136,10 @@ module hld_sched_formal #(
         .sol_vector_valid(1'b0),
         .sol_vector_index('0),
         .sol_vector_data ('0),
+`ifdef HLD_SLOT_LEFT_W
+        // The armed swaps reach the scheduler from the same change as this width
+        .swap_armed      (path_armed),
+`endif
         .ev_swap_done    (ev_swap_done),
         .dpd_bank        (dpd_bank),
         .arm_req         (arm_req),
@@ -193,7 +198,6 @@ module hld_sched_formal #(
 
     // The actuator arms in the clock after the request and reports the swap
     // in the clock after its boundary beat, when the bank changes.
-    logic [NUM_PATHS-1:0] path_armed;
     logic [NUM_PATHS-1:0] swap_take;
     logic [NUM_PATHS-1:0] swap_done_reg;
     logic [NUM_PATHS-1:0] bank_reg;
