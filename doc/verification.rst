@@ -741,46 +741,46 @@ table below gives what each proof leaves free or restricts.
 -----------
 
 The results of the last ``make formal`` run are given in the table below.
-The run took 4 minutes 21 seconds and 4 minutes of processor time, two
-tasks at a time on a machine shared with other builds. The seconds are the
-elapsed time of each task.
+The run took 2 minutes 46 seconds and 3 minutes 37 seconds of processor
+time, two tasks at a time on a machine shared with other builds. The
+seconds are the elapsed time of each task.
 
 +------------------------+----------+----------+
 | Proof and task         | Result   | Seconds  |
 +========================+==========+==========+
-| ``cfr prove``          | PASS     | 22       |
+| ``cfr prove``          | PASS     | 14       |
 +------------------------+----------+----------+
-| ``cfr cover``          | PASS     | 186      |
+| ``cfr cover``          | PASS     | 109      |
 +------------------------+----------+----------+
-| ``sched dispatch``     | FAIL     | 11       |
+| ``sched dispatch``     | FAIL     | 8        |
 +------------------------+----------+----------+
-| ``sched dropped``      | FAIL     | 11       |
+| ``sched dropped``      | FAIL     | 7        |
 +------------------------+----------+----------+
-| ``sched account``      | FAIL     | 41       |
+| ``sched account``      | FAIL     | 17       |
 +------------------------+----------+----------+
-| ``sched modeoff``      | FAIL     | 11       |
+| ``sched modeoff``      | FAIL     | 6        |
 +------------------------+----------+----------+
-| ``sched own``          | PASS     | 75       |
+| ``sched own``          | PASS     | 50       |
 +------------------------+----------+----------+
-| ``sched cover_main``   | PASS     | 75       |
+| ``sched cover_main``   | PASS     | 56       |
 +------------------------+----------+----------+
-| ``sched cover_gain``   | PASS     | 34       |
+| ``sched cover_gain``   | PASS     | 25       |
 +------------------------+----------+----------+
-| ``dpd prove``          | PASS     | 4        |
+| ``dpd prove``          | PASS     | 2        |
 +------------------------+----------+----------+
-| ``dpd cover``          | PASS     | 6        |
+| ``dpd cover``          | PASS     | 4        |
 +------------------------+----------+----------+
-| ``stream slice_prove`` | PASS     | 1        |
+| ``stream slice_prove`` | PASS     | 0        |
 +------------------------+----------+----------+
 | ``stream slice_cover`` | PASS     | 1        |
 +------------------------+----------+----------+
 | ``stream path_prove``  | PASS     | 2        |
 +------------------------+----------+----------+
-| ``stream path_cover``  | PASS     | 3        |
+| ``stream path_cover``  | PASS     | 2        |
 +------------------------+----------+----------+
-| ``axil prove``         | PASS     | 2        |
+| ``axil prove``         | PASS     | 1        |
 +------------------------+----------+----------+
-| ``axil cover``         | PASS     | 3        |
+| ``axil cover``         | PASS     | 1        |
 +------------------------+----------+----------+
 
 The four failing scheduler tasks are counterexamples on the current

@@ -1,3 +1,7 @@
+# ============================================================================
+# hld_axil_formal.sby : AXI4-Lite slave proof
+# ============================================================================
+
 [tasks]
 prove
 cover

@@ -1,3 +1,7 @@
+# ============================================================================
+# hld_cfr_formal.sby : crest reduction pulse pool proof
+# ============================================================================
+
 [tasks]
 prove
 cover

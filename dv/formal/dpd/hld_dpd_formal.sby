@@ -1,3 +1,7 @@
+# ============================================================================
+# hld_dpd_formal.sby : predistortion bank and swap proof
+# ============================================================================
+
 [tasks]
 prove
 cover

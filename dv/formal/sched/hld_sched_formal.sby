@@ -1,3 +1,7 @@
+# ============================================================================
+# hld_sched_formal.sby : slot scheduler proofs
+# ============================================================================
+
 [tasks]
 dispatch: bmc
 dropped: bmc

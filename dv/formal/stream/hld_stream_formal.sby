@@ -1,3 +1,7 @@
+# ============================================================================
+# hld_stream_formal.sby : slice and path port proofs
+# ============================================================================
+
 [tasks]
 slice_prove: slice prove
 slice_cover: slice cover
