@@ -6,10 +6,13 @@
 set -uo pipefail
 
 ROOT=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
+cd "$ROOT" || exit 1
 TABLE=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 WAIVERS=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
 UNITS=${MUTANT_UNITS:-}
+JOBS=${JOBS:-2}
 WORK=build/mutants
+RESULTS=$WORK/results
 SUMMARY=$WORK/summary.tsv
 MAX_WAIVED=2
 
@@ -17,8 +20,15 @@ if [[ ! -f $TABLE ]]; then
     echo "mutants: $TABLE does not exist, the table has not been drawn" >&2
     exit 1
 fi
-mkdir -p "$WORK"
-printf 'id\tunit\tclass\ttest\tresult\n' > "$SUMMARY"
+rm -rf "$RESULTS"
+mkdir -p "$RESULTS" "$WORK/objcache"
+printf 'id\tunit\tclass\ttest\tresult\tline\tseconds\n' > "$SUMMARY"
+
+# Every copy builds on one job with ungrouped Verilator output, so the
+# objects of files a mutant leaves unchanged come from the cache.
+export OBJCACHE=$ROOT/scripts/objcache.sh
+export HLD_OBJCACHE_DIR=$ROOT/$WORK/objcache
+export HLD_TB_VFLAGS="--output-groups 0"
 
 # ----------------------------------------------------------------------------
 # Tree copies and runs
@@ -35,58 +45,147 @@ copy_tree() {
 
 # run_test <dir> <test>: prints the runner status of results.tsv
 run_test() {
-    (cd "$1" && bash "$ROOT/scripts/run_tests.sh" "$2") > "$1/run_tests.log" 2>&1
-    cut -f4 "$1/build/test/results.tsv" 2>/dev/null | head -n 1
+    (cd "$1" && JOBS=1 bash "$ROOT/scripts/run_tests.sh" "$2") > "$1/run_tests.log" 2>&1
+    cut -f4 "$1/build/test/results.tsv" 2> /dev/null | head -n 1
 }
 
 selected() {
     [[ -z $UNITS ]] || [[ " $UNITS " == *" $1 "* ]]
 }
 
+slug() {
+    tr -c 'A-Za-z0-9_-' '_' <<< "$1"
+}
+
+# locate <file> <line> <old>: the line of the committed file that holds the
+# old text, the one nearest the drawn line when there are several
+locate() {
+    git show "HEAD:$1" 2> /dev/null |
+        OLD=$3 awk -v drawn="$2" '
+            { sub(/[[:space:]]+$/, "") }
+            $0 == ENVIRON["OLD"] {
+                distance = NR > drawn ? NR - drawn : drawn - NR
+                if (best == "" || distance < best) { best = distance; found = NR; tie = 0 }
+                else if (distance == best) { tie = 1 }
+            }
+            END { if (found != "" && !tie) print found; else if (tie) print "tie" }'
+}
+
+# wait_slot: blocks until fewer than JOBS runs are in flight
+wait_slot() {
+    while [[ $(jobs -rp | wc -l) -ge $JOBS ]]; do
+        wait -n
+    done
+}
+
+# baseline <test>
+baseline() {
+    local dir=$WORK/baseline-$(slug "$1") start=$SECONDS
+    copy_tree "$dir"
+    printf '%s\t%s\n' "$(run_test "$dir" "$1")" $((SECONDS - start)) > "$RESULTS/baseline-$(slug "$1")"
+}
+
+# mutant <id> <file> <line> <new> <test>
+mutant() {
+    local id=$1 file=$2 line=$3 new=$4 test=$5 dir=$WORK/$1 start=$SECONDS result
+    copy_tree "$dir"
+    NEW=$new awk -v n="$line" 'NR == n { print ENVIRON["NEW"]; next } { print }' \
+        "$dir/$file" > "$dir/$file.mutant" && mv "$dir/$file.mutant" "$dir/$file"
+    case "$(run_test "$dir" "$test")" in
+        ok)                                result=survived ;;
+        build-error)                       result=build-error ;;
+        timeout)                           result=timeout ;;
+        failed | no-closing-line | exit-* | assertion) result=killed ;;
+        *)                                 result=no-result ;;
+    esac
+    printf '%s\t%s\n' "$result" $((SECONDS - start)) > "$RESULTS/$id"
+}
+
 # ----------------------------------------------------------------------------
-# Baselines
+# Rows
+# ----------------------------------------------------------------------------
+
+ids=()
+declare -A unit_of=() class_of=() test_of=() file_of=() line_of=() new_of=() found_of=()
+while IFS=$'\t' read -r id unit file line class operator old new test; do
+    [[ -z $id || $id == '#'* || $id == id ]] && continue
+    selected "$unit" || continue
+    ids+=("$id")
+    unit_of[$id]=$unit
+    class_of[$id]=$class
+    test_of[$id]=$test
+    file_of[$id]=$file
+    line_of[$id]=$line
+    new_of[$id]=$new
+    found_of[$id]=$(locate "$file" "$line" "$old")
+done < "$TABLE"
+if [[ ${#ids[@]} -eq 0 ]]; then
+    echo "mutants: no row selected by MUTANT_UNITS=\"$UNITS\"" >&2
+    exit 1
+fi
+
+# ----------------------------------------------------------------------------
+# Baselines and mutants
 # ----------------------------------------------------------------------------
 
 # A kill only counts when the same test passes on the unmodified sources.
-declare -A baseline=()
-while IFS=$'\t' read -r id unit file line class operator old new test; do
-    [[ -z $id || $id == '#'* || $id == id ]] && continue
-    selected "$unit" || continue
-    [[ -n ${baseline[$test]:-} ]] && continue
-    dir=$WORK/baseline-$(tr -c 'A-Za-z0-9_-' '_' <<< "$test")
-    copy_tree "$dir"
-    baseline[$test]=$(run_test "$dir" "$test")
-    echo "baseline  $test: ${baseline[$test]:-no result}"
-done < "$TABLE"
+# The first test of each runner is built alone, so its objects are cached
+# before the mutants of that runner build.
+tests=()
+declare -A seen_test=() seen_runner=()
+for id in "${ids[@]}"; do
+    test=${test_of[$id]}
+    [[ -n ${seen_test[$test]:-} ]] && continue
+    seen_test[$test]=1
+    tests+=("$test")
+done
 
-# ----------------------------------------------------------------------------
-# Mutants
-# ----------------------------------------------------------------------------
+started=$SECONDS
+for test in "${tests[@]}"; do
+    runner=${test%% *}
+    [[ -n ${seen_runner[$runner]:-} ]] && continue
+    seen_runner[$runner]=$test
+    wait_slot
+    baseline "$test" &
+done
+wait
 
-while IFS=$'\t' read -r id unit file line class operator old new test; do
-    [[ -z $id || $id == '#'* || $id == id ]] && continue
-    selected "$unit" || continue
-    dir=$WORK/$id
-    copy_tree "$dir"
+for test in "${tests[@]}"; do
+    [[ ${seen_runner[${test%% *}]} == "$test" ]] && continue
+    wait_slot
+    baseline "$test" &
+done
+for id in "${ids[@]}"; do
+    [[ ${found_of[$id]} =~ ^[0-9]+$ ]] || continue
+    wait_slot
+    mutant "$id" "${file_of[$id]}" "${found_of[$id]}" "${new_of[$id]}" "${test_of[$id]}" &
+done
+wait
 
-    if [[ "$(sed -n "${line}p" "$dir/$file" | sed 's/[[:space:]]*$//')" != "$old" ]]; then
-        result=line-gone
-    elif [[ ${baseline[$test]:-} != ok ]]; then
-        result=no-baseline
-    else
-        NEW=$new awk -v n="$line" 'NR == n { print ENVIRON["NEW"]; next } { print }' \
-            "$dir/$file" > "$dir/$file.mutant" && mv "$dir/$file.mutant" "$dir/$file"
-        case "$(run_test "$dir" "$test")" in
-            ok)                             result=survived ;;
-            build-error)                    result=build-error ;;
-            timeout)                        result=timeout ;;
-            failed | no-closing-line | exit-*) result=killed ;;
-            *)                              result=no-result ;;
-        esac
-    fi
-    printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$class" "$test" "$result" >> "$SUMMARY"
-    printf '%-5s %-10s %-8s %-24s %s\n' "$id" "$unit" "$class" "$test" "$result"
-done < "$TABLE"
+for test in "${tests[@]}"; do
+    read -r status seconds < "$RESULTS/baseline-$(slug "$test")" || status=""
+    echo "baseline  $test: ${status:-no result} (${seconds:-?} s)"
+done
+
+for id in "${ids[@]}"; do
+    test=${test_of[$id]}
+    read -r status seconds < "$RESULTS/baseline-$(slug "$test")" || status=""
+    seconds=""
+    case ${found_of[$id]} in
+        "")   result=line-gone ;;
+        tie)  result=ambiguous ;;
+        *)    if [[ $status != ok ]]; then
+                  result=no-baseline
+              elif ! read -r result seconds < "$RESULTS/$id"; then
+                  result=no-result
+              fi ;;
+    esac
+    printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "${unit_of[$id]}" "${class_of[$id]}" "$test" \
+        "$result" "${found_of[$id]}" "$seconds" >> "$SUMMARY"
+    printf '%-5s %-8s %-8s %-40s %-12s %s\n' "$id" "${unit_of[$id]}" "${class_of[$id]}" "$test" \
+        "$result" "${seconds:+$seconds s}"
+done
+echo "mutants: ${#ids[@]} rows on $JOBS jobs in $((SECONDS - started)) s"
 
 # ----------------------------------------------------------------------------
 # Waivers and verdict
@@ -108,10 +207,10 @@ fi
 
 status=0
 unwaived=0
-for result in killed survived build-error timeout line-gone no-baseline no-result; do
+for result in killed survived build-error timeout line-gone ambiguous no-baseline no-result; do
     printf '%-12s %s\n' "$result" "$(cut -f5 "$SUMMARY" | grep -cx "$result")"
 done
-while IFS=$'\t' read -r id unit class test result; do
+while IFS=$'\t' read -r id unit class test result line seconds; do
     case "$result" in
         survived)
             if [[ -n ${waiver[$id]:-} ]]; then
@@ -123,7 +222,7 @@ while IFS=$'\t' read -r id unit class test result; do
         build-error | line-gone)
             echo "$id is $result and must leave the table"
             status=1 ;;
-        timeout | no-baseline | no-result)
+        timeout | ambiguous | no-baseline | no-result)
             echo "$id is undecided ($result)"
             status=1 ;;
     esac
@@ -136,5 +235,5 @@ if [[ $waived -gt $MAX_WAIVED ]]; then
     echo "mutants: $waived waivers, at most $MAX_WAIVED are allowed"
     status=1
 fi
-echo "mutants: $(grep -c $'\tkilled$' "$SUMMARY") killed, $unwaived unwaived survivors, $waived waived"
+echo "mutants: $(cut -f5 "$SUMMARY" | grep -cx killed) killed, $unwaived unwaived survivors, $waived waived"
 exit $status

@@ -18,6 +18,7 @@ KNOWN_LIST=dv/known_failing.txt
 LOG_DIR=${TEST_LOG_DIR:-build/test}
 RESULTS=$LOG_DIR/results.tsv
 CLOSING='^[A-Za-z0-9_./-]+: [0-9]+ passed, [0-9]+ failed$'
+ASSERTION='%Error|%Fatal|Assertion failed'
 
 mkdir -p "$LOG_DIR"
 : > "$RESULTS"
@@ -63,6 +64,13 @@ score() {
     failed=$(sed -E 's/.*: ([0-9]+) passed, ([0-9]+) failed$/\2/' <<< "$closing")
     if [[ $rc -ne 0 && $failed -eq 0 ]]; then
         record "$name" "$passed" 1 "exit-$rc" "$name"
+        return
+    fi
+    # a checker message fails a run that passed, because no passing log
+    # may hold one
+    if [[ $failed -eq 0 ]] && grep -q -E "$ASSERTION" "$out" "$err" 2> /dev/null; then
+        echo "  $name passed with an assertion message in its log" >&2
+        record "$name" "$passed" 1 "assertion" "$name"
         return
     fi
     if [[ $failed -gt 0 ]]; then
@@ -224,6 +232,9 @@ run_top_parallel() {
                 failed=$((failed + 1))
             elif [[ $rc -ne 0 && $closing == *" 0 failed" ]]; then
                 echo "FAIL $name seed=$seed exited with $rc"
+                failed=$((failed + 1))
+            elif grep -q -E "$ASSERTION" "$stem.out" "$stem.err"; then
+                echo "FAIL $name seed=$seed assertion message in its log, see $stem.err"
                 failed=$((failed + 1))
             else
                 passed=$((passed + $(sed -E 's/.*: ([0-9]+) passed, ([0-9]+) failed$/\1/' <<< "$closing")))
