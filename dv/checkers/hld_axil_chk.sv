@@ -2,6 +2,8 @@
 // hld_axil_chk.sv : AXI4-Lite slave protocol and latency checker
 // ============================================================================
 
+`include "hld_defs.vh"
+
 module hld_axil_chk (
     input logic clk,
     input logic rst_n,
@@ -22,7 +24,11 @@ module hld_axil_chk (
     input logic [ 1:0] s_axil_rresp,
     input logic        s_axil_rvalid,
     input logic        s_axil_rready,
-    input logic        irq
+    input logic        irq,
+
+    input logic [`HLD_NUM_PATHS-1:0] dpd_term_wr,
+    input logic [`HLD_NUM_PATHS-1:0] dpd_lut_wr,
+    input logic [`HLD_NUM_PATHS-1:0] dpd_write_blocked
 );
 
     // ------------------------------------------------------------------------
@@ -181,26 +187,39 @@ module hld_axil_chk (
     assert property (@(posedge clk) disable iff (!rst_n || !run)
         ar_held && read_window && !s_axil_rvalid |-> read_wait < WAIT_LIMIT);
 
+    // ------------------------------------------------------------------------
+    // Actuator writes
+    // ------------------------------------------------------------------------
+
+    // The actuator drops a write while it is blocked. Such a write must be
+    // refused here and never forwarded.
+    a_no_blocked_dpd_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ((dpd_term_wr | dpd_lut_wr) & dpd_write_blocked) == '0);
+
 endmodule
 
 bind hld_regfile hld_axil_chk u_hld_axil_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_axil_awaddr (s_axil_awaddr),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_wdata  (s_axil_wdata),
-    .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_araddr (s_axil_araddr),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rresp  (s_axil_rresp),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .irq           (irq)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_axil_awaddr    (s_axil_awaddr),
+    .s_axil_awvalid   (s_axil_awvalid),
+    .s_axil_awready   (s_axil_awready),
+    .s_axil_wdata     (s_axil_wdata),
+    .s_axil_wvalid    (s_axil_wvalid),
+    .s_axil_wready    (s_axil_wready),
+    .s_axil_bresp     (s_axil_bresp),
+    .s_axil_bvalid    (s_axil_bvalid),
+    .s_axil_bready    (s_axil_bready),
+    .s_axil_araddr    (s_axil_araddr),
+    .s_axil_arvalid   (s_axil_arvalid),
+    .s_axil_arready   (s_axil_arready),
+    .s_axil_rdata     (s_axil_rdata),
+    .s_axil_rresp     (s_axil_rresp),
+    .s_axil_rvalid    (s_axil_rvalid),
+    .s_axil_rready    (s_axil_rready),
+    .irq              (irq),
+    .dpd_term_wr      (dpd_term_wr),
+    .dpd_lut_wr       (dpd_lut_wr),
+    .dpd_write_blocked(dpd_write_blocked)
 );

@@ -16,8 +16,6 @@ module hld_dpd_chk #(
     input logic [`HLD_BOUNDARY_W-1:0] boundary_period,
     input logic [`HLD_BOUNDARY_W-1:0] boundary_offset,
     input logic                       boundary_restart,
-    input logic                       term_wr,
-    input logic                       lut_wr,
 
     input logic                   out_real,
     input logic [`HLD_BEAT_W-1:0] out_data,
@@ -120,10 +118,6 @@ module hld_dpd_chk #(
         (term_write || lut_write) |-> (stage_hit == '0))
     else $error("hld_dpd_chk: write reaches the bank of a beat in flight");
 
-    write_refused_when_blocked :
-    assert property (@(posedge clk) disable iff (!rst_n) (term_wr || lut_wr) |-> !write_blocked)
-    else $error("hld_dpd_chk: inactive bank write while blocked");
-
     blocked_write_dropped :
     assert property (@(posedge clk) disable iff (!rst_n)
         write_blocked |-> !(term_write || lut_write))
@@ -189,8 +183,6 @@ bind hld_dpd_actuator hld_dpd_chk u_hld_dpd_chk (
     .boundary_period (boundary_period),
     .boundary_offset (boundary_offset),
     .boundary_restart(boundary_restart),
-    .term_wr         (term_wr),
-    .lut_wr          (lut_wr),
     .out_real        (out_real),
     .out_data        (out_data),
     .bank            (bank),

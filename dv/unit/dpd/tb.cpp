@@ -316,7 +316,7 @@ struct Bench {
 
     explicit Bench(int argc, char** argv) : context(new VerilatedContext), rng(0x48444644) {
         context->commandArgs(argc, argv);
-        // Deliberate blocked writes raise checker errors, which are counted.
+        // count checker failures instead of stopping at the first one
         context->errorLimit(1000000);
         dut.reset(new Vhld_dpd_actuator(context.get()));
     }
@@ -562,7 +562,7 @@ struct Bench {
         }
     }
 
-    // Writes while blocked must be dropped and flagged by the checker.
+    // Writes while blocked are legal here and must be dropped.
     void blocked_writes() {
         for (int n = 0; n < 3 && !watchdog; n++) {
             if (!model.blocked()) break;
@@ -656,8 +656,7 @@ int main(int argc, char** argv) {
     };
     closing("watchdog not reached", !b.watchdog);
     closing("no LUT entry read before it was written", b.model.unknown_reads == 0);
-    closing("checker errors equal the deliberate blocked writes",
-            uint64_t(errors) == b.blocked_write_clocks);
+    closing("no checker errors", errors == 0);
     closing("blocked writes were exercised", b.blocked_write_clocks > 0);
     closing("swaps were exercised", b.model.swaps >= uint64_t(swap_rounds));
     closing("bypass beats were checked", b.model.bypass_beats > 1000);
