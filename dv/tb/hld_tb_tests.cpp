@@ -1532,6 +1532,7 @@ const std::vector<HldTestInfo>& hld_tests() {
       {"papr_evm_wide",     test_papr_evm_wide,     true,  false, {1},     200000},
       {"eng_regs",          test_eng_regs,          false, true,  {1},     400000},
     };
+    hld_add_unit_tests(&list);
     hld_add_engine_tests(&list);
     return list;
   }();

@@ -1,3 +1,0 @@
-+incdir+rtl/include
-rtl/tx/hld_halfband.v
-dv/checkers/hld_stream_chk.sv

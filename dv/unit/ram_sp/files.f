@@ -1,1 +1,0 @@
-rtl/common/hld_ram_sp.v

@@ -1,6 +1,0 @@
-+incdir+rtl/include
-rtl/regs/hld_event_counter.v
-rtl/regs/hld_path_regs.v
-rtl/regs/hld_axil_slave.v
-rtl/regs/hld_regfile.v
-dv/checkers/hld_axil_chk.sv
