@@ -186,6 +186,25 @@ run_top() {
     fi
 }
 
+# The ASAP7 macro build runs the tests that reach both memory wrappers: the
+# actuator tables (hld_ram_1r1w) in swap, the engine stores (hld_ram_sp) in
+# eng_regs.
+MACRO_TESTS=(swap eng_regs)
+
+run_macros() {
+    local build=build/tb_macros name
+    mkdir -p "$build"
+    if ! HLD_TB_MACROS=1 HLD_TB_BUILD=$build bash dv/tb/build.sh > "$build/build.log" 2>&1; then
+        echo "  hld_tb on the macro models does not build, see $build/build.log" >&2
+        record hld_tb_macros 0 1 "build-error" hld_tb_macros
+        return
+    fi
+    for name in "${MACRO_TESTS[@]}"; do
+        HLD_TB_BUILD=$build run_binary "hld_tb_macros/$name" "$build/$name" "$build/obj/hld_tb" \
+            --test "$name" --seed 1 +verilator+rand+reset+2
+    done
+}
+
 # Every test and seed runs in a process of its own, JOBS at a time. The
 # outputs are joined in list order into one runner output, with a FAIL line
 # for each process that timed out or ended without its closing line.
@@ -281,7 +300,7 @@ if [[ ${#runners[@]} -eq 0 ]]; then
         echo "  no unit testbench under dv/unit" >&2
         record unit 0 1 "incomplete" unit
     fi
-    runners+=(model_selftest engine_selftest hld_tb)
+    runners+=(model_selftest engine_selftest hld_tb hld_tb_macros)
 fi
 
 for runner in "${runners[@]}"; do
@@ -291,6 +310,7 @@ for runner in "${runners[@]}"; do
         model_selftest)  run_model model_selftest ;;
         engine_selftest) run_model engine_selftest ;;
         hld_tb)          run_top "${words[@]:1}" ;;
+        hld_tb_macros)   run_macros ;;
         *)               echo "  unknown runner $runner" >&2
                          record "$runner" 0 1 "unknown" "$runner" ;;
     esac

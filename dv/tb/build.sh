@@ -26,6 +26,12 @@ done
 [[ -f dv/model/hld_engine_double.cpp ]] && defines+=" -DHLD_TB_HAVE_ENGINE_DOUBLE=1"
 [[ -f dv/model/hld_pa_model.cpp ]] && defines+=" -DHLD_TB_HAVE_PA=1"
 
+# HLD_TB_MACROS=1 builds the ASAP7 memory macro branch on the macro models
+macros=()
+if [[ ${HLD_TB_MACROS:-0} == 1 ]]; then
+  macros=(+define+HLD_ASAP7_MACROS dv/models/fakeregfile_128x64.v dv/models/fakeram7_2048x39.v)
+fi
+
 # HLD_TB_VFLAGS adds Verilator options, such as the output grouping of the
 # mutant builds
 vflags=${HLD_TB_VFLAGS:-}
@@ -35,6 +41,6 @@ rm -rf "$build/obj"
 mkdir -p "$build"
 # shellcheck disable=SC2086
 verilator --cc --exe --build -j "${JOBS:-2}" $vflags --assert --x-assign unique --x-initial unique -Wno-fatal \
-  -f rtl/hld_dfe.f "${checkers[@]}" --top-module hld_dfe_top \
+  "${macros[@]}" -f rtl/hld_dfe.f "${checkers[@]}" --top-module hld_dfe_top \
   -CFLAGS "-O2 -std=c++17 -I$(pwd)/sw/include -I$(pwd)/dv/model -I$(pwd)/dv/tb$defines" \
   dv/tb/*.cpp "${models[@]}" -Mdir "$build/obj" -o hld_tb
