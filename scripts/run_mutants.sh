@@ -43,9 +43,9 @@ copy_tree() {
     git archive HEAD rtl dv sw | tar -x -C "$1"
 }
 
-# run_test <dir> <test>: prints the runner status of results.tsv
+# run_test <dir> <test> [jobs]: prints the runner status of results.tsv
 run_test() {
-    (cd "$1" && JOBS=1 bash "$ROOT/scripts/run_tests.sh" "$2") > "$1/run_tests.log" 2>&1
+    (cd "$1" && JOBS=${3:-1} bash "$ROOT/scripts/run_tests.sh" "$2") > "$1/run_tests.log" 2>&1
     cut -f4 "$1/build/test/results.tsv" 2> /dev/null | head -n 1
 }
 
@@ -78,11 +78,12 @@ wait_slot() {
     done
 }
 
-# baseline <test>
+# baseline <test> [jobs]
 baseline() {
     local dir=$WORK/baseline-$(slug "$1") start=$SECONDS
     copy_tree "$dir"
-    printf '%s\t%s\n' "$(run_test "$dir" "$1")" $((SECONDS - start)) > "$RESULTS/baseline-$(slug "$1")"
+    printf '%s\t%s\n' "$(run_test "$dir" "$1" "${2:-1}")" $((SECONDS - start)) \
+        > "$RESULTS/baseline-$(slug "$1")"
 }
 
 # mutant <id> <file> <line> <new> <test>
@@ -129,10 +130,10 @@ fi
 # ----------------------------------------------------------------------------
 
 # A kill only counts when the same test passes on the unmodified sources.
-# The first test of each runner is built alone, so its objects are cached
-# before the mutants of that runner build.
+# The first top-level baseline is built alone on every job, so the objects
+# of the large build are cached before the mutants that share them build.
 tests=()
-declare -A seen_test=() seen_runner=()
+declare -A seen_test=()
 for id in "${ids[@]}"; do
     test=${test_of[$id]}
     [[ -n ${seen_test[$test]:-} ]] && continue
@@ -141,17 +142,17 @@ for id in "${ids[@]}"; do
 done
 
 started=$SECONDS
+first=""
 for test in "${tests[@]}"; do
-    runner=${test%% *}
-    [[ -n ${seen_runner[$runner]:-} ]] && continue
-    seen_runner[$runner]=$test
-    wait_slot
-    baseline "$test" &
+    if [[ $test == hld_tb* ]]; then
+        first=$test
+        baseline "$test" "$JOBS"
+        break
+    fi
 done
-wait
 
 for test in "${tests[@]}"; do
-    [[ ${seen_runner[${test%% *}]} == "$test" ]] && continue
+    [[ $test == "$first" ]] && continue
     wait_slot
     baseline "$test" &
 done
