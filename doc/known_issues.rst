@@ -59,16 +59,20 @@ them without failing.
 | Coverage and formal targets        | Unbuilt        | The coverage and formal make targets     |
 |                                    | feature        | are not written yet                      |
 +------------------------------------+----------------+------------------------------------------+
-| Surviving mutants m09, m11, m14,   | Weakness       | Reset values of datapath registers and   |
-| m15, m25                           |                | redundant sign bits in the crest         |
-|                                    |                | reduction stage and the actuator. They   |
-|                                    |                | have neither a killing test nor a proof, |
-|                                    |                | so the cfr and dpd mutants are not in CI |
+| Mutants m09 and m25 waived         | Weakness       | Neither can be killed by a test. m09     |
+|                                    |                | changes a reset value that only empty    |
+|                                    |                | beats read, m25 adds a second driver     |
+|                                    |                | that Verilator orders before the         |
+|                                    |                | original one. Neither is proved: m09     |
+|                                    |                | needs an invariant across the whole      |
+|                                    |                | actuator pipeline, and eqy cannot        |
+|                                    |                | partition m25                            |
 +------------------------------------+----------------+------------------------------------------+
-| Mutants of the register file and   | Weakness       | Their tests run the whole top-level      |
-| the common units not in CI         |                | testbench, which is too slow to run once |
-|                                    |                | per mutant in CI. m27 has not been run   |
-|                                    |                | since its first run failed to build      |
+| Mutant equivalence proofs not      | Weakness       | The proofs of m11, m14, m15 and m38 read |
+| rerun                              |                | the crest stage and the alignment unit   |
+|                                    |                | as they are now. ``make mutants`` does   |
+|                                    |                | not rerun them, so they must be rerun    |
+|                                    |                | by hand when those units change          |
 +------------------------------------+----------------+------------------------------------------+
 | Area of the pulse generators and   | Weakness       | One transmit path is 504,666 cells, 37 % |
 | of the engine multipliers          |                | of it in the 16 pulse generators, and    |
@@ -82,13 +86,8 @@ them without failing.
 |                                    |                | input, filtered to each carrier. The     |
 |                                    |                | carriers are not demodulated             |
 +------------------------------------+----------------+------------------------------------------+
-| Counter saturation at the top      | Weakness       | 0xFFFFFFFF is reached only in the        |
-| level                              |                | register file unit test, which forces    |
-|                                    |                | the counter through the simulator's      |
-|                                    |                | internal names                           |
-+------------------------------------+----------------+------------------------------------------+
-| Deliberate checker errors in the   | Weakness       | The actuator unit test drives 42 refused |
-| actuator unit test log             |                | writes on purpose and expects the bound  |
-|                                    |                | checker to report each one, so a passing |
-|                                    |                | log contains 42 assertion messages       |
+| Counter saturation                 | Weakness       | 0xFFFFFFFF is not reached in simulation. |
+|                                    |                | The counter module is proved by the      |
+|                                    |                | formal proof in ``dv/formal/counter``,   |
+|                                    |                | which no make target runs yet            |
 +------------------------------------+----------------+------------------------------------------+

@@ -165,6 +165,18 @@ transaction and drain has its own, and an expired watchdog fails the run.
 Setting ``HLD_TB_TRACE`` prints the AXI4-Lite and stream handshakes of
 every clock on standard error.
 
+A run whose standard output or error holds an assertion message
+(``%Error``, ``%Fatal`` or ``Assertion failed``) fails, even when its own
+checks passed, because a bound checker must never fire on legal stimulus.
+The same rule applies to every unit testbench.
+
+``HLD_TB_MACROS=1`` builds the testbench on the ASAP7 memory macro branch
+(``HLD_ASAP7_MACROS``) with the macro models of ``dv/models``. ``make test``
+builds it under ``build/tb_macros`` and runs ``swap`` and ``eng_regs`` on it
+with seed 1, reported as ``hld_tb_macros/<test>``. The first reaches the
+actuator tables through ``hld_ram_1r1w``, the second the engine stores
+through ``hld_ram_sp``.
+
 The crest factor tests call ``dv/scripts/gen_waves.py`` and
 ``dv/scripts/metrics.py`` and write their waveforms and DAC records under
 ``build/tb/waves``. The engine tests write their solver dumps under
@@ -335,6 +347,23 @@ covers. Tests marked "linear" also run the specification-only reference.
 +-----------------------------+-------------------------------------------+------------------+--------+
 | ``papr_evm_wide``           | A 100 MHz 256QAM and a 40 MHz QPSK        | Targets, DR-8    | 1      |
 |                             | carrier, same limits                      |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``hb_saturation``           | Full-scale samples of alternating sign    | 4.3              | 1, 2   |
+| (linear)                    | with random phase flips on all paths.     |                  |        |
+|                             | Both DAC lanes against the interpolator   |                  |        |
+|                             | formula of section 4.3, computed in the   |                  |        |
+|                             | test, and lane 1 saturated at least 100   |                  |        |
+|                             | times high and 100 times low per path     |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``irq_sources``             | UNDERFLOW, SWAP_DONE and CFR_SWITCH of    | 5.4, 7           | 1      |
+| (linear)                    | every path alone, all twelve together,    |                  |        |
+|                             | IRQ_STATUS masked by IRQ_ENABLE, a clear  |                  |        |
+|                             | of flags that are not enabled             |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``boundary_armed``          | Swap armed under a rule with no boundary, | 4.4, 5.5         | 1      |
+| (linear)                    | stays armed, then a new BOUNDARY_PERIOD   |                  |        |
+|                             | and BOUNDARY_OFFSET written while armed   |                  |        |
+|                             | are taken by the swap, on every path      |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_regs``                | Every engine RW field with all-ones, zero | 5.2, 5.6, 5.7    | 1      |
 | (linear)                    | and random data inside its stated range,  |                  |        |
@@ -590,7 +619,8 @@ choices in the table below.
 6. Limits of the testbench
 ==========================
 
-Counter saturation at 0xFFFFFFFF is not reached. The engine interrupt
+Counter saturation at 0xFFFFFFFF is not reached in simulation. It is
+proved for the counter module by the formal proof of section 8. The engine interrupt
 flags are checked against the engine model only. The stage 2 counts and the clock in which a pulse or clip counter
 counts are checked against the model alone, and the independent count
 covers stage 1. Peak cancellation arithmetic is checked against the model
@@ -598,3 +628,117 @@ only, because the linear reference does not implement it. The engine
 arithmetic is checked against the fixed-point engine model, and
 independently only through the solver check, the targets and the
 scenario outcomes of each engine test.
+
+7. Unit testbenches
+===================
+
+Only the units whose internal timing and arithmetic the top-level ports
+reach poorly keep a testbench of their own under ``dv/unit``. Each is built
+from its own file list with the bound checkers, started from random initial
+state and checked against a reference written for it. The benches are
+listed in the table below.
+
++----------------+--------------------------------------------------------+
+| Bench          | Unit                                                   |
++================+========================================================+
+| ``cfr``        | Crest reduction stage (``hld_cfr_stage``)              |
++----------------+--------------------------------------------------------+
+| ``builder``    | Pulse builder (``hld_pulse_builder``)                  |
++----------------+--------------------------------------------------------+
+| ``dpd``        | Predistortion actuator (``hld_dpd_actuator``)          |
++----------------+--------------------------------------------------------+
+| ``dpd_asap7``  | The same on the ASAP7 table macro model                |
++----------------+--------------------------------------------------------+
+| ``capture``    | Engine capture (``hld_eng_capture``)                   |
++----------------+--------------------------------------------------------+
+| ``align``      | Engine alignment (``hld_eng_align``)                   |
++----------------+--------------------------------------------------------+
+| ``corr``       | Engine accumulator (``hld_eng_corr``)                  |
++----------------+--------------------------------------------------------+
+| ``solver``     | Engine solver (``hld_eng_solver``)                     |
++----------------+--------------------------------------------------------+
+| ``sched``      | Engine scheduler (``hld_eng_sched``)                   |
++----------------+--------------------------------------------------------+
+
+The actuator accepts a table or term write at any time and drops it while
+its writes are blocked, so the ``dpd`` bench drives such writes and expects
+them dropped with no checker message. The register file must refuse these
+writes and never forward them, which the register file checker asserts
+(``a_no_blocked_dpd_write``).
+
+The half-band interpolator, transmit path, RAM wrapper and register file
+benches were removed. The checks they made are now made by the top-level
+tests or the proof given in the table below.
+
++-------------------------------------------+-------------------------------------------+
+| Former check                              | Now made by                               |
++===========================================+===========================================+
+| Interpolator lanes bit-exact with stalls, | Every test, through the path model and    |
+| empty samples and clears                  | the linear reference (``flow``,           |
+|                                           | ``reset_path``)                           |
++-------------------------------------------+-------------------------------------------+
+| Lane 1 saturated high and low             | ``hb_saturation``                         |
++-------------------------------------------+-------------------------------------------+
+| Path ready, valid, underflow, stalls and  | ``flow``, ``reg_counters``,               |
+| path resets                               | ``reset_path``                            |
++-------------------------------------------+-------------------------------------------+
+| Input-to-DAC latency                      | ``latency``                               |
++-------------------------------------------+-------------------------------------------+
+| No pulse, clip, swap or switch event with | Every test, through the counters and      |
+| unconfigured banks                        | interrupt flags compared with the model   |
++-------------------------------------------+-------------------------------------------+
+| Tap index and data towards the engine     | Engine tests only, through the captures   |
+|                                           | that the engine model repeats from its    |
+|                                           | own path model                            |
++-------------------------------------------+-------------------------------------------+
+| RAM wrapper read timing, behavioural      | Engine tests that use the stores and      |
+| branch                                    | buffers (``eng_regs``, ``eng_lstsq``),    |
+|                                           | through their results only                |
++-------------------------------------------+-------------------------------------------+
+| RAM wrapper read timing, macro branch     | ``hld_tb_macros/swap``,                   |
+|                                           | ``hld_tb_macros/eng_regs``, through their |
+|                                           | results only                              |
++-------------------------------------------+-------------------------------------------+
+| Register reset values, access types,      | ``reg_reset``, ``reg_access``             |
+| unmapped addresses, sign extension        |                                           |
++-------------------------------------------+-------------------------------------------+
+| Counter counting and clearing             | ``reg_counters``, ``cfr_counter_clear``   |
++-------------------------------------------+-------------------------------------------+
+| Counter saturation at 0xFFFFFFFF          | Formal proof of section 8                 |
++-------------------------------------------+-------------------------------------------+
+| Path reset of counters and status         | ``reset_path``                            |
++-------------------------------------------+-------------------------------------------+
+| Commit and swap refusals                  | ``cfr_commit_rules``,                     |
+|                                           | ``swap_write_block``                      |
++-------------------------------------------+-------------------------------------------+
+| Every interrupt source of every path,     | ``irq_sources``, ``reg_irq``              |
+| masking, clears of disabled flags         |                                           |
++-------------------------------------------+-------------------------------------------+
+| Boundary rule written while a swap is     | ``boundary_armed``                        |
+| armed                                     |                                           |
++-------------------------------------------+-------------------------------------------+
+| Read sampled in the clock of a write,     | ``reg_axi_random``                        |
+| random traffic against a model            |                                           |
++-------------------------------------------+-------------------------------------------+
+| Register port usable through an engine    | ``eng_reset_engine``, ``obs``             |
+| reset                                     |                                           |
++-------------------------------------------+-------------------------------------------+
+
+8. Formal proofs
+================
+
+The saturating event counter (``hld_event_counter``) is proved with
+SymbiYosys from ``dv/formal/counter``. The ``prove`` task shows by
+induction at the design width of 32 bits that a full counter never wraps,
+that an event below full scale adds exactly one, that no event leaves the
+count unchanged, and that a clear in the clock of an event reads 1. The
+``cover`` task reaches a full counter that holds with events still arriving
+at a width of 3 bits, because a bounded run cannot reach 2^32 events.
+
+.. code-block:: sh
+
+   cd dv/formal/counter
+   sby -f hld_event_counter.sby prove
+   sby -f hld_event_counter.sby cover
+
+Both tasks pass. The proof is not part of a make target yet.

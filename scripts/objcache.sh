@@ -6,7 +6,8 @@
 # Used as OBJCACHE of the Verilator makefile: objcache.sh <compiler> <args>.
 # The key is the preprocessed source without line markers and the flags
 # other than include paths, so copies of the tree in other folders share
-# their objects. Anything other than a plain compile runs unchanged.
+# their objects and precompiled headers. Anything other than the compile of
+# one source or header runs unchanged.
 
 set -uo pipefail
 
@@ -35,7 +36,7 @@ while [[ $# -gt 0 ]]; do
             [[ -f $header || ! -f ${header%.*} ]] || header=${header%.*}
             pre_args+=("$1" "$header")
             shift ;;
-        *.cpp | *.cc | *.c)  source=$1 ;;
+        *.cpp | *.cc | *.c | *.h) source=$1 ;;
         *)                   key_args+=("$1"); pre_args+=("$1") ;;
     esac
     shift

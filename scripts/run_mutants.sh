@@ -24,11 +24,12 @@ rm -rf "$RESULTS"
 mkdir -p "$RESULTS" "$WORK/objcache"
 printf 'id\tunit\tclass\ttest\tresult\tline\tseconds\n' > "$SUMMARY"
 
-# Every copy builds on one job with ungrouped Verilator output, so the
-# objects of files a mutant leaves unchanged come from the cache.
+# Every copy builds on one job with ungrouped Verilator output and almost no
+# module inlining, so a mutant recompiles little more than the files of its
+# own module and takes every other object from the cache.
 export OBJCACHE=$ROOT/scripts/objcache.sh
 export HLD_OBJCACHE_DIR=$ROOT/$WORK/objcache
-export HLD_TB_VFLAGS="--output-groups 0"
+export HLD_TB_VFLAGS="--output-groups 0 --inline-mult 1"
 
 # ----------------------------------------------------------------------------
 # Tree copies and runs

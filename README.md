@@ -65,9 +65,9 @@ of the units listed in `dv/mutants/ci_units.txt`.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the behavioural build, the ASAP7 macro build and the build with the bound checkers |
-| `make test` | Unit testbenches, model self-tests and the top-level testbench, with assertions on and random initial state; tests listed in `dv/known_failing.txt` are reported but do not fail the target |
+| `make test` | Unit testbenches, model self-tests, the top-level testbench and two of its tests on the ASAP7 macro models, with assertions on and random initial state; a log with an assertion message fails, and tests listed in `dv/known_failing.txt` are reported but do not fail the target |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
-| `make mutants` | Runs the mutant table of `dv/mutants/` against the tests named in it |
+| `make mutants` | Runs the mutant table of `dv/mutants/` against the tests named in it, `JOBS` rows at a time |
 | `make synth` | OpenROAD flow synthesis on ASAP7 with the RAM macros, `HLD_TOP` selects a unit |
 
 Verilator 5.052, slang, Verible, Yosys with `read_slang` and Icarus 13 are
