@@ -68,6 +68,18 @@ them without failing.
 |                                    |                | actuator pipeline, and eqy cannot        |
 |                                    |                | partition m25                            |
 +------------------------------------+----------------+------------------------------------------+
+| Mutant m28 without a result        | Weakness       | The fault turns a loop of the pulse      |
+|                                    |                | generator into one of about 2^31         |
+|                                    |                | iterations, so every run of it ends on   |
+|                                    |                | the wall-clock limit, which is no kill.  |
+|                                    |                | The crest stage's mutants stay out of CI |
++------------------------------------+----------------+------------------------------------------+
+| Mutant run time                    | Missed target  | A full ``make mutants`` on 4 jobs took   |
+|                                    |                | 38 minutes on the shared machine, where  |
+|                                    |                | the aim is 8. Faults in the register     |
+|                                    |                | file and the divider recompile the       |
+|                                    |                | largest Verilator output files           |
++------------------------------------+----------------+------------------------------------------+
 | Mutant equivalence proofs not      | Weakness       | The proofs of m11, m14, m15 and m38 read |
 | rerun                              |                | the crest stage and the alignment unit   |
 |                                    |                | as they are now. ``make mutants`` does   |

@@ -742,3 +742,145 @@ at a width of 3 bits, because a bounded run cannot reach 2^32 events.
    sby -f hld_event_counter.sby cover
 
 Both tasks pass. The proof is not part of a make target yet.
+
+9. Mutants
+==========
+
+The mutant table ``dv/mutants/mutants.tsv`` holds deliberate test bugs,
+each a one-line fault applied only to a copy of the tree. It has 36 rows:
+28 of the first draw of 30 lines over the transmit, register and common
+units (two lines are gone), and 8 of a later draw of 10 over the engine units
+(two lines are gone). Each draw took as many control lines as data lines.
+Every row names the test that must catch it, a unit testbench or one
+top-level test with its seed, and ``dv/mutants/README.rst`` gives the rules
+of the table and the flow.
+
+``make mutants`` runs every row, ``JOBS`` at a time, and
+``MUTANT_UNITS`` limits it to some units. Continuous integration runs the
+units of ``dv/mutants/ci_units.txt``, which lists every unit except the
+crest reduction stage (``cfr``), because m28 has no result. A survivor is
+accepted only with an equivalence proof, kept in ``dv/mutants/proofs``, or
+as one of at most two waivers, each with its reason in
+``dv/mutants/waivers.tsv``. The survivors and their disposition are given
+in the table below.
+
++-------+----------+------------------------------------------------------+
+| Row   | Kind     | Reason and proof                                     |
++=======+==========+======================================================+
+| m09   | Waived   | Reset value of an actuator square register. It is    |
+|       |          | read only for the two empty beats that follow a      |
+|       |          | reset or clear. Not proved                           |
++-------+----------+------------------------------------------------------+
+| m11   | Proved   | Redundant sign bit of the crest stage sum.           |
+|       |          | ``sby -f cfr_stage.sby sums`` passes                 |
++-------+----------+------------------------------------------------------+
+| m14   | Proved   | Reset value of the pair registers, removed by the    |
+|       |          | output rounding. ``sby -f cfr_stage.sby sums``       |
+|       |          | passes                                               |
++-------+----------+------------------------------------------------------+
+| m15   | Proved   | Redundant sign bit of a generator product.           |
+|       |          | ``sby -f cfr_stage.sby product`` passes              |
++-------+----------+------------------------------------------------------+
+| m25   | Waived   | Second driver of ``wide_reg[16]``, which Verilator   |
+|       |          | orders before the original one. eqy cannot partition |
+|       |          | it. Not proved                                       |
++-------+----------+------------------------------------------------------+
+| m38   | Proved   | Reset value of the LOG helpers' done flag, never     |
+|       |          | read in the clock after a clear.                     |
+|       |          | ``sby -f align_log.sby`` passes                      |
++-------+----------+------------------------------------------------------+
+
+The results of the last full run are given in the table below. Killed rows
+failed their test, and every baseline passed. That run also found the line
+of m03 gone, and the row has left the table since.
+
++-------+---------+--------------------------------+--------------------+
+| Row   | Unit    | Test                           | Result             |
++=======+=========+================================+====================+
+| m01   | regs    | ``reg_access``, seed 1         | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m02   | path    | ``flow``, seed 1               | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m04   | cfr     | ``unit/cfr``                   | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m05   | builder | ``unit/builder``               | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m06   | regs    | ``reg_reset``, seed 1          | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m07   | dpd     | ``unit/dpd``                   | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m08   | path    | ``flow``, seed 1               | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m09   | dpd     | ``unit/dpd``                   | Survived, waived   |
++-------+---------+--------------------------------+--------------------+
+| m10   | regs    | ``swap_write_block``, seed 1   | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m11   | cfr     | ``unit/cfr``                   | Survived, proved   |
++-------+---------+--------------------------------+--------------------+
+| m12   | builder | ``unit/builder``               | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m13   | path    | ``reg_reset``, seed 1          | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m14   | cfr     | ``unit/cfr``                   | Survived, proved   |
++-------+---------+--------------------------------+--------------------+
+| m15   | cfr     | ``unit/cfr``                   | Survived, proved   |
++-------+---------+--------------------------------+--------------------+
+| m16   | builder | ``unit/builder``               | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m17   | common  | ``cfr_clip``, seed 1           | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m18   | regs    | ``reg_access``, seed 1         | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m19   | builder | ``unit/builder``               | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m20   | cfr     | ``unit/cfr``                   | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m21   | regs    | ``reg_reset``, seed 1          | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m22   | cfr     | ``unit/cfr``                   | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m23   | path    | ``flow``, seed 1               | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m24   | regs    | ``reg_reset``, seed 1          | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m25   | cfr     | ``unit/cfr``                   | Survived, waived   |
++-------+---------+--------------------------------+--------------------+
+| m26   | dpd     | ``unit/dpd``                   | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m27   | regs    | ``reg_reset``, seed 1          | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m28   | cfr     | ``unit/cfr``                   | Time-out           |
++-------+---------+--------------------------------+--------------------+
+| m29   | common  | ``cfr_clip``, seed 1           | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m31   | sched   | ``unit/sched``                 | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m32   | align   | ``unit/align``                 | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m33   | sched   | ``unit/sched``                 | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m34   | solver  | ``unit/solver``                | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m35   | solver  | ``unit/solver``                | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m36   | align   | ``unit/align``                 | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m37   | sched   | ``unit/sched``                 | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m38   | align   | ``unit/align``                 | Survived, proved   |
++-------+---------+--------------------------------+--------------------+
+
+
+Row m28 turns the tap loop of ``hld_cfr_gen`` into a loop of about 2^31
+iterations. Every simulation of it stalls and ends on the 600 s wall-clock
+limit, which is no kill, and Yosys does not finish reading it either. The
+row stays in the table without a result.
+
+The full run of ``make mutants`` on 4 jobs took 2,259 s (38 minutes) on the
+shared 8-core machine, whose load average stayed near 18 from other builds.
+Its rows and baselines add up to 7,564 s of single-job time. The 13
+top-level rows take 4,669 s of that, and the two divider rows (m17, m29)
+and the register file row ``m10`` alone take 893 s, 649 s and 868 s,
+because their faults sit in logic that Verilator places in the large files
+of the root or of every transmit path. This is well above the aim of
+8 minutes.

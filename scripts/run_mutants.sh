@@ -24,12 +24,12 @@ rm -rf "$RESULTS"
 mkdir -p "$RESULTS" "$WORK/objcache"
 printf 'id\tunit\tclass\ttest\tresult\tline\tseconds\n' > "$SUMMARY"
 
-# Every copy builds on one job with ungrouped Verilator output and almost no
-# module inlining, so a mutant recompiles little more than the files of its
-# own module and takes every other object from the cache.
+# Every copy builds on one job with ungrouped Verilator output, so a mutant
+# recompiles only the output files its fault changes and takes every other
+# object from the cache.
 export OBJCACHE=$ROOT/scripts/objcache.sh
 export HLD_OBJCACHE_DIR=$ROOT/$WORK/objcache
-export HLD_TB_VFLAGS="--output-groups 0 --inline-mult 1"
+export HLD_TB_VFLAGS="--output-groups 0"
 
 # ----------------------------------------------------------------------------
 # Tree copies and runs
@@ -48,6 +48,12 @@ copy_tree() {
 run_test() {
     (cd "$1" && JOBS=${3:-1} bash "$ROOT/scripts/run_tests.sh" "$2") > "$1/run_tests.log" 2>&1
     cut -f4 "$1/build/test/results.tsv" 2> /dev/null | head -n 1
+}
+
+# prune <dir>: objects and precompiled headers go once a copy has run, the
+# logs stay
+prune() {
+    find "$1" \( -name '*.o' -o -name '*.a' -o -name '*.gch' \) -delete
 }
 
 selected() {
@@ -85,6 +91,7 @@ baseline() {
     copy_tree "$dir"
     printf '%s\t%s\n' "$(run_test "$dir" "$1" "${2:-1}")" $((SECONDS - start)) \
         > "$RESULTS/baseline-$(slug "$1")"
+    prune "$dir"
 }
 
 # mutant <id> <file> <line> <new> <test>
@@ -101,6 +108,7 @@ mutant() {
         *)                                 result=no-result ;;
     esac
     printf '%s\t%s\n' "$result" $((SECONDS - start)) > "$RESULTS/$id"
+    prune "$dir"
 }
 
 # ----------------------------------------------------------------------------
