@@ -10,6 +10,7 @@ cd "$ROOT" || exit 1
 TABLE=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 WAIVERS=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
 UNITS=${MUTANT_UNITS:-}
+ROWS=${MUTANT_ROWS:-}
 JOBS=${JOBS:-2}
 WORK=build/mutants
 RESULTS=$WORK/results
@@ -26,10 +27,12 @@ printf 'id\tunit\tclass\ttest\tresult\tline\tseconds\n' > "$SUMMARY"
 
 # Every copy builds on one job with ungrouped Verilator output, so a mutant
 # recompiles only the output files its fault changes and takes every other
-# object from the cache.
+# object from the cache. The model is compiled without optimisation, which
+# costs less than it saves, because a test runs for seconds and a large
+# output file compiles for minutes. The harness keeps its own flags.
 export OBJCACHE=$ROOT/scripts/objcache.sh
 export HLD_OBJCACHE_DIR=$ROOT/$WORK/objcache
-export HLD_TB_VFLAGS="--output-groups 0"
+export HLD_TB_VFLAGS="--output-groups 0 -CFLAGS -O0"
 
 # ----------------------------------------------------------------------------
 # Tree copies and runs
@@ -120,6 +123,7 @@ declare -A unit_of=() class_of=() test_of=() file_of=() line_of=() new_of=() fou
 while IFS=$'\t' read -r id unit file line class operator old new test; do
     [[ -z $id || $id == '#'* || $id == id ]] && continue
     selected "$unit" || continue
+    [[ -z $ROWS || " $ROWS " == *" $id "* ]] || continue
     ids+=("$id")
     unit_of[$id]=$unit
     class_of[$id]=$class

@@ -32,15 +32,15 @@ if [[ ${HLD_TB_MACROS:-0} == 1 ]]; then
   macros=(+define+HLD_ASAP7_MACROS dv/models/fakeregfile_128x64.v dv/models/fakeram7_2048x39.v)
 fi
 
-# HLD_TB_VFLAGS adds Verilator options, such as the output grouping of the
-# mutant builds
+# HLD_TB_VFLAGS adds Verilator options after all others, such as the output
+# grouping and optimisation of the mutant builds
 vflags=${HLD_TB_VFLAGS:-}
 
 # Always a clean build: an incremental one was seen to keep stale RTL
 rm -rf "$build/obj"
 mkdir -p "$build"
 # shellcheck disable=SC2086
-verilator --cc --exe --build -j "${JOBS:-2}" $vflags --assert --x-assign unique --x-initial unique -Wno-fatal \
+verilator --cc --exe --build -j "${JOBS:-2}" --assert --x-assign unique --x-initial unique -Wno-fatal \
   "${macros[@]}" -f rtl/hld_dfe.f "${checkers[@]}" --top-module hld_dfe_top \
   -CFLAGS "-O2 -std=c++17 -I$(pwd)/sw/include -I$(pwd)/dv/model -I$(pwd)/dv/tb$defines" \
-  dv/tb/*.cpp "${models[@]}" -Mdir "$build/obj" -o hld_tb
+  dv/tb/*.cpp "${models[@]}" -Mdir "$build/obj" -o hld_tb $vflags
