@@ -870,7 +870,6 @@ of m03 gone, and the row has left the table since.
 | m38   | align   | ``unit/align``                 | Survived, proved   |
 +-------+---------+--------------------------------+--------------------+
 
-
 Row m28 turns the tap loop of ``hld_cfr_gen`` into a loop of about 2^31
 iterations. Every simulation of it stalls and ends on the 600 s wall-clock
 limit, which is no kill, and Yosys does not finish reading it either. The
@@ -878,9 +877,15 @@ row stays in the table without a result.
 
 The full run of ``make mutants`` on 4 jobs took 2,259 s (38 minutes) on the
 shared 8-core machine, whose load average stayed near 18 from other builds.
-Its rows and baselines add up to 7,564 s of single-job time. The 13
-top-level rows take 4,669 s of that, and the two divider rows (m17, m29)
-and the register file row ``m10`` alone take 893 s, 649 s and 868 s,
-because their faults sit in logic that Verilator places in the large files
-of the root or of every transmit path. This is well above the aim of
-8 minutes.
+That run still compiled the model with optimisation. Its rows and
+baselines add up to 7,564 s of single-job time, of which the register file
+row m10 and the divider rows m17 and m29 took 868 s, 893 s and 649 s,
+because their faults sit in the large Verilator output files of the root
+or of every transmit path.
+
+The mutant builds now compile the model without optimisation. The units of
+continuous integration (28 rows, every unit except ``cfr``) then ran with
+``make mutants MUTANT_UNITS="..." JOBS=2`` in 542 s (9 minutes) on the same
+machine at a load average near 14, and passed with 26 rows killed, m09
+waived and m38 proved. Rows m10, m17 and m29 took 94 s, 92 s and 81 s. No
+full run on 4 jobs was made with this build.
