@@ -175,6 +175,18 @@ transaction and drain has its own, and an expired watchdog fails the run.
 Setting ``HLD_TB_TRACE`` prints the AXI4-Lite and stream handshakes of
 every clock on standard error.
 
+A run whose standard output or error holds an assertion message
+(``%Error``, ``%Fatal`` or ``Assertion failed``) fails, even when its own
+checks passed, because a bound checker must never fire on legal stimulus.
+The same rule applies to every unit testbench.
+
+``HLD_TB_MACROS=1`` builds the testbench on the ASAP7 memory macro branch
+(``HLD_ASAP7_MACROS``) with the macro models of ``dv/models``. ``make test``
+builds it under ``build/tb_macros`` and runs ``swap`` and ``eng_regs`` on it
+with seed 1, reported as ``hld_tb_macros/<test>``. The first reaches the
+actuator tables through ``hld_ram_1r1w``, the second the engine stores
+through ``hld_ram_sp``.
+
 The crest factor tests call ``dv/scripts/gen_waves.py`` and
 ``dv/scripts/metrics.py`` and write their waveforms and DAC records under
 ``build/tb/waves``. The engine tests write their solver dumps under
@@ -476,6 +488,23 @@ covers. Tests marked "linear" also run the specification-only reference.
 +-----------------------------+-------------------------------------------+------------------+--------+
 | ``papr_evm_wide``           | A 100 MHz 256QAM and a 40 MHz QPSK        | Targets, DR-8    | 1      |
 |                             | carrier, same limits                      |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``hb_saturation``           | Full-scale samples of alternating sign    | 4.3              | 1, 2   |
+| (linear)                    | with random phase flips on all paths.     |                  |        |
+|                             | Both DAC lanes against the interpolator   |                  |        |
+|                             | formula of section 4.3, computed in the   |                  |        |
+|                             | test, and lane 1 saturated at least 100   |                  |        |
+|                             | times high and 100 times low per path     |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``irq_sources``             | UNDERFLOW, SWAP_DONE and CFR_SWITCH of    | 5.4, 7           | 1      |
+| (linear)                    | every path alone, all twelve together,    |                  |        |
+|                             | IRQ_STATUS masked by IRQ_ENABLE, a clear  |                  |        |
+|                             | of flags that are not enabled             |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``boundary_armed``          | Swap armed under a rule with no boundary, | 4.4, 5.5         | 1      |
+| (linear)                    | stays armed, then a new BOUNDARY_PERIOD   |                  |        |
+|                             | and BOUNDARY_OFFSET written while armed   |                  |        |
+|                             | are taken by the swap, on every path      |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_regs``                | Every engine RW field with all-ones, zero | 5.2, 5.6, 5.7    | 1      |
 | (linear)                    | and random data inside its stated range,  |                  |        |
@@ -779,7 +808,8 @@ choices in the table below.
 6. Limits of the testbench
 ==========================
 
-Counter saturation at 0xFFFFFFFF is not reached. The engine interrupt
+Counter saturation at 0xFFFFFFFF is not reached in simulation. It is
+proved for the counter module by the formal proof of section 8. The engine interrupt
 flags are checked against the engine model only. The stage 2 counts and the clock in which a pulse or clip counter
 counts are checked against the model alone, and the independent count
 covers stage 1. Peak cancellation arithmetic is checked against the model
@@ -976,3 +1006,263 @@ The four failing scheduler tasks are counterexamples on the current
 scheduler and are listed in the known issues. The ``dispatch`` task checks
 the dispatch rule of section 6.1 of the interface specification, which the
 scheduler does not implement yet.
+8. Unit testbenches
+===================
+
+Only the units whose internal timing and arithmetic the top-level ports
+reach poorly keep a testbench of their own under ``dv/unit``. Each is built
+from its own file list with the bound checkers, started from random initial
+state and checked against a reference written for it. The benches are
+listed in the table below.
+
++----------------+--------------------------------------------------------+
+| Bench          | Unit                                                   |
++================+========================================================+
+| ``cfr``        | Crest reduction stage (``hld_cfr_stage``)              |
++----------------+--------------------------------------------------------+
+| ``builder``    | Pulse builder (``hld_pulse_builder``)                  |
++----------------+--------------------------------------------------------+
+| ``dpd``        | Predistortion actuator (``hld_dpd_actuator``)          |
++----------------+--------------------------------------------------------+
+| ``dpd_asap7``  | The same on the ASAP7 table macro model                |
++----------------+--------------------------------------------------------+
+| ``capture``    | Engine capture (``hld_eng_capture``)                   |
++----------------+--------------------------------------------------------+
+| ``align``      | Engine alignment (``hld_eng_align``)                   |
++----------------+--------------------------------------------------------+
+| ``corr``       | Engine accumulator (``hld_eng_corr``)                  |
++----------------+--------------------------------------------------------+
+| ``solver``     | Engine solver (``hld_eng_solver``)                     |
++----------------+--------------------------------------------------------+
+| ``sched``      | Engine scheduler (``hld_eng_sched``)                   |
++----------------+--------------------------------------------------------+
+
+The actuator accepts a table or term write at any time and drops it while
+its writes are blocked, so the ``dpd`` bench drives such writes and expects
+them dropped with no checker message. The register file must refuse these
+writes and never forward them, which the register file checker asserts
+(``a_no_blocked_dpd_write``).
+
+The half-band interpolator, transmit path, RAM wrapper and register file
+benches were removed. The checks they made are now made by the top-level
+tests or the proof given in the table below.
+
++-------------------------------------------+-------------------------------------------+
+| Former check                              | Now made by                               |
++===========================================+===========================================+
+| Interpolator lanes bit-exact with stalls, | Every test, through the path model and    |
+| empty samples and clears                  | the linear reference (``flow``,           |
+|                                           | ``reset_path``)                           |
++-------------------------------------------+-------------------------------------------+
+| Lane 1 saturated high and low             | ``hb_saturation``                         |
++-------------------------------------------+-------------------------------------------+
+| Path ready, valid, underflow, stalls and  | ``flow``, ``reg_counters``,               |
+| path resets                               | ``reset_path``                            |
++-------------------------------------------+-------------------------------------------+
+| Input-to-DAC latency                      | ``latency``                               |
++-------------------------------------------+-------------------------------------------+
+| No pulse, clip, swap or switch event with | Every test, through the counters and      |
+| unconfigured banks                        | interrupt flags compared with the model   |
++-------------------------------------------+-------------------------------------------+
+| Tap index and data towards the engine     | Engine tests only, through the captures   |
+|                                           | that the engine model repeats from its    |
+|                                           | own path model                            |
++-------------------------------------------+-------------------------------------------+
+| RAM wrapper read timing, behavioural      | Engine tests that use the stores and      |
+| branch                                    | buffers (``eng_regs``, ``eng_lstsq``),    |
+|                                           | through their results only                |
++-------------------------------------------+-------------------------------------------+
+| RAM wrapper read timing, macro branch     | ``hld_tb_macros/swap``,                   |
+|                                           | ``hld_tb_macros/eng_regs``, through their |
+|                                           | results only                              |
++-------------------------------------------+-------------------------------------------+
+| Register reset values, access types,      | ``reg_reset``, ``reg_access``             |
+| unmapped addresses, sign extension        |                                           |
++-------------------------------------------+-------------------------------------------+
+| Counter counting and clearing             | ``reg_counters``, ``cfr_counter_clear``   |
++-------------------------------------------+-------------------------------------------+
+| Counter saturation at 0xFFFFFFFF          | Formal proof of section 8                 |
++-------------------------------------------+-------------------------------------------+
+| Path reset of counters and status         | ``reset_path``                            |
++-------------------------------------------+-------------------------------------------+
+| Commit and swap refusals                  | ``cfr_commit_rules``,                     |
+|                                           | ``swap_write_block``                      |
++-------------------------------------------+-------------------------------------------+
+| Every interrupt source of every path,     | ``irq_sources``, ``reg_irq``              |
+| masking, clears of disabled flags         |                                           |
++-------------------------------------------+-------------------------------------------+
+| Boundary rule written while a swap is     | ``boundary_armed``                        |
+| armed                                     |                                           |
++-------------------------------------------+-------------------------------------------+
+| Read sampled in the clock of a write,     | ``reg_axi_random``                        |
+| random traffic against a model            |                                           |
++-------------------------------------------+-------------------------------------------+
+| Register port usable through an engine    | ``eng_reset_engine``, ``obs``             |
+| reset                                     |                                           |
++-------------------------------------------+-------------------------------------------+
+
+9. Counter saturation proof
+===========================
+
+The saturating event counter (``hld_event_counter``) is proved with
+SymbiYosys from ``dv/formal/counter``. The ``prove`` task shows by
+induction at the design width of 32 bits that a full counter never wraps,
+that an event below full scale adds exactly one, that no event leaves the
+count unchanged, and that a clear in the clock of an event reads 1. The
+``cover`` task reaches a full counter that holds with events still arriving
+at a width of 3 bits, because a bounded run cannot reach 2^32 events.
+
+.. code-block:: sh
+
+   cd dv/formal/counter
+   sby -f hld_counter_formal.sby prove
+   sby -f hld_counter_formal.sby cover
+
+Both tasks pass. ``make formal`` runs them with the proofs of section 7.
+
+10. Mutants
+===========
+
+The mutant table ``dv/mutants/mutants.tsv`` holds deliberate test bugs,
+each a one-line fault applied only to a copy of the tree. It has 36 rows:
+28 of the first draw of 30 lines over the transmit, register and common
+units (two lines are gone), and 8 of a later draw of 10 over the engine units
+(two lines are gone). Each draw took as many control lines as data lines.
+Every row names the test that must catch it, a unit testbench or one
+top-level test with its seed, and ``dv/mutants/README.rst`` gives the rules
+of the table and the flow.
+
+``make mutants`` runs every row, ``JOBS`` at a time, and
+``MUTANT_UNITS`` limits it to some units. Continuous integration runs the
+units of ``dv/mutants/ci_units.txt``, which lists every unit except the
+crest reduction stage (``cfr``), because m28 has no result. A survivor is
+accepted only with an equivalence proof, kept in ``dv/mutants/proofs``, or
+as one of at most two waivers, each with its reason in
+``dv/mutants/waivers.tsv``. The survivors and their disposition are given
+in the table below.
+
++-------+----------+------------------------------------------------------+
+| Row   | Kind     | Reason and proof                                     |
++=======+==========+======================================================+
+| m09   | Waived   | Reset value of an actuator square register. It is    |
+|       |          | read only for the two empty beats that follow a      |
+|       |          | reset or clear. Not proved                           |
++-------+----------+------------------------------------------------------+
+| m11   | Proved   | Redundant sign bit of the crest stage sum.           |
+|       |          | ``sby -f cfr_stage.sby sums`` passes                 |
++-------+----------+------------------------------------------------------+
+| m14   | Proved   | Reset value of the pair registers, removed by the    |
+|       |          | output rounding. ``sby -f cfr_stage.sby sums``       |
+|       |          | passes                                               |
++-------+----------+------------------------------------------------------+
+| m15   | Proved   | Redundant sign bit of a generator product.           |
+|       |          | ``sby -f cfr_stage.sby product`` passes              |
++-------+----------+------------------------------------------------------+
+| m25   | Waived   | Second driver of ``wide_reg[16]``, which Verilator   |
+|       |          | orders before the original one. eqy cannot partition |
+|       |          | it. Not proved                                       |
++-------+----------+------------------------------------------------------+
+| m38   | Proved   | Reset value of the LOG helpers' done flag, never     |
+|       |          | read in the clock after a clear.                     |
+|       |          | ``sby -f align_log.sby`` passes                      |
++-------+----------+------------------------------------------------------+
+
+The results of the last full run are given in the table below. Killed rows
+failed their test, and every baseline passed. That run also found the line
+of m03 gone, and the row has left the table since.
+
++-------+---------+--------------------------------+--------------------+
+| Row   | Unit    | Test                           | Result             |
++=======+=========+================================+====================+
+| m01   | regs    | ``reg_access``, seed 1         | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m02   | path    | ``flow``, seed 1               | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m04   | cfr     | ``unit/cfr``                   | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m05   | builder | ``unit/builder``               | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m06   | regs    | ``reg_reset``, seed 1          | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m07   | dpd     | ``unit/dpd``                   | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m08   | path    | ``flow``, seed 1               | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m09   | dpd     | ``unit/dpd``                   | Survived, waived   |
++-------+---------+--------------------------------+--------------------+
+| m10   | regs    | ``swap_write_block``, seed 1   | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m11   | cfr     | ``unit/cfr``                   | Survived, proved   |
++-------+---------+--------------------------------+--------------------+
+| m12   | builder | ``unit/builder``               | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m13   | path    | ``reg_reset``, seed 1          | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m14   | cfr     | ``unit/cfr``                   | Survived, proved   |
++-------+---------+--------------------------------+--------------------+
+| m15   | cfr     | ``unit/cfr``                   | Survived, proved   |
++-------+---------+--------------------------------+--------------------+
+| m16   | builder | ``unit/builder``               | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m17   | common  | ``cfr_clip``, seed 1           | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m18   | regs    | ``reg_access``, seed 1         | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m19   | builder | ``unit/builder``               | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m20   | cfr     | ``unit/cfr``                   | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m21   | regs    | ``reg_reset``, seed 1          | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m22   | cfr     | ``unit/cfr``                   | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m23   | path    | ``flow``, seed 1               | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m24   | regs    | ``reg_reset``, seed 1          | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m25   | cfr     | ``unit/cfr``                   | Survived, waived   |
++-------+---------+--------------------------------+--------------------+
+| m26   | dpd     | ``unit/dpd``                   | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m27   | regs    | ``reg_reset``, seed 1          | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m28   | cfr     | ``unit/cfr``                   | Time-out           |
++-------+---------+--------------------------------+--------------------+
+| m29   | common  | ``cfr_clip``, seed 1           | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m31   | sched   | ``unit/sched``                 | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m32   | align   | ``unit/align``                 | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m33   | sched   | ``unit/sched``                 | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m34   | solver  | ``unit/solver``                | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m35   | solver  | ``unit/solver``                | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m36   | align   | ``unit/align``                 | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m37   | sched   | ``unit/sched``                 | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m38   | align   | ``unit/align``                 | Survived, proved   |
++-------+---------+--------------------------------+--------------------+
+
+Row m28 turns the tap loop of ``hld_cfr_gen`` into a loop of about 2^31
+iterations. Every simulation of it stalls and ends on the 600 s wall-clock
+limit, which is no kill, and Yosys does not finish reading it either. The
+row stays in the table without a result.
+
+The full run of ``make mutants`` on 4 jobs took 2,259 s (38 minutes) on the
+shared 8-core machine, whose load average stayed near 18 from other builds.
+That run still compiled the model with optimisation. Its rows and
+baselines add up to 7,564 s of single-job time, of which the register file
+row m10 and the divider rows m17 and m29 took 868 s, 893 s and 649 s,
+because their faults sit in the large Verilator output files of the root
+or of every transmit path.
+
+The mutant builds now compile the model without optimisation. The units of
+continuous integration (28 rows, every unit except ``cfr``) then ran with
+``make mutants MUTANT_UNITS="..." JOBS=2`` in 542 s (9 minutes) on the same
+machine at a load average near 14, and passed with 26 rows killed, m09
+waived and m38 proved. Rows m10, m17 and m29 took 94 s, 92 s and 81 s. No
+full run on 4 jobs was made with this build.

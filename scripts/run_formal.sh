@@ -7,7 +7,7 @@ set -uo pipefail
 
 JOBS=${JOBS:-2}
 OUT=${FORMAL_OUT:-build/formal}
-PROOFS=${FORMAL_PROOFS:-"cfr sched dpd stream axil"}
+PROOFS=${FORMAL_PROOFS:-"cfr sched dpd stream axil counter"}
 
 for tool in sby yosys yosys-smtbmc yosys-abc yices-smt2; do
     if ! command -v "$tool" > /dev/null; then

@@ -18,6 +18,7 @@ KNOWN_LIST=dv/known_failing.txt
 LOG_DIR=${TEST_LOG_DIR:-build/test}
 RESULTS=$LOG_DIR/results.tsv
 CLOSING='^[A-Za-z0-9_./-]+: [0-9]+ passed, [0-9]+ failed$'
+ASSERTION='%Error|%Fatal|Assertion failed'
 
 mkdir -p "$LOG_DIR"
 : > "$RESULTS"
@@ -63,6 +64,13 @@ score() {
     failed=$(sed -E 's/.*: ([0-9]+) passed, ([0-9]+) failed$/\2/' <<< "$closing")
     if [[ $rc -ne 0 && $failed -eq 0 ]]; then
         record "$name" "$passed" 1 "exit-$rc" "$name"
+        return
+    fi
+    # a checker message fails a run that passed, because no passing log
+    # may hold one
+    if [[ $failed -eq 0 ]] && grep -q -E "$ASSERTION" "$out" "$err" 2> /dev/null; then
+        echo "  $name passed with an assertion message in its log" >&2
+        record "$name" "$passed" 1 "assertion" "$name"
         return
     fi
     if [[ $failed -gt 0 ]]; then
@@ -178,6 +186,25 @@ run_top() {
     fi
 }
 
+# The ASAP7 macro build runs the tests that reach both memory wrappers: the
+# actuator tables (hld_ram_1r1w) in swap, the engine stores (hld_ram_sp) in
+# eng_regs.
+MACRO_TESTS=(swap eng_regs)
+
+run_macros() {
+    local build=build/tb_macros name
+    mkdir -p "$build"
+    if ! HLD_TB_MACROS=1 HLD_TB_BUILD=$build bash dv/tb/build.sh > "$build/build.log" 2>&1; then
+        echo "  hld_tb on the macro models does not build, see $build/build.log" >&2
+        record hld_tb_macros 0 1 "build-error" hld_tb_macros
+        return
+    fi
+    for name in "${MACRO_TESTS[@]}"; do
+        HLD_TB_BUILD=$build run_binary "hld_tb_macros/$name" "$build/$name" "$build/obj/hld_tb" \
+            --test "$name" --seed 1 +verilator+rand+reset+2
+    done
+}
+
 # Every test and seed runs in a process of its own, JOBS at a time. The
 # outputs are joined in list order into one runner output, with a FAIL line
 # for each process that timed out or ended without its closing line.
@@ -225,6 +252,9 @@ run_top_parallel() {
             elif [[ $rc -ne 0 && $closing == *" 0 failed" ]]; then
                 echo "FAIL $name seed=$seed exited with $rc"
                 failed=$((failed + 1))
+            elif grep -q -E "$ASSERTION" "$stem.out" "$stem.err"; then
+                echo "FAIL $name seed=$seed assertion message in its log, see $stem.err"
+                failed=$((failed + 1))
             else
                 passed=$((passed + $(sed -E 's/.*: ([0-9]+) passed, ([0-9]+) failed$/\1/' <<< "$closing")))
                 failed=$((failed + $(sed -E 's/.*: ([0-9]+) passed, ([0-9]+) failed$/\2/' <<< "$closing")))
@@ -270,7 +300,7 @@ if [[ ${#runners[@]} -eq 0 ]]; then
         echo "  no unit testbench under dv/unit" >&2
         record unit 0 1 "incomplete" unit
     fi
-    runners+=(model_selftest engine_selftest hld_tb)
+    runners+=(model_selftest engine_selftest hld_tb hld_tb_macros)
 fi
 
 for runner in "${runners[@]}"; do
@@ -280,6 +310,7 @@ for runner in "${runners[@]}"; do
         model_selftest)  run_model model_selftest ;;
         engine_selftest) run_model engine_selftest ;;
         hld_tb)          run_top "${words[@]:1}" ;;
+        hld_tb_macros)   run_macros ;;
         *)               echo "  unknown runner $runner" >&2
                          record "$runner" 0 1 "unknown" "$runner" ;;
     esac

@@ -30,5 +30,7 @@ void hld_add_engine_tests(std::vector<HldTestInfo>* list);
 
 // linearization and held delay tests, appended to the list
 void hld_add_lin_tests(std::vector<HldTestInfo>* list);
+// interpolator, interrupt and boundary tests, appended to the list
+void hld_add_unit_tests(std::vector<HldTestInfo>* list);
 
 #endif

@@ -1,2 +1,0 @@
-+incdir+rtl/include
-rtl/common/hld_ram_sp.v
