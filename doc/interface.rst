@@ -1186,7 +1186,10 @@ fault increments ``FAULT_COUNT`` and the consecutive-fault count, which a
 committed or no-signal job clears. At ``ENG_FAULT_LIMIT`` consecutive faults
 the path is quarantined with its last good set applied and gets no jobs
 until ``QUARANTINE_CLEAR``. MONITOR jobs capture, align and check, report
-the NMSE and never solve. Nothing the engine does for one path writes any
+the NMSE and never solve. The engine arms a swap back only while the path
+is in ADAPT, because software owns the bank in the other modes, so a fault
+or a quarantine of a MONITOR path leaves an applied candidate in place.
+Nothing the engine does for one path writes any
 state of another path.
 
 6.7 Outcomes

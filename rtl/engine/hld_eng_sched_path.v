@@ -222,6 +222,7 @@ module hld_eng_sched_path (
     // Health decisions
     // ------------------------------------------------------------------------
     wire                       cand_applied;
+    wire                       swap_back_allowed;
     wire signed [    NMSE_W:0] nmse_rise;
     wire                       over_margin;
     wire                       over_ceiling;
@@ -238,6 +239,9 @@ module hld_eng_sched_path (
     wire                       fault_quarantine;
 
     assign cand_applied = has_good_reg && (dpd_bank != good_bank_reg);
+
+    // Software owns the bank outside ADAPT, so only ADAPT swaps back
+    assign swap_back_allowed = cand_applied && (mode_reg == MODE_ADAPT);
 
     assign nmse_rise = $signed(
         {front_nmse[NMSE_W-1], front_nmse}
@@ -279,7 +283,7 @@ module hld_eng_sched_path (
             if (fault_quarantine) begin
                 quarantined_next   = 1'b1;
                 ev_quarantine_next = 1'b1;
-                if (cand_applied) begin
+                if (swap_back_allowed) begin
                     arm_pending_next = 1'b1;
                     arm_kind_next    = ARM_BACK;
                 end
@@ -397,7 +401,7 @@ module hld_eng_sched_path (
                 end else begin
                     outcome_next = front_code;
                     record_fault;
-                    if (front_rollback && cand_applied) begin
+                    if (front_rollback && swap_back_allowed) begin
                         arm_pending_next = 1'b1;
                         arm_kind_next    = ARM_BACK;
                     end

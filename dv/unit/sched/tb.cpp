@@ -91,14 +91,16 @@ struct Model {
 
     bool cand_applied(const PathModel& m) const { return m.has_good && m.bank != m.good_bank; }
 
+    // Only ADAPT swaps back, software owns the bank in the other modes
     void fault(PathModel& m, int code, bool rollback) {
         m.outcome = code;
         ++m.faults;
         m.consec = std::min(255, m.consec + 1);
-        if (rollback && cand_applied(m)) { m.arm_pending = true; m.arm_kind = A_BACK; }
+        bool back = cand_applied(m) && m.mode == M_ADAPT;
+        if (rollback && back) { m.arm_pending = true; m.arm_kind = A_BACK; }
         if (fault_limit != 0 && m.consec >= fault_limit && !m.quar) {
             m.quar = true;
-            if (cand_applied(m)) { m.arm_pending = true; m.arm_kind = A_BACK; }
+            if (back) { m.arm_pending = true; m.arm_kind = A_BACK; }
         }
     }
     void clean(PathModel& m, int code) { m.outcome = code; m.consec = 0; }
