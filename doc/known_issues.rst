@@ -44,7 +44,7 @@ them without failing.
 |                                    |                | section 6.2, 6 clocks later in the slot  |
 |                                    |                | than before                              |
 +------------------------------------+----------------+------------------------------------------+
-| Engine reset phases and           | Weakness       | ``eng_reset_engine`` places its          |
+| Engine reset phases and            | Weakness       | ``eng_reset_engine`` places its          |
 | ``ENG_DELAY``                      |                | alignment and accumulation resets by the |
 |                                    |                | approximate work figures of section 5.6, |
 |                                    |                | as no register shows those phases. The   |
