@@ -68,8 +68,10 @@ A path is healthy unless its test faults or starves it on purpose and
 marks it so. In every test the harness fails a healthy path that counts a
 deadline miss (from the model's miss events, and from ``MISS_COUNT`` read
 from the design at the end of every engine test) or that stays in ADAPT
-for more than 737,280 clocks (2 ms) without a swap. The interval restarts
-at a swap, while the path is not in ADAPT and during an engine reset.
+for more than 737,280 clocks (2 ms) between two swaps. The first swap
+after the path entered ADAPT loads the starting vector and may take twice
+that time. An engine reset or a mode other than ADAPT starts the count
+again.
 
 The engine status registers and counters (``JOB_STATUS``, ``LAST_NMSE``,
 ``CAPTURE_INDEX``, ``ENG_STATUS``, ``MIN_SLACK``, ``GAIN_REF``,

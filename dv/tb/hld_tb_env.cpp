@@ -872,6 +872,7 @@ void HldEnv::tick() {
     slot_last_values_.clear();
     slot_end_values_.clear();
     for (int64_t& r : refreshed_) r = t;
+    for (bool& r : refresh_started_) r = false;
   } else {
     uint32_t events = 0;
     for (int p = 0; p < 4; p++) {
@@ -933,15 +934,20 @@ void HldEnv::tick() {
     }
     if (global_write && global_addr == HLD_IRQ_ENABLE) irq_enable_ = global_data & HLD_IRQ_ALL_MASK;
 
-    // healthy paths, the refresh interval counted from the last swap or the start of ADAPT
+    // healthy paths, the refresh interval counted between swaps in ADAPT
     for (int p = 0; p < 4; p++) {
       uint32_t mode = (probe(p, hld_offset(HLD_PATH_STATUS(0))) >> HLD_PATH_STATUS_MODE_SHIFT) & 3;
-      if (mode != HLD_MODE_ADAPT || (events & HLD_IRQ_SWAP_DONE(p)) || (ctrl_ & HLD_CTRL_ENGINE_RESET)) refreshed_[p] = t;
+      bool idle = mode != HLD_MODE_ADAPT || (ctrl_ & HLD_CTRL_ENGINE_RESET);
+      if (idle) refresh_started_[p] = false;
+      if (idle || (events & HLD_IRQ_SWAP_DONE(p))) refreshed_[p] = t;
+      if (!idle && (events & HLD_IRQ_SWAP_DONE(p))) refresh_started_[p] = true;
       if (!healthy_[p]) continue;
       if (events & HLD_IRQ_DEADLINE_MISS(p)) fail("path " + std::to_string(p) + ": healthy path counted a deadline miss");
-      if (t - refreshed_[p] > kRefreshLimit && !refresh_reported_[p]) {
-        fail("path " + std::to_string(p) + ": healthy path in ADAPT not refreshed for " + std::to_string(kRefreshLimit) +
-             " clocks (2 ms), last swap in clock " + std::to_string(refreshed_[p]));
+      // the first swap, the starting vector, may take up to twice the interval
+      int64_t limit = refresh_started_[p] ? kRefreshLimit : 2 * kRefreshLimit;
+      if (t - refreshed_[p] > limit && !refresh_reported_[p]) {
+        fail("path " + std::to_string(p) + ": healthy path in ADAPT not refreshed for " + std::to_string(limit) +
+             " clocks, last swap or start of ADAPT in clock " + std::to_string(refreshed_[p]));
         refresh_reported_[p] = true;
       }
     }

@@ -267,6 +267,7 @@ class HldEnv {
   static constexpr int64_t kRefreshLimit = 737280;
   bool healthy_[4] = {true, true, true, true};
   bool refresh_reported_[4] = {false, false, false, false};
+  bool refresh_started_[4] = {false, false, false, false};
   int64_t refreshed_[4] = {0, 0, 0, 0};
   bool ref_disagree_reported_ = false;
 };
