@@ -1222,7 +1222,9 @@ has no job in capture or solve and no armed swap. The change is made in
 clock 1 of the slot and sees the path as step 1 of the boundary left it. A
 swap counts as armed there when it was armed in step 1 or is armed in
 clock 0 in the sense of section 6.2, which includes a swap whose beat falls
-in clock 0, whether the engine or software armed it. OFF runs no jobs. In OFF
+in clock 0, whether the engine or software armed it. OFF runs no jobs. A
+job that is still pending when the effective mode becomes OFF is discarded
+without a miss or a completion, and ``JOB_STATUS`` keeps its value. In OFF
 and MONITOR software owns the inactive predistortion bank and the
 coefficient store. In ADAPT the engine owns them, and software writes to
 them and ``SWAP_REQ`` are refused with SLVERR. The first ADAPT job converts

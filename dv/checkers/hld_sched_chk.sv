@@ -55,6 +55,7 @@ module hld_sched_chk (
     logic                 run;
     logic                 slot_dispatched;
     logic [NUM_PATHS-1:0] release_seen;
+    logic [NUM_PATHS-1:0] release_new;
     logic [NUM_PATHS-1:0] candidate;
     logic                 any_release;
     logic                 edf_ok;
@@ -74,17 +75,23 @@ module hld_sched_chk (
             run             <= 1'b0;
             slot_dispatched <= 1'b0;
             release_seen    <= '0;
+            release_new     <= '0;
         end else begin
             run <= 1'b1;
             if (stage_end) begin
                 slot_dispatched <= 1'b0;
                 release_seen    <= '0;
+                release_new     <= '0;
             end
             if (stage_release) begin
                 for (int p = 0; p < NUM_PATHS; p++) begin
                     release_seen[p] <=
                         due(slot_index, period[SLOTS_W*p+:SLOTS_W], phase[SLOTS_W*p+:SLOTS_W]) &&
                         (mode[MODE_W*p+:MODE_W] != '0) && !quarantined[p];
+                    // a path still holding an older pending job drops its release
+                    release_new[p] <=
+                        due(slot_index, period[SLOTS_W*p+:SLOTS_W], phase[SLOTS_W*p+:SLOTS_W]) &&
+                        (mode[MODE_W*p+:MODE_W] != '0) && !quarantined[p] && !pending[p];
                 end
             end
             if (dispatch_valid) slot_dispatched <= 1'b1;
@@ -94,7 +101,7 @@ module hld_sched_chk (
     // Jobs released at this boundary, or every pending job when none was
     always_comb begin
         any_release = |release_seen;
-        candidate   = pending & (any_release ? release_seen : '1);
+        candidate   = pending & (any_release ? release_new : '1);
         edf_ok      = 1'b1;
         for (int p = 0; p < NUM_PATHS; p++) begin
             if (candidate[p] && (p != int'(chosen))) begin
@@ -133,7 +140,7 @@ module hld_sched_chk (
 
     a_no_late_in_release_slot :
     assert property (@(posedge clk) disable iff (!rst_n || clear)
-        dispatch_valid && any_release |-> release_seen[chosen])
+        dispatch_valid && any_release |-> release_new[chosen])
     else
         $error(
             "hld_sched_chk: older job of path %0d took a slot with releases %b",

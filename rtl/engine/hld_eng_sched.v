@@ -242,6 +242,7 @@ module hld_eng_sched (
     // ------------------------------------------------------------------------
     wire [       NUM_PATHS-1:0] pending;
     wire [       NUM_PATHS-1:0] released;
+    wire [       NUM_PATHS-1:0] release_kept;
     wire [       NUM_PATHS-1:0] eligible;
     wire [NUM_PATHS*LEFT_W-1:0] time_left;
     wire [NUM_PATHS*KIND_W-1:0] job_kind;
@@ -317,6 +318,7 @@ module hld_eng_sched (
                 .back_bin        (sol_result_bin),
                 .pending         (pending[path]),
                 .released        (released[path]),
+                .release_kept    (release_kept[path]),
                 .time_left       (time_left[LEFT_W*path+:LEFT_W]),
                 .job_kind        (job_kind[KIND_W*path+:KIND_W]),
                 .solve_decision  (solve_decision[path]),
@@ -350,7 +352,7 @@ module hld_eng_sched (
     wire any_released;
 
     assign any_released = |released;
-    assign eligible     = pending & (released | {NUM_PATHS{!any_released}});
+    assign eligible     = pending & (release_kept | {NUM_PATHS{!any_released}});
 
     // Pairs (0, 1) and (2, 3) first, the lower path wins a tie
     wire signed [LEFT_W-1:0] left0 = time_left[0+:LEFT_W];

@@ -47,6 +47,7 @@ module hld_eng_sched_path (
     // scheduling
     output wire                        pending,
     output wire                        released,
+    output wire                        release_kept,
     output wire [`HLD_SLOT_LEFT_W-1:0] time_left,
     output wire [ `HLD_JOB_KIND_W-1:0] job_kind,
     output wire                        solve_decision,
@@ -166,6 +167,8 @@ module hld_eng_sched_path (
     reg                        prev_done_next;
     reg                        released_reg;
     reg                        released_next;
+    reg                        kept_reg;
+    reg                        kept_next;
     reg                        end_armed_reg;
     reg                        end_armed_next;
     reg         [  MODE_W-1:0] mode_reg;
@@ -308,6 +311,7 @@ module hld_eng_sched_path (
         left_next          = left_reg;
         prev_done_next     = prev_done_reg;
         released_next      = released_reg;
+        kept_next          = kept_reg;
         end_armed_next     = end_armed_reg;
         mode_next          = mode_reg;
         arm_pending_next   = arm_pending_reg;
@@ -351,6 +355,7 @@ module hld_eng_sched_path (
         if (stage_end) begin
             // step 1, jobs end and swaps are armed
             released_next = 1'b0;
+            kept_next     = 1'b0;
             if (state_reg != ST_IDLE) begin
                 left_next = (left_reg == LEFT_FLOOR) ? LEFT_FLOOR : left_reg - 1'b1;
             end
@@ -460,6 +465,7 @@ module hld_eng_sched_path (
         if (stage_release && release_due && (mode_reg != MODE_OFF) && !quarantined_reg) begin
             released_next = 1'b1;
             if (prev_done_reg) begin
+                kept_next  = 1'b1;
                 state_next = ST_PENDING;
                 left_next  = {{(LEFT_W - SLOTS_W) {1'b0}}, deadline};
             end else begin
@@ -506,6 +512,7 @@ module hld_eng_sched_path (
             left_reg          <= {LEFT_W{1'b0}};
             prev_done_reg     <= 1'b1;
             released_reg      <= 1'b0;
+            kept_reg          <= 1'b0;
             end_armed_reg     <= 1'b0;
             mode_reg          <= MODE_OFF;
             arm_pending_reg   <= 1'b0;
@@ -532,6 +539,7 @@ module hld_eng_sched_path (
             left_reg          <= left_next;
             prev_done_reg     <= prev_done_next;
             released_reg      <= released_next;
+            kept_reg          <= kept_next;
             end_armed_reg     <= end_armed_next;
             mode_reg          <= mode_next;
             arm_pending_reg   <= arm_pending_next;
@@ -573,6 +581,7 @@ module hld_eng_sched_path (
     // ------------------------------------------------------------------------
     assign pending = (state_reg == ST_PENDING);
     assign released = released_reg;
+    assign release_kept = kept_reg;
     assign time_left = left_reg;
     assign job_kind = kind_reg;
     assign in_front = (state_reg == ST_FRONT) || (state_reg == ST_READY);

@@ -17,7 +17,7 @@ bmc: depth 24
 own: mode prove
 cover: mode cover
 cover_main: depth 30
-cover_gain: depth 36
+cover_gain: depth 48
 
 [engines]
 bmc: smtbmc yices

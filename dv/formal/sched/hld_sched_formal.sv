@@ -423,10 +423,10 @@ module hld_sched_formal #(
 `endif
 
 `ifdef HLD_SCHED_MODE_OFF
-        // a pending job taken by a mode change to OFF is counted as a miss
+        // a pending job taken by a mode change to OFF is discarded uncounted
         if (quiet) begin
             for (int p = 0; p < NUM_PATHS; p++) begin
-                if (mode_off_seen[p]) assert (ev_miss[p]);
+                if (mode_off_seen[p]) assert (!ev_miss[p] && !ev_complete[p]);
             end
         end
 `endif

@@ -183,7 +183,7 @@ struct Model {
         for (int i = 0; i < kPaths; ++i) {
             const PathModel& m = p[i];
             if (m.state != S_PENDING) continue;
-            if (any_release && !m.released) { ++held_back; continue; }
+            if (any_release && !(m.released && m.released_at == t)) { ++held_back; continue; }
             if (best < 0 || m.left < p[best].left) best = i;
         }
         late_dispatch = best >= 0 && p[best].released_at != t;
@@ -877,11 +877,15 @@ class Bench {
                         int want = pick(0, 99) < 70 ? M_ADAPT : pick(0, 3);
                         model.p[i].mode_req = want;
                         check(reg_write(b, want), "MODE write");
-                    } else {
+                    } else if (model.p[i].state == S_IDLE) {
+                        // A clear meeting a result of the same slot would need the
+                        // result's clock, which the slot-level model does not keep.
                         check(reg_write(b + 0x28, 1), "QUARANTINE_CLEAR write");
                         if (model.p[i].quar) ++cov_quar;
                         model.p[i].quar = false;
                         model.p[i].consec = 0;
+                    } else {
+                        tick();
                     }
                     continue;
                 }
