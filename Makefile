@@ -23,7 +23,7 @@ SLANG_LINT     := slang -Werror --top $(TOP)
 
 export JOBS SEED WAVES_ARGS MODEL_ARGS
 
-.PHONY: all lint lint-behavioural lint-macros lint-checkers test elab mutants synth clean
+.PHONY: all lint lint-behavioural lint-macros lint-checkers test coverage elab mutants synth clean
 
 all: lint test elab
 
@@ -51,6 +51,10 @@ lint-checkers:
 
 test:
 	bash scripts/run_tests.sh
+
+# the same suite with coverage counters, failing as test does
+coverage:
+	bash scripts/run_coverage.sh
 
 # ============================================================================
 # Elaboration checks

@@ -22,6 +22,16 @@ CLOSING='^[A-Za-z0-9_./-]+: [0-9]+ passed, [0-9]+ failed$'
 mkdir -p "$LOG_DIR"
 : > "$RESULTS"
 
+# HLD_COVERAGE=1 builds every testbench with coverage counters, each run
+# writing its data under HLD_COVERAGE_DIR
+coverage_build=()
+coverage_run=()
+if [[ ${HLD_COVERAGE:-0} == 1 ]]; then
+    export HLD_COVERAGE_DIR=${HLD_COVERAGE_DIR:-build/coverage/data}
+    mkdir -p "$HLD_COVERAGE_DIR"
+    coverage_build=(--coverage-line --coverage-user)
+fi
+
 # ----------------------------------------------------------------------------
 # Result bookkeeping
 # ----------------------------------------------------------------------------
@@ -89,15 +99,17 @@ run_unit() {
     # a clean build each run, so no stale object survives a change
     rm -rf "$build"
     mkdir -p "$build"
+    [[ ${HLD_COVERAGE:-0} == 1 ]] && coverage_run=("+verilator+coverage+file+$HLD_COVERAGE_DIR/unit_$name.dat")
     if ! verilator --cc --exe --build -j "$JOBS" --assert --x-assign unique --x-initial unique \
-            -Wno-fatal -f "$dir/files.f" --top-module "$(tr -d '[:space:]' < "$dir/top.txt")" \
+            "${coverage_build[@]}" -Wno-fatal -f "$dir/files.f" --top-module "$(tr -d '[:space:]' < "$dir/top.txt")" \
             "$dir/tb.cpp" -Mdir "$build" -o tb -CFLAGS "-O1 -std=c++17" \
             > "$build/build.log" 2>&1; then
         echo "  unit/$name does not build, see $build/build.log" >&2
         record "unit/$name" 0 1 "build-error" "unit/$name"
         return
     fi
-    run_binary "unit/$name" "$build/run" "$build/tb" +verilator+rand+reset+2 "+verilator+seed+$SEED"
+    run_binary "unit/$name" "$build/run" "$build/tb" +verilator+rand+reset+2 "+verilator+seed+$SEED" \
+        "${coverage_run[@]}"
 }
 
 # run_model <program>: a self-test main in dv/model built with the other

@@ -26,10 +26,16 @@ done
 [[ -f dv/model/hld_engine_double.cpp ]] && defines+=" -DHLD_TB_HAVE_ENGINE_DOUBLE=1"
 [[ -f dv/model/hld_pa_model.cpp ]] && defines+=" -DHLD_TB_HAVE_PA=1"
 
+# HLD_COVERAGE=1 adds line, branch and cover property counters
+coverage=()
+if [[ ${HLD_COVERAGE:-0} == 1 ]]; then
+  coverage=(--coverage-line --coverage-user)
+fi
+
 # Always a clean build: an incremental one was seen to keep stale RTL
 rm -rf "$build/obj"
 mkdir -p "$build"
 verilator --cc --exe --build -j "${JOBS:-2}" --assert --x-assign unique --x-initial unique -Wno-fatal \
-  -f rtl/hld_dfe.f "${checkers[@]}" --top-module hld_dfe_top \
+  "${coverage[@]}" -f rtl/hld_dfe.f "${checkers[@]}" --top-module hld_dfe_top \
   -CFLAGS "-O2 -std=c++17 -I$(pwd)/sw/include -I$(pwd)/dv/model -I$(pwd)/dv/tb$defines" \
   dv/tb/*.cpp "${models[@]}" -Mdir "$build/obj" -o hld_tb

@@ -14,6 +14,11 @@
 #include "hld_tb_engine_ref.h"
 #include "hld_tb_linear_ref.h"
 #include "verilated.h"
+#include "verilated_cov.h"
+
+#if VM_COVERAGE
+#include <unistd.h>
+#endif
 
 namespace {
 
@@ -102,6 +107,13 @@ HldEnv::HldEnv(uint64_t seed, bool use_model, bool use_linear) : seed(seed), rng
 
 HldEnv::~HldEnv() {
   dut_->final();
+#if VM_COVERAGE
+  // Every model writes a file of its own, because twin models share the process
+  static int written = 0;
+  const char* dir = std::getenv("HLD_COVERAGE_DIR");
+  context_->coveragep()->write(std::string(dir ? dir : ".") + "/hld_tb." + std::to_string(getpid()) + "." +
+                               std::to_string(written++) + ".dat");
+#endif
   delete dut_;
   delete context_;
 }

@@ -14,6 +14,7 @@
 
 #include "Vhld_align_tb_top.h"
 #include "verilated.h"
+#include "verilated_cov.h"
 
 // ----------------------------------------------------------------------------
 // Constants
@@ -639,6 +640,9 @@ int main(int argc, char **argv) {
         (void)clocks;
     }
 
+#if VM_COVERAGE
+    context->coveragep()->write();
+#endif
     std::printf("align: longest alignment %ld clocks\n", longest);
     std::printf("align: %ld passed, %ld failed\n", tally.passed, tally.failed);
     return tally.failed == 0 ? 0 : 1;

@@ -15,6 +15,7 @@
 
 #include "Vhld_pulse_builder.h"
 #include "verilated.h"
+#include "verilated_cov.h"
 
 namespace {
 
@@ -653,6 +654,9 @@ int main(int argc, char** argv) {
         std::printf("FAIL no built bank was compared\n");
         failed++;
     }
+#if VM_COVERAGE
+    context->coveragep()->write();
+#endif
     std::printf("builder: %ld passed, %ld failed\n", passed, failed);
     return failed == 0 ? 0 : 1;
 }

@@ -12,6 +12,7 @@
 
 #include "Vhld_eng_capture.h"
 #include "verilated.h"
+#include "verilated_cov.h"
 
 #ifndef TB_NAME
 #define TB_NAME "capture"
@@ -818,6 +819,9 @@ int main(int argc, char **argv) {
     test_random(book, bench, rng, 200);
     bench.final();
 
+#if VM_COVERAGE
+    context->coveragep()->write();
+#endif
     std::printf(TB_NAME ": %llu passed, %llu failed\n", (unsigned long long)book.passed,
                 (unsigned long long)book.failed);
     return book.failed == 0 ? 0 : 1;

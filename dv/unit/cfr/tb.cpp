@@ -15,6 +15,7 @@
 
 #include "Vhld_cfr_stage.h"
 #include "verilated.h"
+#include "verilated_cov.h"
 
 namespace {
 
@@ -784,6 +785,9 @@ int main(int argc, char **argv) {
     } else {
         ++failed;
     }
+#if VM_COVERAGE
+    ctx->coveragep()->write();
+#endif
     std::printf("cfr: %d passed, %d failed\n", passed, failed);
     return failed == 0 ? 0 : 1;
 }

@@ -14,6 +14,7 @@
 
 #include "Vhld_corr_tb_top.h"
 #include "verilated.h"
+#include "verilated_cov.h"
 
 #ifndef TB_NAME
 #define TB_NAME "corr"
@@ -897,6 +898,9 @@ int main(int argc, char** argv) {
                 (unsigned long long)clocks_at[16], (unsigned long long)clocks_at[32]);
 
     tb.top->final();
+#if VM_COVERAGE
+    tb.context->coveragep()->write();
+#endif
     std::printf("%s: %d passed, %d failed\n", TB_NAME, g_passed, g_failed);
     return g_failed ? 1 : 0;
 }

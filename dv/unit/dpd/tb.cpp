@@ -12,6 +12,7 @@
 
 #include "Vhld_dpd_actuator.h"
 #include "verilated.h"
+#include "verilated_cov.h"
 
 #ifndef TB_NAME
 #define TB_NAME "dpd"
@@ -669,6 +670,9 @@ int main(int argc, char** argv) {
     closing("a clear during the drain was exercised", b.clears_draining > 0);
 
     b.dut->final();
+#if VM_COVERAGE
+    b.context->coveragep()->write();
+#endif
     std::printf(TB_NAME ": %llu passed, %llu failed\n", (unsigned long long)b.passed,
                 (unsigned long long)b.failed);
     return b.failed == 0 ? 0 : 1;

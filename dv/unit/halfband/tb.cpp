@@ -10,6 +10,7 @@
 
 #include "Vhld_halfband.h"
 #include "verilated.h"
+#include "verilated_cov.h"
 
 // ----------------------------------------------------------------------------
 // Reference model
@@ -252,6 +253,9 @@ int main(int argc, char **argv) {
     }
 
     dut->final();
+#if VM_COVERAGE
+    context->coveragep()->write();
+#endif
     if (mismatches > 0) std::printf("FAIL halfband.beats: %ld mismatches\n", mismatches);
     std::printf("halfband: %ld clocks, %ld advances\n", cycle, advances);
     std::printf("halfband: beat compared in every clock, %ld real and %ld empty\n", real_beats,

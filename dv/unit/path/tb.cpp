@@ -11,6 +11,7 @@
 
 #include "Vhld_tx_path.h"
 #include "verilated.h"
+#include "verilated_cov.h"
 
 namespace {
 
@@ -343,6 +344,9 @@ int main(int argc, char **argv) {
     }
 
     dut->final();
+#if VM_COVERAGE
+    context->coveragep()->write();
+#endif
     if (mismatches > 0) std::printf("FAIL path.ports: %ld mismatches\n", mismatches);
     std::printf("path: %ld clocks, %ld accepted, %ld DAC beats, %ld underflows, %ld stalls\n",
                 clock, accepted, sent, underflows, stalls);

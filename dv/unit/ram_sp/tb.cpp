@@ -10,6 +10,7 @@
 
 #include "Vhld_ram_sp.h"
 #include "verilated.h"
+#include "verilated_cov.h"
 
 #ifndef TB_NAME
 #define TB_NAME "ram_sp"
@@ -82,6 +83,9 @@ int main(int argc, char** argv) {
         std::printf("FAIL coverage: fewer than 10000 checked clocks\n");
     }
     dut->final();
+#if VM_COVERAGE
+    context->coveragep()->write();
+#endif
     std::printf(TB_NAME ": %llu passed, %llu failed\n", (unsigned long long)passed,
                 (unsigned long long)failed);
     return failed == 0 ? 0 : 1;

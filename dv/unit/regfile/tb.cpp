@@ -17,6 +17,7 @@
 #include "Vhld_regfile___024root.h"
 #include "Vhld_regfile_hld_path_regs.h"
 #include "verilated.h"
+#include "verilated_cov.h"
 
 // ----------------------------------------------------------------------------
 // Register map, Headland-DFE Interface Specification sections 5.3 to 5.5
@@ -1676,6 +1677,9 @@ int main(int argc, char** argv) {
                                    static_cast<unsigned long long>(b.compared_cycles),
                                    b.mismatches));
     b.dut->final();
+#if VM_COVERAGE
+    context->coveragep()->write();
+#endif
     std::printf("regfile: %d passed, %d failed\n", b.passed, b.failed);
     return b.failed == 0 ? 0 : 1;
 }

@@ -13,6 +13,7 @@
 
 #include "Vhld_sched_tb_top.h"
 #include "verilated.h"
+#include "verilated_cov.h"
 
 namespace {
 
@@ -916,6 +917,9 @@ int main(int argc, char** argv) {
     bench.test_ne_window();
     std::printf("-- schedule, %d slots of %d clocks against the model\n", kSlots, kSlotLen);
     bench.test_schedule();
+#if VM_COVERAGE
+    context->coveragep()->write();
+#endif
     std::printf("sched: %d passed, %d failed\n", bench.passed, bench.failed);
     return bench.failed == 0 ? 0 : 1;
 }

@@ -16,6 +16,7 @@
 
 #include "Vhld_eng_solver.h"
 #include "verilated.h"
+#include "verilated_cov.h"
 
 #ifndef TB_NAME
 #define TB_NAME "solver"
@@ -949,6 +950,9 @@ int main(int argc, char** argv) {
 
     if (b.dump) std::fclose(b.dump);
     b.dut->final();
+#if VM_COVERAGE
+    b.context->coveragep()->write();
+#endif
     std::printf(TB_NAME ": %llu passed, %llu failed\n", (unsigned long long)b.passed,
                 (unsigned long long)b.failed);
     return b.failed == 0 ? 0 : 1;

@@ -1,0 +1,44 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_coverage.sh : test suite with coverage counters and report
+# ============================================================================
+
+# The suite of run_tests.sh runs once, built with coverage, so its result
+# stands for "make test" as well. Arguments select runners as there.
+
+set -uo pipefail
+
+OUT=${HLD_COVERAGE_OUT:-build/coverage}
+EXCLUSIONS=dv/coverage/exclusions.tsv
+start=$(date +%s)
+
+rm -rf "$OUT"
+mkdir -p "$OUT/data"
+
+# ----------------------------------------------------------------------------
+# Test suite
+# ----------------------------------------------------------------------------
+HLD_COVERAGE=1 HLD_COVERAGE_DIR=$OUT/data TEST_LOG_DIR=$OUT/test HLD_TB_BUILD=$OUT/tb \
+    bash scripts/run_tests.sh "$@"
+tests=$?
+
+# ----------------------------------------------------------------------------
+# Merge and report
+# ----------------------------------------------------------------------------
+report=1
+if ! compgen -G "$OUT/data/*.dat" > /dev/null; then
+    echo "coverage: no coverage data under $OUT/data"
+elif ! verilator_coverage --write "$OUT/merged.dat" "$OUT"/data/*.dat > "$OUT/merge.log" 2>&1; then
+    echo "coverage: verilator_coverage could not merge, see $OUT/merge.log"
+else
+    python3 scripts/coverage_report.py --data "$OUT/merged.dat" --exclusions "$EXCLUSIONS" \
+        --harness "$OUT/tb/covers.txt" --plan doc/verification.rst --out "$OUT"
+    report=$?
+fi
+
+echo "coverage: $(( $(date +%s) - start )) s with JOBS=${JOBS:-$(nproc)}"
+if [[ $tests -ne 0 ]]; then
+    echo "coverage: FAIL, the test suite failed"
+    exit 1
+fi
+exit $report
