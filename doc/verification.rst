@@ -474,54 +474,82 @@ not valid, and pass the DAC record to ``metrics.py``.
 4. Cover points
 ===============
 
-The testbench counts the cover points below in every run. ``--all`` prints
-the count of each after the last test and adds a ``coverage`` result, which
-fails when any point was not reached. The table gives the test meant to
-reach each point.
+The cover points of the plan are listed in the table below, with the test
+meant to reach each. Where a point can be seen in the RTL it is written as a
+cover property of a bound checker, counted only in the coverage run of
+section 4.1 and named as module and property. The harness counts every
+point in every run as well, under the names printed by ``--all``. Two points
+are counted by the harness alone: the input gap is a property of the
+stimulus, and the job state that makes an ``rst_n`` "mid-job" is cleared by
+the reset itself. ``--all`` prints the harness counts after the last test
+and adds a ``coverage`` result, which fails when any of them was not
+reached.
 
-+-------------------------------------------------------------------+--------------------------------------+
-| Cover point                                                       | Test                                 |
-+===================================================================+======================================+
-| Write address before data, data before address, both together     | ``reg_axi_random``                   |
-+-------------------------------------------------------------------+--------------------------------------+
-| Write performed with a read in progress                           | ``reg_axi_random``                   |
-+-------------------------------------------------------------------+--------------------------------------+
-| Read sampled in the clock of a write                              | ``reg_axi_random``                   |
-+-------------------------------------------------------------------+--------------------------------------+
-| ``bvalid`` or ``rvalid`` held with its ready low                  | ``reg_axi_random``, ``reset_rstn``   |
-+-------------------------------------------------------------------+--------------------------------------+
-| Access in the first clock after ``rst_n``                         | ``reg_reset``, ``reset_rstn``        |
-+-------------------------------------------------------------------+--------------------------------------+
-| Access in the first clock after a path reset                      | ``reset_path``                       |
-+-------------------------------------------------------------------+--------------------------------------+
-| Input slice full, DAC valid held with ``tready`` low              | ``flow``                             |
-+-------------------------------------------------------------------+--------------------------------------+
-| Lane 1 at full scale                                              | ``flow``, ``reg_axi_random``         |
-+-------------------------------------------------------------------+--------------------------------------+
-| Input gap over 10,000 clocks                                      | ``latency``                          |
-+-------------------------------------------------------------------+--------------------------------------+
-| Underflow in the clock of its counter clear                       | ``reg_counters``                     |
-+-------------------------------------------------------------------+--------------------------------------+
-| Interrupt flag clear meeting its event                            | ``reg_irq``                          |
-+-------------------------------------------------------------------+--------------------------------------+
-| ``SWAP_REQ`` performed in a boundary clock                        | ``swap``                             |
-+-------------------------------------------------------------------+--------------------------------------+
-| Inactive bank write refused while armed and in the drain          | ``swap_write_block``                 |
-+-------------------------------------------------------------------+--------------------------------------+
-| Path reset with a swap armed, in the drain, with a commit pending | ``reset_swap_armed``, ``reset_path`` |
-+-------------------------------------------------------------------+--------------------------------------+
-| Stage 1 and stage 2 pool exhausted                                | ``cfr_clip``                         |
-+-------------------------------------------------------------------+--------------------------------------+
-| Carrier switch inside a burst of peaks                            | ``cfr_disable``                      |
-+-------------------------------------------------------------------+--------------------------------------+
-| Null bank with no carrier, with ``D <= 0`` and with zero weight   | ``cfr_commit_rules``                 |
-+-------------------------------------------------------------------+--------------------------------------+
-| ``SWAP_REQ`` within one clock of a capture start                  | ``eng_swap_capture``                 |
-+-------------------------------------------------------------------+--------------------------------------+
-| Access in the first clock after an engine reset                   | ``eng_reset_engine``                 |
-+-------------------------------------------------------------------+--------------------------------------+
-| Access in the first clock after ``rst_n`` in mid-job              | ``eng_reset_rstn``                   |
-+-------------------------------------------------------------------+--------------------------------------+
++------------------------------------+------------------------------------------------------+------------------------+
+| Cover point                        | Property or count                                    | Test                   |
++====================================+======================================================+========================+
+| Write address before data, data    | ``hld_regs_chk.c_write_address_first``,              | ``reg_axi_random``     |
+| before address, both together      | ``hld_regs_chk.c_write_data_first``,                 |                        |
+|                                    | ``hld_regs_chk.c_write_together``                    |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| Write performed with a read in     | ``hld_regs_chk.c_write_in_read``                     | ``reg_axi_random``     |
+| progress                           |                                                      |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| Read sampled in the clock of a     | ``hld_regs_chk.c_read_at_write``                     | ``reg_axi_random``     |
+| write                              |                                                      |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| ``bvalid`` or ``rvalid`` held with | ``hld_regs_chk.c_bvalid_held``,                      | ``reg_axi_random``,    |
+| its ready low                      | ``hld_regs_chk.c_rvalid_held``                       | ``reset_rstn``         |
++------------------------------------+------------------------------------------------------+------------------------+
+| Access in the first clock after    | ``hld_regs_chk.c_access_after_rst_n``                | ``reg_reset``,         |
+| ``rst_n``                          |                                                      | ``reset_rstn``         |
++------------------------------------+------------------------------------------------------+------------------------+
+| Access in the first clock after a  | ``hld_regs_chk.c_access_after_path_reset``           | ``reset_path``         |
+| path reset                         |                                                      |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| Input slice full, DAC valid held   | ``hld_tx_path_chk.c_input_slice_full``,              | ``flow``               |
+| with ``tready`` low                | ``hld_tx_path_chk.c_dac_valid_held``                 |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| Lane 1 at full scale               | ``hld_tx_path_chk.c_lane1_full_scale``               | ``flow``,              |
+|                                    |                                                      | ``reg_axi_random``     |
++------------------------------------+------------------------------------------------------+------------------------+
+| Input gap over 10,000 clocks       | ``input gap over 10,000 clocks``                     | ``latency``            |
++------------------------------------+------------------------------------------------------+------------------------+
+| Underflow in the clock of its      | ``hld_path_regs_chk.c_underflow_at_clear``           | ``reg_counters``       |
+| counter clear                      |                                                      |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| Interrupt flag clear meeting its   | ``hld_regs_chk.c_irq_clear_meets_event``             | ``reg_irq``            |
+| event                              |                                                      |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| ``SWAP_REQ`` performed in a        | ``hld_dpd_chk.c_swap_req_at_boundary``               | ``swap``               |
+| boundary clock                     |                                                      |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| Inactive bank write refused while  | ``hld_path_regs_chk.c_bank_write_refused_armed``,    | ``swap_write_block``   |
+| armed and in the drain             | ``hld_path_regs_chk.c_bank_write_refused_drain``     |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| Path reset with a swap armed, in   | ``hld_path_regs_chk.c_reset_swap_armed``,            | ``reset_swap_armed``,  |
+| the drain, with a commit pending   | ``hld_path_regs_chk.c_reset_in_drain``,              | ``reset_path``         |
+|                                    | ``hld_path_regs_chk.c_reset_commit_pending``         |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| Stage 1 and stage 2 pool exhausted | ``hld_regs_chk.c_stage1_pool_exhausted``,            | ``cfr_clip``           |
+|                                    | ``hld_regs_chk.c_stage2_pool_exhausted``             |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| Carrier switch inside a burst of   | ``hld_cfr_chk.c_switch_in_burst``                    | ``cfr_disable``        |
+| peaks                              |                                                      |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| Null bank with no carrier, with    | ``hld_builder_chk.c_null_no_carrier``,               | ``cfr_commit_rules``   |
+| ``D <= 0`` and with zero weight    | ``hld_builder_chk.c_null_denominator``,              |                        |
+|                                    | ``hld_builder_chk.c_null_zero_weight``               |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| ``SWAP_REQ`` within one clock of a | ``hld_engine_chk.c_swap_req_at_capture_start``       | ``eng_swap_capture``   |
+| capture start                      |                                                      |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| Access in the first clock after an | ``hld_regs_chk.c_access_after_engine_reset``         | ``eng_reset_engine``   |
+| engine reset                       |                                                      |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| Access in the first clock after    | ``access in the first clock after rst_n in mid-job`` | ``eng_reset_rstn``     |
+| ``rst_n`` in mid-job               |                                                      |                        |
++------------------------------------+------------------------------------------------------+------------------------+
 
 5. Interpretations
 ==================

@@ -8,3 +8,4 @@ dv/checkers/hld_align_chk.sv
 dv/checkers/hld_corr_chk.sv
 dv/checkers/hld_solver_chk.sv
 dv/checkers/hld_sched_chk.sv
+dv/checkers/hld_regs_chk.sv

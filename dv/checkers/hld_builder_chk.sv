@@ -28,6 +28,7 @@ module hld_builder_chk (
     input logic                         ev_switch,
     input logic [`HLD_CAR_WEIGHT_W-1:0] budget0,
     input logic [`HLD_CAR_WEIGHT_W-1:0] budget1,
+    input logic [ `HLD_NUM_CARRIERS-1:0] car_enable,
     input logic [                  2:0] build_state,
     input logic                         build_bank,
     input logic                         build_start,
@@ -43,6 +44,7 @@ module hld_builder_chk (
     localparam logic [ENTRY_W-1:0] CENTRE_ENTRY = {18'd0, 18'd65536};
     localparam logic [2:0] BUILD_IDLE = 3'd0;
     localparam logic [2:0] BUILD_WAIT = 3'd1;
+    localparam logic [2:0] BUILD_CHECK = 3'd4;
     localparam logic [31:0] WEIGHT_MAX = 32'hFFFF_FFFF;
     localparam int BANK_ALL = `HLD_PULSE_BANK_W + 2 * `HLD_CFR_THRESH_W + 1;
 
@@ -215,6 +217,19 @@ module hld_builder_chk (
     assert property (@(posedge clk) disable iff (!rst_n) divide_done |-> weight1_ok)
     else $error("hld_builder_chk: carrier 1 weight is not the saturated quotient");
 
+    // Null bank causes
+    wire null_built = (build_state == BUILD_CHECK) && !divide_start && !clear;
+    wire weighted   = (car_enable[0] && budget0 != '0) || (car_enable[1] && budget1 != '0);
+
+    c_null_no_carrier :
+    cover property (@(posedge clk) disable iff (!rst_n) null_built && car_enable == '0);
+
+    c_null_zero_weight :
+    cover property (@(posedge clk) disable iff (!rst_n) null_built && car_enable != '0 && !weighted);
+
+    c_null_denominator :
+    cover property (@(posedge clk) disable iff (!rst_n) null_built && weighted);
+
 endmodule
 
 bind hld_pulse_builder hld_builder_chk u_builder_chk (
@@ -241,6 +256,7 @@ bind hld_pulse_builder hld_builder_chk u_builder_chk (
     .ev_switch     (ev_switch),
     .budget0       (budget0),
     .budget1       (budget1),
+    .car_enable    (shadow_car_enable),
     .build_state   (state_reg),
     .build_bank    (build_bank),
     .build_start   (build_start),

@@ -135,6 +135,11 @@ module hld_cfr_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         clear |=> (gen_active == '0 && real_line == '0 && bank_in_use == 2'b00));
 
+    // generators of both banks busy, so the switch fell inside a burst
+    c_switch_in_burst :
+    cover property (@(posedge clk) disable iff (!rst_n || clear)
+        ((gen_busy & gen_bank) != '0) && ((gen_busy & ~gen_bank) != '0));
+
 endmodule
 
 bind hld_cfr_stage hld_cfr_chk u_hld_cfr_chk (

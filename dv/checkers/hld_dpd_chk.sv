@@ -178,6 +178,9 @@ module hld_dpd_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) !out_real |-> (out_data == '0))
     else $error("hld_dpd_chk: empty beat with nonzero data");
 
+    c_swap_req_at_boundary :
+    cover property (@(posedge clk) disable iff (!rst_n) swap_req && step && shadow_boundary);
+
 endmodule
 
 bind hld_dpd_actuator hld_dpd_chk u_hld_dpd_chk (

@@ -28,6 +28,7 @@ module hld_engine_chk (
     input logic                       cap_window,
     input logic                       cap_window_armed,
     input logic [`HLD_PATH_SEL_W-1:0] obs_path_sel,
+    input logic [ `HLD_NUM_PATHS-1:0] sw_swap_req,
 
     // load ports
     input logic [`HLD_NUM_PATHS-1:0] engine_owns,
@@ -100,6 +101,19 @@ module hld_engine_chk (
     a_no_swap_in_window :
     assert property (@(posedge clk) disable iff (!rst_n) cap_window |-> !cap_window_armed)
     else $error("hld_engine_chk: swap armed on path %0d inside its capture window", cap_path);
+
+    // SWAP_REQ within one clock of a capture start
+    logic                      cap_start_q;
+    logic [`HLD_NUM_PATHS-1:0] sw_swap_req_q;
+
+    always_ff @(posedge clk) begin
+        cap_start_q   <= cap_start;
+        sw_swap_req_q <= sw_swap_req;
+    end
+
+    c_swap_req_at_capture_start :
+    cover property (@(posedge clk) disable iff (!rst_n || engine_reset)
+        (cap_start && (sw_swap_req | sw_swap_req_q) != '0) || (cap_start_q && sw_swap_req != '0));
 
 endmodule
 
@@ -189,6 +203,7 @@ bind hld_engine hld_engine_chk u_hld_engine_chk (
     .cap_window       (u_capture.tx_open_reg | u_capture.obs_open_reg),
     .cap_window_armed (u_capture.tap_armed_reg),
     .obs_path_sel     (obs_path_sel),
+    .sw_swap_req      (sw_swap_req),
     .engine_owns      (engine_owns),
     .dpd_write_blocked(dpd_write_blocked),
     .eng_term_wr      (eng_term_wr),

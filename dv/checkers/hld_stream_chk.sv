@@ -264,6 +264,21 @@ module hld_tx_path_chk (
     assert property (@(posedge clk) disable iff (!rst_n) tap_index == sample_index - INDEX_OFFSET)
     else $error("hld_tx_path_chk: tap index is not the taken index minus the offset");
 
+    // Flow and level cover points
+    wire signed [15:0] lane1_i = m_axis_dac_tdata[47:32];
+    wire signed [15:0] lane1_q = m_axis_dac_tdata[63:48];
+
+    c_input_slice_full :
+    cover property (@(posedge clk) disable iff (!rst_n) run && !path_reset && !s_axis_tx_tready);
+
+    c_dac_valid_held :
+    cover property (@(posedge clk) disable iff (!rst_n) m_axis_dac_tvalid && !m_axis_dac_tready);
+
+    c_lane1_full_scale :
+    cover property (@(posedge clk) disable iff (!rst_n) m_axis_dac_tvalid &&
+        (lane1_i >= 16'sd32767 || lane1_i <= -16'sd32767 ||
+         lane1_q >= 16'sd32767 || lane1_q <= -16'sd32767));
+
     // Ports
     hld_stream_chk #(
         .WIDTH(32)

@@ -1,0 +1,206 @@
+// ============================================================================
+// hld_regs_chk.sv : register file and path register cover points
+// ============================================================================
+
+`include "hld_defs.vh"
+
+/* verilator lint_off DECLFILENAME */
+
+// ----------------------------------------------------------------------------
+// Register file
+// ----------------------------------------------------------------------------
+module hld_regs_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic s_axil_awvalid,
+    input logic s_axil_awready,
+    input logic s_axil_wvalid,
+    input logic s_axil_wready,
+    input logic s_axil_bvalid,
+    input logic s_axil_bready,
+    input logic s_axil_arvalid,
+    input logic s_axil_arready,
+    input logic s_axil_rvalid,
+    input logic s_axil_rready,
+
+    input logic                      wr_en,
+    input logic                      rd_start,
+    input logic [`HLD_NUM_PATHS-1:0] path_reset,
+    input logic                      engine_reset,
+    input logic                      irq_clear_hit,
+    input logic [`HLD_NUM_PATHS-1:0] ev_clip1,
+    input logic [`HLD_NUM_PATHS-1:0] ev_clip2
+);
+
+    logic                      aw_handshake;
+    logic                      w_handshake;
+    logic                      ar_handshake;
+    logic                      access;
+    logic                      aw_held;
+    logic                      w_held;
+    logic                      ar_held;
+    logic                      run;
+    logic                      run_q;
+    logic [`HLD_NUM_PATHS-1:0] path_reset_q;
+    logic                      engine_reset_q;
+
+    assign aw_handshake = s_axil_awvalid && s_axil_awready;
+    assign w_handshake  = s_axil_wvalid && s_axil_wready;
+    assign ar_handshake = s_axil_arvalid && s_axil_arready;
+    assign access       = aw_handshake || w_handshake || ar_handshake;
+
+    // the ports leave reset one clock after rst_n is sampled high
+    always_ff @(posedge clk) begin
+        run            <= rst_n;
+        run_q          <= run;
+        path_reset_q   <= path_reset;
+        engine_reset_q <= engine_reset;
+    end
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            aw_held <= 1'b0;
+            w_held  <= 1'b0;
+            ar_held <= 1'b0;
+        end else begin
+            if (aw_handshake) aw_held <= 1'b1;
+            if (w_handshake) w_held <= 1'b1;
+            if (s_axil_bvalid && s_axil_bready) begin
+                aw_held <= 1'b0;
+                w_held  <= 1'b0;
+            end
+            if (ar_handshake) ar_held <= 1'b1;
+            if (s_axil_rvalid && s_axil_rready) ar_held <= 1'b0;
+        end
+    end
+
+    // Write channel order
+    c_write_address_first :
+    cover property (@(posedge clk) disable iff (!rst_n) aw_handshake && !w_held && !w_handshake);
+
+    c_write_data_first :
+    cover property (@(posedge clk) disable iff (!rst_n) w_handshake && !aw_held && !aw_handshake);
+
+    c_write_together :
+    cover property (@(posedge clk) disable iff (!rst_n) aw_handshake && w_handshake);
+
+    // Reads and writes meeting
+    c_write_in_read :
+    cover property (@(posedge clk) disable iff (!rst_n) wr_en && ar_held && !rd_start);
+
+    c_read_at_write :
+    cover property (@(posedge clk) disable iff (!rst_n) wr_en && rd_start);
+
+    // Responses held
+    c_bvalid_held :
+    cover property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready);
+
+    c_rvalid_held :
+    cover property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid && !s_axil_rready);
+
+    // Access in the first clock after a reset
+    c_access_after_rst_n :
+    cover property (@(posedge clk) disable iff (!rst_n) run && !run_q && access);
+
+    c_access_after_path_reset :
+    cover property (@(posedge clk) disable iff (!rst_n || !run_q)
+        ((path_reset_q & ~path_reset) != '0) && access);
+
+    c_access_after_engine_reset :
+    cover property (@(posedge clk) disable iff (!rst_n || !run_q)
+        engine_reset_q && !engine_reset && access);
+
+    // Events
+    c_irq_clear_meets_event :
+    cover property (@(posedge clk) disable iff (!rst_n) irq_clear_hit);
+
+    c_stage1_pool_exhausted :
+    cover property (@(posedge clk) disable iff (!rst_n) ev_clip1 != '0);
+
+    c_stage2_pool_exhausted :
+    cover property (@(posedge clk) disable iff (!rst_n) ev_clip2 != '0);
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Path registers
+// ----------------------------------------------------------------------------
+module hld_path_regs_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic reset_write,
+    input logic underflow_clear,
+    input logic bank_write,
+    input logic wr_error,
+    input logic ev_underflow,
+    input logic swap_armed,
+    input logic dpd_write_blocked,
+    input logic commit_pending
+);
+
+    logic drain;
+
+    assign drain = dpd_write_blocked && !swap_armed;
+
+    c_reset_swap_armed :
+    cover property (@(posedge clk) disable iff (!rst_n) reset_write && swap_armed);
+
+    c_reset_in_drain :
+    cover property (@(posedge clk) disable iff (!rst_n) reset_write && drain);
+
+    c_reset_commit_pending :
+    cover property (@(posedge clk) disable iff (!rst_n) reset_write && commit_pending);
+
+    c_underflow_at_clear :
+    cover property (@(posedge clk) disable iff (!rst_n) underflow_clear && ev_underflow);
+
+    c_bank_write_refused_armed :
+    cover property (@(posedge clk) disable iff (!rst_n) bank_write && wr_error && swap_armed);
+
+    c_bank_write_refused_drain :
+    cover property (@(posedge clk) disable iff (!rst_n) bank_write && wr_error && drain);
+
+endmodule
+
+/* verilator lint_on DECLFILENAME */
+
+// ----------------------------------------------------------------------------
+// Binds
+// ----------------------------------------------------------------------------
+bind hld_regfile hld_regs_chk u_hld_regs_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .wr_en         (wr_en),
+    .rd_start      (rd_start),
+    .path_reset    (path_reset),
+    .engine_reset  (engine_reset),
+    .irq_clear_hit (global_wr && (wr_addr[7:2] == WORD_IRQ_STATUS) &&
+                    ((wr_data[NUM_IRQ_BITS-1:0] & irq_events) != '0)),
+    .ev_clip1      (ev_clip1),
+    .ev_clip2      (ev_clip2)
+);
+
+bind hld_path_regs hld_path_regs_chk u_hld_path_regs_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .reset_write      (wr_accept && (wr_kind == KIND_PATH_CTRL) && wr_data[0]),
+    .underflow_clear  (wr_accept && (wr_kind == KIND_COUNT) && (wr_count_sel == 3'd0)),
+    .bank_write       (wr_en && ((wr_kind == KIND_TERM_CFG) || (wr_kind == KIND_LUT))),
+    .wr_error         (wr_error),
+    .ev_underflow     (ev_underflow),
+    .swap_armed       (swap_armed),
+    .dpd_write_blocked(dpd_write_blocked),
+    .commit_pending   (commit_pending)
+);
