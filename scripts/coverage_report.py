@@ -24,7 +24,12 @@ def fail(message):
 # ----------------------------------------------------------------------------
 
 def read_points(path):
-    """Points of verilator_coverage data, counts summed over the hierarchy."""
+    """Points of verilator_coverage data, counts summed over the hierarchy.
+
+    The page names the module with its parameters. Only cover properties keep
+    the module, without its parameters, so every parameter set of a module
+    adds to the same source point.
+    """
     points = defaultdict(int)
     with open(path, encoding="utf-8") as data:
         for number, text in enumerate(data, 1):
@@ -35,8 +40,9 @@ def read_points(path):
             if not match:
                 raise ValueError(f"{path}:{number}: unparsed line")
             fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
-            key = (fields["f"], int(fields["l"]), int(fields.get("n", 0)), fields["t"],
-                   fields.get("page", ""), fields.get("o", ""))
+            module = fields.get("page", "").split("/")[-1].split("__")[0] if fields["t"] == "user" else ""
+            key = (fields["f"], int(fields["l"]), int(fields.get("n", 0)), fields["t"], module,
+                   fields.get("o", ""))
             points[key] += int(match.group(2))
     return points
 
@@ -148,7 +154,7 @@ def main():
     properties = defaultdict(int)
     for (source, line, column, kind, page, what), count in points.items():
         if kind == "user" and source.startswith("dv/checkers/"):
-            properties[f"{page.split('/')[-1]}.{what}"] += count
+            properties[f"{page}.{what}"] += count
 
     # ------------------------------------------------------------------------
     # Report

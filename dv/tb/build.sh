@@ -26,10 +26,14 @@ done
 [[ -f dv/model/hld_engine_double.cpp ]] && defines+=" -DHLD_TB_HAVE_ENGINE_DOUBLE=1"
 [[ -f dv/model/hld_pa_model.cpp ]] && defines+=" -DHLD_TB_HAVE_PA=1"
 
-# HLD_COVERAGE=1 adds line, branch and cover property counters
+# HLD_COVERAGE=1 adds line, branch and cover property counters. The
+# construction code then registers every point and took over twenty minutes
+# to compile at -O2, so it is built without optimization.
 coverage=()
+optimize=-O2
 if [[ ${HLD_COVERAGE:-0} == 1 ]]; then
-  coverage=(--coverage-line --coverage-user)
+  coverage=(--coverage-line --coverage-user -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0)
+  optimize=
 fi
 
 # Always a clean build: an incremental one was seen to keep stale RTL
@@ -37,5 +41,5 @@ rm -rf "$build/obj"
 mkdir -p "$build"
 verilator --cc --exe --build -j "${JOBS:-2}" --assert --x-assign unique --x-initial unique -Wno-fatal \
   "${coverage[@]}" -f rtl/hld_dfe.f "${checkers[@]}" --top-module hld_dfe_top \
-  -CFLAGS "-O2 -std=c++17 -I$(pwd)/sw/include -I$(pwd)/dv/model -I$(pwd)/dv/tb$defines" \
+  -CFLAGS "$optimize -std=c++17 -I$(pwd)/sw/include -I$(pwd)/dv/model -I$(pwd)/dv/tb$defines" \
   dv/tb/*.cpp "${models[@]}" -Mdir "$build/obj" -o hld_tb

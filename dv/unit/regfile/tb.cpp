@@ -956,6 +956,16 @@ class Bench {
                                    &r->__PVT__g_count__BRA__3__KET____DOT__u_counter__DOT__count_reg,
                                    &r->__PVT__g_count__BRA__4__KET____DOT__u_counter__DOT__count_reg};
         *count[k] = value;
+#if VM_COVERAGE
+        // A coverage build keeps count_next as a variable of its own, evaluated
+        // only when its inputs change, so the preload goes there as well.
+        IData* next[kCounters] = {&r->__PVT__g_count__BRA__0__KET____DOT__u_counter__DOT__count_next,
+                                  &r->__PVT__g_count__BRA__1__KET____DOT__u_counter__DOT__count_next,
+                                  &r->__PVT__g_count__BRA__2__KET____DOT__u_counter__DOT__count_next,
+                                  &r->__PVT__g_count__BRA__3__KET____DOT__u_counter__DOT__count_next,
+                                  &r->__PVT__g_count__BRA__4__KET____DOT__u_counter__DOT__count_next};
+        *next[k] = value;
+#endif
         model.path[p].count[k] = value;
     }
 
