@@ -1533,6 +1533,7 @@ const std::vector<HldTestInfo>& hld_tests() {
       {"eng_regs",          test_eng_regs,          false, true,  {1},     400000},
     };
     hld_add_engine_tests(&list);
+    hld_add_coverage_tests(&list);
     return list;
   }();
   return tests;

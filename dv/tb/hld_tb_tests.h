@@ -28,4 +28,7 @@ std::string hld_build_dir();
 // engine tests, appended to the list
 void hld_add_engine_tests(std::vector<HldTestInfo>* list);
 
+// coverage tests, appended to the list
+void hld_add_coverage_tests(std::vector<HldTestInfo>* list);
+
 #endif
