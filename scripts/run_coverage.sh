@@ -9,6 +9,9 @@
 set -uo pipefail
 
 OUT=${HLD_COVERAGE_OUT:-build/coverage}
+
+# the counters slow the longest engine tests past the plain limit of 600 s
+export RUN_TIMEOUT=${RUN_TIMEOUT:-1200}
 EXCLUSIONS=dv/coverage/exclusions.tsv
 start=$(date +%s)
 
