@@ -102,18 +102,23 @@ module hld_engine_chk (
     assert property (@(posedge clk) disable iff (!rst_n) cap_window |-> !cap_window_armed)
     else $error("hld_engine_chk: swap armed on path %0d inside its capture window", cap_path);
 
-    // SWAP_REQ within one clock of a capture start
-    logic                      cap_start_q;
+    // SWAP_REQ within one clock of a capture start, the clock the window opens
+    logic                      window_q;
+    logic                      opened_q;
     logic [`HLD_NUM_PATHS-1:0] sw_swap_req_q;
+    logic                      opened;
+
+    assign opened = cap_window && !window_q;
 
     always_ff @(posedge clk) begin
-        cap_start_q   <= cap_start;
+        window_q      <= cap_window;
+        opened_q      <= opened;
         sw_swap_req_q <= sw_swap_req;
     end
 
     c_swap_req_at_capture_start :
     cover property (@(posedge clk) disable iff (!rst_n || engine_reset)
-        (cap_start && (sw_swap_req | sw_swap_req_q) != '0) || (cap_start_q && sw_swap_req != '0));
+        (opened && (sw_swap_req | sw_swap_req_q) != '0) || (opened_q && sw_swap_req != '0));
 
 endmodule
 
