@@ -551,6 +551,110 @@ reached.
 | ``rst_n`` in mid-job               |                                                      |                        |
 +------------------------------------+------------------------------------------------------+------------------------+
 
+4.1 Coverage run
+----------------
+
+``make coverage`` runs the suite of ``make test`` once, with every
+testbench built for coverage, and then reports. It sets ``HLD_COVERAGE=1``
+for ``scripts/run_tests.sh``, which adds ``--coverage-line`` and
+``--coverage-user`` to every Verilator build (``dv/tb/build.sh`` for the
+top-level testbench). Each unit testbench and each ``hld_tb`` process
+writes its counts under ``build/coverage/data``. ``verilator_coverage``
+merges them, and ``scripts/coverage_report.py`` counts the merged points.
+The target fails when any test fails that ``make test`` would fail, so CI
+can run it in place of ``make test``.
+
+A point is counted as Verilator defines it: a line point is a block of
+statements, and a branch point is one arm of an ``if``, ``case`` or
+``?:``. Counts are summed over every instance, parameter set and
+testbench, so a point is hit when any run reaches it. The same holds for
+the cover properties, which unit testbenches that include a checker count
+as well. Only files under
+``rtl/`` are counted. The bound checkers and the memory models of
+``dv/models`` are outside the figures. The target fails in any of the
+following cases:
+
+* line or branch coverage of the RTL below 90 %;
+* a cover property of a bound checker or a cover point of the harness that
+  was never reached;
+* a cover point named in the table of section 4 that is missing from the
+  data;
+* an exclusion that matches no point, or a data line that cannot be parsed.
+
+The report is printed and kept in ``build/coverage/report.txt``, with every
+point missed in ``missed.txt`` and every point excluded in
+``excluded.txt``.
+
+Exclusions are listed in ``dv/coverage/exclusions.tsv``, one per line with
+the file, the line or line range of the points and the reason. A point may
+be excluded only when no input sequence can reach it in the shipped RTL,
+for example the default of a case that already decodes every value of its
+select, or the default of a state case that only an unused encoding
+reaches. A point that is merely hard to reach gets a test.
+
+The figures below were measured by ``make coverage`` with ``JOBS=4`` on a
+machine shared with other builds (load average 15 to 20 on 8 cores). The
+suite took 62 minutes, of which the instrumented ``hld_tb`` build took 6.
+In that run four engine tests (``eng_refresh``, ``eng_linearization``,
+``eng_isolation`` and ``eng_rollback_quarantine``) were stopped by the run
+limit of 600 s and wrote no counts, so the figures are a lower bound and the
+target failed on these runs. The limit of the coverage run has since been
+raised to 1,200 s (``RUN_TIMEOUT``), which has not yet been measured in a
+full run. The figures per unit folder are given in the table below, and
+those per file in ``build/coverage/report.txt``.
+
++-----------------+--------------------------+--------------------------+
+| Unit folder     | Line points hit          | Branch points hit        |
++=================+==========================+==========================+
+| ``rtl/common``  | 14 of 14 (100.0 %)       | 26 of 26 (100.0 %)       |
++-----------------+--------------------------+--------------------------+
+| ``rtl/engine``  | 1,120 of 1,126 (99.5 %)  | 800 of 814 (98.3 %)      |
++-----------------+--------------------------+--------------------------+
+| ``rtl/regs``    | 109 of 109 (100.0 %)     | 70 of 70 (100.0 %)       |
++-----------------+--------------------------+--------------------------+
+| ``rtl/top``     | none                     | 14 of 14 (100.0 %)       |
++-----------------+--------------------------+--------------------------+
+| ``rtl/tx``      | 410 of 410 (100.0 %)     | 252 of 252 (100.0 %)     |
++-----------------+--------------------------+--------------------------+
+| Total           | 1,653 of 1,659 (99.6 %)  | 1,162 of 1,176 (98.8 %)  |
++-----------------+--------------------------+--------------------------+
+
+Eight points were excluded, all case defaults of the kinds above. The 20
+points missed in that run are listed in the table below.
+
++--------------------------------------+--------+--------------------------------------+
+| File                                 | Points | Condition not reached                |
++======================================+========+======================================+
+| ``hld_eng_sched.v``,                 | 10     | Scheduler corner cases. The          |
+| ``hld_eng_sched_path.v``,            |        | scheduler is being changed, so these |
+| ``hld_eng_sched_release.v``,         |        | are left until it settles            |
+| ``hld_eng_sched_store.v``            |        |                                      |
++--------------------------------------+--------+--------------------------------------+
+| ``hld_eng_align.v``,                 | 4      | Alignment corner cases, among them   |
+| ``hld_eng_align_log.v``              |        | the logarithm of zero. The alignment |
+|                                      |        | unit is being changed as well        |
++--------------------------------------+--------+--------------------------------------+
+| ``hld_fd_table.v``                   | 3      | Fractional delays 1, 4 and 31 of 32  |
+|                                      |        | never estimated                      |
++--------------------------------------+--------+--------------------------------------+
+| ``hld_eng_regs.v``                   | 1      | A store read answered after it timed |
+|                                      |        | out, which needs the store port busy |
+|                                      |        | for 58 clocks                        |
++--------------------------------------+--------+--------------------------------------+
+| ``hld_eng_solver.v``                 | 2      | A zero coefficient shifted left by   |
+|                                      |        | more than 23, and a forward          |
+|                                      |        | substitution numerator past its      |
+|                                      |        | width. Directed cases were added to  |
+|                                      |        | the solver unit testbench after this |
+|                                      |        | run                                  |
++--------------------------------------+--------+--------------------------------------+
+
+In the same run the cover property ``hld_engine_chk.c_swap_req_at_capture_start``
+was missed while the harness counted its point three times, because the
+property took the capture unit's start strobe for the capture start. It now
+takes the clock in which the capture window opens. Every other cover property
+and every harness cover point was reached.
+
 5. Interpretations
 ==================
 
