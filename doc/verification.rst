@@ -642,18 +642,18 @@ points missed in that run are listed in the table below.
 |                                      |        | for 58 clocks                        |
 +--------------------------------------+--------+--------------------------------------+
 | ``hld_eng_solver.v``                 | 2      | A zero coefficient shifted left by   |
-|                                      |        | more than 23, and a forward          |
-|                                      |        | substitution numerator past its      |
-|                                      |        | width. Directed cases were added to  |
-|                                      |        | the solver unit testbench after this |
-|                                      |        | run                                  |
+|                                      |        | more than 23, and a substitution     |
+|                                      |        | numerator past its width. Directed   |
+|                                      |        | solver cases with a zero target and  |
+|                                      |        | a small pivot did not reach either   |
 +--------------------------------------+--------+--------------------------------------+
 
 In the same run the cover property ``hld_engine_chk.c_swap_req_at_capture_start``
 was missed while the harness counted its point three times, because the
 property took the capture unit's start strobe for the capture start. It now
-takes the clock in which the capture window opens. Every other cover property
-and every harness cover point was reached.
+takes the clock in which the capture window opens, and a separate
+instrumented run of ``eng_swap_capture`` reached it twice. Every other cover
+property and every harness cover point was reached.
 
 5. Interpretations
 ==================
