@@ -600,7 +600,9 @@ In that run four engine tests (``eng_refresh``, ``eng_linearization``,
 limit of 600 s and wrote no counts, so the figures are a lower bound and the
 target failed on these runs. The limit of the coverage run has since been
 raised to 1,200 s (``RUN_TIMEOUT``), which has not yet been measured in a
-full run. The figures per unit folder are given in the table below, and
+full run. Run alone with coverage afterwards, the four tests took between
+182 s and 411 s, ``eng_linearization`` failed as listed in the known issues,
+and their counts added no point to the figures. The figures per unit folder are given in the table below, and
 those per file in ``build/coverage/report.txt``.
 
 +-----------------+--------------------------+--------------------------+
