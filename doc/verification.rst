@@ -687,54 +687,188 @@ not valid, and pass the DAC record to ``metrics.py``.
 4. Cover points
 ===============
 
-The testbench counts the cover points below in every run. ``--all`` prints
-the count of each after the last test and adds a ``coverage`` result, which
-fails when any point was not reached. The table gives the test meant to
-reach each point.
+The cover points of the plan are listed in the table below, with the test
+meant to reach each. Where a point can be seen in the RTL it is written as a
+cover property of a bound checker, counted only in the coverage run of
+section 4.1 and named as module and property. The harness counts every
+point in every run as well, under the names printed by ``--all``. Two points
+are counted by the harness alone: the input gap is a property of the
+stimulus, and the job state that makes an ``rst_n`` "mid-job" is cleared by
+the reset itself. ``--all`` prints the harness counts after the last test
+and adds a ``coverage`` result, which fails when any of them was not
+reached.
 
-+-------------------------------------------------------------------+--------------------------------------+
-| Cover point                                                       | Test                                 |
-+===================================================================+======================================+
-| Write address before data, data before address, both together     | ``reg_axi_random``                   |
-+-------------------------------------------------------------------+--------------------------------------+
-| Write performed with a read in progress                           | ``reg_axi_random``                   |
-+-------------------------------------------------------------------+--------------------------------------+
-| Read sampled in the clock of a write                              | ``reg_axi_random``                   |
-+-------------------------------------------------------------------+--------------------------------------+
-| ``bvalid`` or ``rvalid`` held with its ready low                  | ``reg_axi_random``, ``reset_rstn``   |
-+-------------------------------------------------------------------+--------------------------------------+
-| Access in the first clock after ``rst_n``                         | ``reg_reset``, ``reset_rstn``        |
-+-------------------------------------------------------------------+--------------------------------------+
-| Access in the first clock after a path reset                      | ``reset_path``                       |
-+-------------------------------------------------------------------+--------------------------------------+
-| Input slice full, DAC valid held with ``tready`` low              | ``flow``                             |
-+-------------------------------------------------------------------+--------------------------------------+
-| Lane 1 at full scale                                              | ``flow``, ``reg_axi_random``         |
-+-------------------------------------------------------------------+--------------------------------------+
-| Input gap over 10,000 clocks                                      | ``latency``                          |
-+-------------------------------------------------------------------+--------------------------------------+
-| Underflow in the clock of its counter clear                       | ``reg_counters``                     |
-+-------------------------------------------------------------------+--------------------------------------+
-| Interrupt flag clear meeting its event                            | ``reg_irq``                          |
-+-------------------------------------------------------------------+--------------------------------------+
-| ``SWAP_REQ`` performed in a boundary clock                        | ``swap``                             |
-+-------------------------------------------------------------------+--------------------------------------+
-| Inactive bank write refused while armed and in the drain          | ``swap_write_block``                 |
-+-------------------------------------------------------------------+--------------------------------------+
-| Path reset with a swap armed, in the drain, with a commit pending | ``reset_swap_armed``, ``reset_path`` |
-+-------------------------------------------------------------------+--------------------------------------+
-| Stage 1 and stage 2 pool exhausted                                | ``cfr_clip``                         |
-+-------------------------------------------------------------------+--------------------------------------+
-| Carrier switch inside a burst of peaks                            | ``cfr_disable``                      |
-+-------------------------------------------------------------------+--------------------------------------+
-| Null bank with no carrier, with ``D <= 0`` and with zero weight   | ``cfr_commit_rules``                 |
-+-------------------------------------------------------------------+--------------------------------------+
-| ``SWAP_REQ`` within one clock of a capture start                  | ``eng_swap_capture``                 |
-+-------------------------------------------------------------------+--------------------------------------+
-| Access in the first clock after an engine reset                   | ``eng_reset_engine``                 |
-+-------------------------------------------------------------------+--------------------------------------+
-| Access in the first clock after ``rst_n`` in mid-job              | ``eng_reset_rstn``                   |
-+-------------------------------------------------------------------+--------------------------------------+
++------------------------------------+------------------------------------------------------+------------------------+
+| Cover point                        | Property or count                                    | Test                   |
++====================================+======================================================+========================+
+| Write address before data, data    | ``hld_regs_chk.c_write_address_first``,              | ``reg_axi_random``     |
+| before address, both together      | ``hld_regs_chk.c_write_data_first``,                 |                        |
+|                                    | ``hld_regs_chk.c_write_together``                    |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| Write performed with a read in     | ``hld_regs_chk.c_write_in_read``                     | ``reg_axi_random``     |
+| progress                           |                                                      |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| Read sampled in the clock of a     | ``hld_regs_chk.c_read_at_write``                     | ``reg_axi_random``     |
+| write                              |                                                      |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| ``bvalid`` or ``rvalid`` held with | ``hld_regs_chk.c_bvalid_held``,                      | ``reg_axi_random``,    |
+| its ready low                      | ``hld_regs_chk.c_rvalid_held``                       | ``reset_rstn``         |
++------------------------------------+------------------------------------------------------+------------------------+
+| Access in the first clock after    | ``hld_regs_chk.c_access_after_rst_n``                | ``reg_reset``,         |
+| ``rst_n``                          |                                                      | ``reset_rstn``         |
++------------------------------------+------------------------------------------------------+------------------------+
+| Access in the first clock after a  | ``hld_regs_chk.c_access_after_path_reset``           | ``reset_path``         |
+| path reset                         |                                                      |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| Input slice full, DAC valid held   | ``hld_tx_path_chk.c_input_slice_full``,              | ``flow``               |
+| with ``tready`` low                | ``hld_tx_path_chk.c_dac_valid_held``                 |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| Lane 1 at full scale               | ``hld_tx_path_chk.c_lane1_full_scale``               | ``flow``,              |
+|                                    |                                                      | ``reg_axi_random``     |
++------------------------------------+------------------------------------------------------+------------------------+
+| Input gap over 10,000 clocks       | ``input gap over 10,000 clocks``                     | ``latency``            |
++------------------------------------+------------------------------------------------------+------------------------+
+| Underflow in the clock of its      | ``hld_path_regs_chk.c_underflow_at_clear``           | ``reg_counters``       |
+| counter clear                      |                                                      |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| Interrupt flag clear meeting its   | ``hld_regs_chk.c_irq_clear_meets_event``             | ``reg_irq``            |
+| event                              |                                                      |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| ``SWAP_REQ`` performed in a        | ``hld_dpd_chk.c_swap_req_at_boundary``               | ``swap``               |
+| boundary clock                     |                                                      |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| Inactive bank write refused while  | ``hld_path_regs_chk.c_bank_write_refused_armed``,    | ``swap_write_block``   |
+| armed and in the drain             | ``hld_path_regs_chk.c_bank_write_refused_drain``     |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| Path reset with a swap armed, in   | ``hld_path_regs_chk.c_reset_swap_armed``,            | ``reset_swap_armed``,  |
+| the drain, with a commit pending   | ``hld_path_regs_chk.c_reset_in_drain``,              | ``reset_path``         |
+|                                    | ``hld_path_regs_chk.c_reset_commit_pending``         |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| Stage 1 and stage 2 pool exhausted | ``hld_regs_chk.c_stage1_pool_exhausted``,            | ``cfr_clip``           |
+|                                    | ``hld_regs_chk.c_stage2_pool_exhausted``             |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| Carrier switch inside a burst of   | ``hld_cfr_chk.c_switch_in_burst``                    | ``cfr_disable``        |
+| peaks                              |                                                      |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| Null bank with no carrier, with    | ``hld_builder_chk.c_null_no_carrier``,               | ``cfr_commit_rules``   |
+| ``D <= 0`` and with zero weight    | ``hld_builder_chk.c_null_denominator``,              |                        |
+|                                    | ``hld_builder_chk.c_null_zero_weight``               |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| ``SWAP_REQ`` within one clock of a | ``hld_engine_chk.c_swap_req_at_capture_start``       | ``eng_swap_capture``   |
+| capture start                      |                                                      |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| Access in the first clock after an | ``hld_regs_chk.c_access_after_engine_reset``         | ``eng_reset_engine``   |
+| engine reset                       |                                                      |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+| Access in the first clock after    | ``access in the first clock after rst_n in mid-job`` | ``eng_reset_rstn``     |
+| ``rst_n`` in mid-job               |                                                      |                        |
++------------------------------------+------------------------------------------------------+------------------------+
+
+4.1 Coverage run
+----------------
+
+``make coverage`` runs the suite of ``make test`` once, with every
+testbench built for coverage, and then reports. It sets ``HLD_COVERAGE=1``
+for ``scripts/run_tests.sh``, which adds ``--coverage-line`` and
+``--coverage-user`` to every Verilator build (``dv/tb/build.sh`` for the
+top-level testbench). Each unit testbench and each ``hld_tb`` process
+writes its counts under ``build/coverage/data``. ``verilator_coverage``
+merges them, and ``scripts/coverage_report.py`` counts the merged points.
+The target fails when any test fails that ``make test`` would fail, so CI
+can run it in place of ``make test``.
+
+A point is counted as Verilator defines it: a line point is a block of
+statements, and a branch point is one arm of an ``if``, ``case`` or
+``?:``. Counts are summed over every instance, parameter set and
+testbench, so a point is hit when any run reaches it. The same holds for
+the cover properties, which unit testbenches that include a checker count
+as well. Only files under
+``rtl/`` are counted. The bound checkers and the memory models of
+``dv/models`` are outside the figures. The target fails in any of the
+following cases:
+
+* line or branch coverage of the RTL below 90 %;
+* a cover property of a bound checker or a cover point of the harness that
+  was never reached;
+* a cover point named in the table of section 4 that is missing from the
+  data;
+* an exclusion that matches no point, or a data line that cannot be parsed.
+
+The report is printed and kept in ``build/coverage/report.txt``, with every
+point missed in ``missed.txt`` and every point excluded in
+``excluded.txt``.
+
+Exclusions are listed in ``dv/coverage/exclusions.tsv``, one per line with
+the file, the line or line range of the points and the reason. A point may
+be excluded only when no input sequence can reach it in the shipped RTL,
+for example the default of a case that already decodes every value of its
+select, or the default of a state case that only an unused encoding
+reaches. A point that is merely hard to reach gets a test.
+
+The figures below were measured by ``make coverage`` with ``JOBS=4`` on a
+machine shared with other builds (load average 15 to 20 on 8 cores). The
+suite took 62 minutes, of which the instrumented ``hld_tb`` build took 6.
+In that run four engine tests (``eng_refresh``, ``eng_linearization``,
+``eng_isolation`` and ``eng_rollback_quarantine``) were stopped by the run
+limit of 600 s and wrote no counts, so the figures are a lower bound and the
+target failed on these runs. The limit of the coverage run has since been
+raised to 1,200 s (``RUN_TIMEOUT``), which has not yet been measured in a
+full run. Run alone with coverage afterwards, the four tests took between
+182 s and 411 s, ``eng_linearization`` failed as listed in the known issues,
+and their counts added no point to the figures. The figures per unit folder are given in the table below, and
+those per file in ``build/coverage/report.txt``.
+
++-----------------+--------------------------+--------------------------+
+| Unit folder     | Line points hit          | Branch points hit        |
++=================+==========================+==========================+
+| ``rtl/common``  | 14 of 14 (100.0 %)       | 26 of 26 (100.0 %)       |
++-----------------+--------------------------+--------------------------+
+| ``rtl/engine``  | 1,120 of 1,126 (99.5 %)  | 800 of 814 (98.3 %)      |
++-----------------+--------------------------+--------------------------+
+| ``rtl/regs``    | 109 of 109 (100.0 %)     | 70 of 70 (100.0 %)       |
++-----------------+--------------------------+--------------------------+
+| ``rtl/top``     | none                     | 14 of 14 (100.0 %)       |
++-----------------+--------------------------+--------------------------+
+| ``rtl/tx``      | 410 of 410 (100.0 %)     | 252 of 252 (100.0 %)     |
++-----------------+--------------------------+--------------------------+
+| Total           | 1,653 of 1,659 (99.6 %)  | 1,162 of 1,176 (98.8 %)  |
++-----------------+--------------------------+--------------------------+
+
+Eight points were excluded, all case defaults of the kinds above. The 20
+points missed in that run are listed in the table below.
+
++--------------------------------------+--------+--------------------------------------+
+| File                                 | Points | Condition not reached                |
++======================================+========+======================================+
+| ``hld_eng_sched.v``,                 | 10     | Scheduler corner cases. The          |
+| ``hld_eng_sched_path.v``,            |        | scheduler is being changed, so these |
+| ``hld_eng_sched_release.v``,         |        | are left until it settles            |
+| ``hld_eng_sched_store.v``            |        |                                      |
++--------------------------------------+--------+--------------------------------------+
+| ``hld_eng_align.v``,                 | 4      | Alignment corner cases, among them   |
+| ``hld_eng_align_log.v``              |        | the logarithm of zero. The alignment |
+|                                      |        | unit is being changed as well        |
++--------------------------------------+--------+--------------------------------------+
+| ``hld_fd_table.v``                   | 3      | Fractional delays 1, 4 and 31 of 32  |
+|                                      |        | never estimated                      |
++--------------------------------------+--------+--------------------------------------+
+| ``hld_eng_regs.v``                   | 1      | A store read answered after it timed |
+|                                      |        | out, which needs the store port busy |
+|                                      |        | for 58 clocks                        |
++--------------------------------------+--------+--------------------------------------+
+| ``hld_eng_solver.v``                 | 2      | A zero coefficient shifted left by   |
+|                                      |        | more than 23, and a substitution     |
+|                                      |        | numerator past its width. Directed   |
+|                                      |        | solver cases with a zero target and  |
+|                                      |        | a small pivot did not reach either   |
++--------------------------------------+--------+--------------------------------------+
+
+In the same run the cover property ``hld_engine_chk.c_swap_req_at_capture_start``
+was missed while the harness counted its point three times, because the
+property took the capture unit's start strobe for the capture start. It now
+takes the clock in which the capture window opens, and a separate
+instrumented run of ``eng_swap_capture`` reached it twice. Every other cover
+property and every harness cover point was reached.
 
 5. Interpretations
 ==================

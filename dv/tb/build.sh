@@ -36,11 +36,21 @@ fi
 # grouping and optimisation of the mutant builds
 vflags=${HLD_TB_VFLAGS:-}
 
+# HLD_COVERAGE=1 adds line, branch and cover property counters. The
+# construction code then registers every point and took over twenty minutes
+# to compile at -O2, so it is built without optimization.
+coverage=()
+optimize=-O2
+if [[ ${HLD_COVERAGE:-0} == 1 ]]; then
+  coverage=(--coverage-line --coverage-user -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0)
+  optimize=
+fi
+
 # Always a clean build: an incremental one was seen to keep stale RTL
 rm -rf "$build/obj"
 mkdir -p "$build"
 # shellcheck disable=SC2086
 verilator --cc --exe --build -j "${JOBS:-2}" --assert --x-assign unique --x-initial unique -Wno-fatal \
-  "${macros[@]}" -f rtl/hld_dfe.f "${checkers[@]}" --top-module hld_dfe_top \
-  -CFLAGS "-O2 -std=c++17 -I$(pwd)/sw/include -I$(pwd)/dv/model -I$(pwd)/dv/tb$defines" \
+  "${macros[@]}" "${coverage[@]}" -f rtl/hld_dfe.f "${checkers[@]}" --top-module hld_dfe_top \
+  -CFLAGS "$optimize -std=c++17 -I$(pwd)/sw/include -I$(pwd)/dv/model -I$(pwd)/dv/tb$defines" \
   dv/tb/*.cpp "${models[@]}" -Mdir "$build/obj" -o hld_tb $vflags

@@ -32,5 +32,7 @@ void hld_add_engine_tests(std::vector<HldTestInfo>* list);
 void hld_add_lin_tests(std::vector<HldTestInfo>* list);
 // interpolator, interrupt and boundary tests, appended to the list
 void hld_add_unit_tests(std::vector<HldTestInfo>* list);
+// coverage tests, appended to the list
+void hld_add_coverage_tests(std::vector<HldTestInfo>* list);
 
 #endif
