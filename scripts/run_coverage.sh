@@ -21,8 +21,12 @@ mkdir -p "$OUT/data"
 # ----------------------------------------------------------------------------
 # Test suite
 # ----------------------------------------------------------------------------
-HLD_COVERAGE=1 HLD_COVERAGE_DIR=$OUT/data TEST_LOG_DIR=$OUT/test HLD_TB_BUILD=$OUT/tb \
+export HLD_COVERAGE=1 HLD_COVERAGE_DIR=$OUT/data TEST_LOG_DIR=$OUT/test HLD_TB_BUILD=$OUT/tb
+if [[ $# -eq 0 ]]; then
+    make --no-print-directory test
+else
     bash scripts/run_tests.sh "$@"
+fi
 tests=$?
 
 # ----------------------------------------------------------------------------
