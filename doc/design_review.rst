@@ -149,6 +149,11 @@ swaps at least every 2 ms while in ADAPT) runs in every test.
 | EC-9  | An engine reset falls in any      | Data         | Engine reset table (section 3.1)   | ``eng_reset_engine``,     |
 |       | phase of a job                    | corruption   |                                    | ``eng_random``            |
 +-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| EC-10 | A path still holding an older     | Isolation    | A dropped release counts as a      | ``make formal`` (``sched  |
+|       | pending job releases again in a   |              | release, but only a job kept       | dispatch``), checker      |
+|       | slot where another path releases, |              | pending at this boundary competes  | ``hld_sched_chk``         |
+|       | and its older job took that slot  |              | (section 6.1)                      |                           |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
 
 The covering tests that fail in the current release are listed in the
 known issues. Among the engine cases ``eng_monitor_fault`` fails, because

@@ -1034,7 +1034,7 @@ not listed.
 |                        | when it completes after its deadline slot        |                      |
 +------------------------+--------------------------------------------------+----------------------+
 | ``sched modeoff``      | A pending job taken by a change to OFF is        | bmc, depth 24        |
-|                        | counted as a miss                                |                      |
+|                        | discarded with no miss and no completion         |                      |
 +------------------------+--------------------------------------------------+----------------------+
 | ``sched own``          | Swap arming, ``GAIN_REF`` writes, capture and    | abc pdr              |
 |                        | solve reach only the path of the job they belong |                      |
@@ -1050,7 +1050,7 @@ after the drain, two releases in one slot, a pending job dispatched in a
 slot without release, release and slack drops, a late completion, a swap
 completion, a swap arming and a ``GAIN_REF`` write. The cover tasks are
 bounded at 8 (``stream``), 12 (``axil``), 70 (``cfr``), 24 (``dpd``), and
-30 and 36 (``sched``) clocks.
+30 and 48 (``sched``) clocks.
 
 7.2 Abstractions
 ----------------
