@@ -155,6 +155,5 @@ swaps at least every 2 ms while in ADAPT) runs in every test.
 |       | and its older job took that slot  |              | (section 6.1)                      |                           |
 +-------+-----------------------------------+--------------+------------------------------------+---------------------------+
 
-The covering tests that fail in the current release are listed in the
-known issues. Among the engine cases ``eng_monitor_fault`` fails, because
-the design swaps the bank of a MONITOR path back after a fault.
+Every covering test of the engine cases passes in the current release.
+The tests that fail for other reasons are listed in the known issues.

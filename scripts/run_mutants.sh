@@ -11,6 +11,8 @@ TABLE=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 WAIVERS=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
 UNITS=${MUTANT_UNITS:-}
 ROWS=${MUTANT_ROWS:-}
+# rows left out of a run, each named with its reason in dv/mutants/ci_skip.txt
+SKIP=${MUTANT_SKIP:-}
 JOBS=${JOBS:-2}
 WORK=build/mutants
 RESULTS=$WORK/results
@@ -124,6 +126,10 @@ while IFS=$'\t' read -r id unit file line class operator old new test; do
     [[ -z $id || $id == '#'* || $id == id ]] && continue
     selected "$unit" || continue
     [[ -z $ROWS || " $ROWS " == *" $id "* ]] || continue
+    if [[ " $SKIP " == *" $id "* ]]; then
+        echo "mutants: $id skipped, see dv/mutants/ci_skip.txt"
+        continue
+    fi
     ids+=("$id")
     unit_of[$id]=$unit
     class_of[$id]=$class
