@@ -17,115 +17,86 @@ them without failing.
 +------------------------------------+----------------+------------------------------------------+
 | Item                               | Kind           | Reason                                   |
 +====================================+================+==========================================+
-| ``eng_linearization``,             | Failing test   | The RTL does not yet centre the          |
-| ``eng_linearization_hard``,        |                | regularization on the applied vector and |
-| ``eng_linearization_32``           |                | fill the tables from the fill bin        |
-|                                    |                | (interface specification, sections 6.4   |
-|                                    |                | and 6.5), so it leaves the model at the  |
-|                                    |                | first solve. The model meets the ACLR    |
-|                                    |                | target on every path, see the next row   |
+| Fixed-point NMSE within 1 dB of    | Missed target  | Measured after six refreshes with the    |
+| double precision                   |                | recommended configuration.               |
+|                                    |                | ``eng_linearization`` (mild point):      |
+|                                    |                | fixed point -52.6, -50.6, -49.0 and      |
+|                                    |                | -47.8 dB against double precision -57.9, |
+|                                    |                | -56.9, -55.8 and -55.0 dB on paths 0 to  |
+|                                    |                | 3. ``eng_linearization_hard``: -49.9,    |
+|                                    |                | -47.2, -46.4 and -45.9 dB against -52.0, |
+|                                    |                | -48.9, -48.8 and -49.2 dB. The model's   |
+|                                    |                | own closed loop comes closer             |
+|                                    |                | (``recommended_mild``: -65.2 against     |
+|                                    |                | -66.3 dB on path 0, every other path and |
+|                                    |                | the hard point within 0.5 dB;            |
+|                                    |                | ``closed_loop_nmse``: -60.3 against      |
+|                                    |                | -64.6 dB in-loop). The linearization     |
+|                                    |                | study of the verification plan traces    |
+|                                    |                | most of the gap to the 8-tap fractional- |
+|                                    |                | delay filter, which cannot follow the    |
+|                                    |                | half-band images near half the DAC rate. |
+|                                    |                | A 16-tap filter recovered 0.8 dB only,   |
+|                                    |                | so no change is decided. Two attempts    |
+|                                    |                | were made                                |
 +------------------------------------+----------------+------------------------------------------+
-| Fixed-point NMSE within 1 dB of    | Missed target  | Output NMSE after six refreshes          |
-| double precision                   |                | (``recommended_mild`` in                 |
-|                                    |                | ``engine_selftest``): -64.7 dB against   |
-|                                    |                | -66.0 dB on path 0 at the mild point.    |
-|                                    |                | The other three paths and every path at  |
-|                                    |                | the hard point are within 0.5 dB, and    |
-|                                    |                | the ACLR improvement is 21.8 to 28.5 dB  |
-|                                    |                | on every path at both points. In-loop    |
-|                                    |                | NMSE (``closed_loop_nmse``): -60.3 dB    |
-|                                    |                | against -64.9 dB. The 8-tap fractional-  |
-|                                    |                | delay filter cannot follow the half-band |
-|                                    |                | images near half the DAC rate, which     |
-|                                    |                | costs about 3.5 dB in-loop and up to 1.2 |
-|                                    |                | dB of output NMSE (linearization study   |
-|                                    |                | of the verification plan). A 16-tap      |
-|                                    |                | filter recovered 0.8 dB only, and no fix |
-|                                    |                | is decided yet                           |
+| ``eng_linearization``,             | Failing test   | Each fails only on the NMSE target of    |
+| ``eng_linearization_hard``,        |                | the row above. The RTL matches the       |
+| ``eng_linearization_32``           |                | fixed-point model bit for bit, and the   |
+|                                    |                | ACLR improvement target is met on every  |
+|                                    |                | path at both points (19.3, 18.2, 17.7,   |
+|                                    |                | 18.3 dB mild, 27.0, 24.7, 26.1, 28.3 dB  |
+|                                    |                | hard and 26.6, 28.2, 27.5, 24.3 dB with  |
+|                                    |                | 32 entries)                              |
 +------------------------------------+----------------+------------------------------------------+
-| ``eng_monitor_fault``              | Failing test   | After a fault of a MONITOR job on a path |
-|                                    |                | whose last ADAPT candidate is still      |
-|                                    |                | applied, the design arms a swap back to  |
-|                                    |                | the last good bank. Sections 6.6 and 6.8 |
-|                                    |                | judge sets only in ADAPT and give the    |
-|                                    |                | inactive bank to software in MONITOR     |
+| ``closed_loop_nmse``,              | Failing test   | Model self-tests of the same NMSE        |
+| ``recommended_mild``               |                | target, figures in the first row         |
 +------------------------------------+----------------+------------------------------------------+
-| ACLR improvement of the model's    | Failing test   | ``closed_loop_aclr`` in                  |
-| closed loop                        |                | ``engine_selftest`` measures 15.0 dB     |
-|                                    |                | (just under the 15 dB target) since the  |
-|                                    |                | model captures in the exact clocks of    |
-|                                    |                | section 6.2, 6 clocks later in the slot  |
-|                                    |                | than before                              |
+| NMSE gap between model and         | Weakness       | The model's closed loop misses the NMSE  |
+| testbench                          |                | limit by 0.1 dB on one path              |
+|                                    |                | (``recommended_mild``), while the top-   |
+|                                    |                | level tests miss it by 1.7 to 7.2 dB on  |
+|                                    |                | the same configuration with ACLR figures |
+|                                    |                | of the two loops within about 1 dB. With |
+|                                    |                | 32 entries the fixed-point loop reaches  |
+|                                    |                | a better ACLR than double precision      |
+|                                    |                | (-73.7 against -69.5 dB on path 0) and   |
+|                                    |                | still a worse NMSE (-53.1 against -59.7  |
+|                                    |                | dB), which points at a linear gain or    |
+|                                    |                | delay term that the testbench's NMSE     |
+|                                    |                | measure does not remove. This has not    |
+|                                    |                | been investigated                        |
 +------------------------------------+----------------+------------------------------------------+
-| Engine reset phases and            | Weakness       | ``eng_reset_engine`` places its          |
-| ``ENG_DELAY``                      |                | alignment and accumulation resets by the |
-|                                    |                | approximate work figures of section 5.6, |
-|                                    |                | as no register shows those phases. The   |
-|                                    |                | engine model has no held loop delay yet, |
-|                                    |                | so ``ENG_DELAY`` after a reset is not    |
-|                                    |                | checked                                  |
+| Linearization test run time        | Weakness       | Each linearization test needs about 30   |
+|                                    |                | slots of 131,000 clocks and runs for 8   |
+|                                    |                | to 15 minutes, so                        |
+|                                    |                | ``eng_linearization_32`` can reach the   |
+|                                    |                | run limit of the coverage build          |
 +------------------------------------+----------------+------------------------------------------+
-| Receiver coupling in twin runs     | Weakness       | The harness receiver leaks the previous  |
-|                                    |                | path into the next capture at about      |
-|                                    |                | 1e-12 of full scale with its default     |
-|                                    |                | 120-sample transient, which can flip an  |
-|                                    |                | observed LSB. ``eng_random`` uses a      |
-|                                    |                | 60-sample transient, which leaves no     |
-|                                    |                | trace. ``eng_isolation`` and             |
-|                                    |                | ``eng_late_swap`` keep the default       |
+| Whole-design synthesis             | Not finished   | A ``make synth`` of ``hld_dfe_top`` was  |
+|                                    |                | started from the transmit paths,         |
+|                                    |                | register file and top of this release,   |
+|                                    |                | with the adaptation engine of the        |
+|                                    |                | previous one. After 2 hours 40 minutes   |
+|                                    |                | it was still mapping the pulse           |
+|                                    |                | generators module by module (about 45 of |
+|                                    |                | them done) and did not finish. The unit  |
+|                                    |                | figures of ``doc/synthesis.rst``         |
+|                                    |                | (``hld_tx_path`` 504,666 cells with 1.1  |
+|                                    |                | ps of setup slack, no failing path)      |
+|                                    |                | stand for the transmit path, whose RTL   |
+|                                    |                | is unchanged apart from named widths.    |
+|                                    |                | The engine of this release has not been  |
+|                                    |                | synthesized, and no layout was run. Two  |
+|                                    |                | attempts were made                       |
 +------------------------------------+----------------+------------------------------------------+
-| Whole-design synthesis and layout  | Not run        | ``make synth`` was run per unit (one     |
-|                                    |                | transmit path, the register file, the    |
-|                                    |                | engine). The whole design would take     |
-|                                    |                | over two hours. No layout was run        |
-+------------------------------------+----------------+------------------------------------------+
-| Coverage target                    | Unbuilt        | The coverage make target is not written  |
-|                                    | feature        | yet                                      |
-+------------------------------------+----------------+------------------------------------------+
-| Formal ``sched dispatch``          | Failing proof  | The scheduler dispatches the earliest    |
-|                                    |                | pending job even in a slot in which      |
-|                                    |                | another path released. Slot 0: paths 0   |
-|                                    |                | and 1 release with deadlines 129 and     |
-|                                    |                | 255, path 0 is dispatched. Slot 1: path  |
-|                                    |                | 3 releases with deadline 255. Path 3     |
-|                                    |                | must be dispatched, path 1 is            |
-+------------------------------------+----------------+------------------------------------------+
-| Formal ``sched dropped``           | Failing proof, | When every job released at a boundary is |
-|                                    | open question  | dropped in step 3, the scheduler         |
-|                                    |                | dispatches a pending job. Section 6.1 of |
-|                                    |                | the interface specification does not say |
-|                                    |                | whether such a slot counts               |
-|                                    |                | as one with a release. The proof takes   |
-|                                    |                | it as one, so no job is dispatched       |
-+------------------------------------+----------------+------------------------------------------+
-| Formal ``sched account``           | Failing proof  | A swap armed in step 1 that takes effect |
-|                                    |                | in the release clock (boundary beat in   |
-|                                    |                | the second clock of the slot) completes  |
-|                                    |                | its job before the release, which is     |
-|                                    |                | then pending. Section 6.1 of the         |
-|                                    |                | interface specification drops it with    |
-|                                    |                | one miss. A swap armed earlier that      |
-|                                    |                | takes effect between step 1 and step 2   |
-|                                    |                | is treated the same way                  |
-+------------------------------------+----------------+------------------------------------------+
-| Formal ``sched modeoff``           | Failing proof, | A pending job of a path whose ``MODE``   |
-|                                    | open question  | changes to OFF disappears with no miss   |
-|                                    |                | and no completion. Section 6.8 of the    |
-|                                    |                | interface specification does not say how |
-|                                    |                | it is counted                            |
-+------------------------------------+----------------+------------------------------------------+
-| Release drop and swap arming rules | Weakness       | ``hld_sched_chk`` has no concurrent      |
-| of section 6.1 in the checker      |                | assertion for the drop of a release      |
-|                                    |                | whose previous job has not completed, or |
-|                                    |                | for swap arming on the job's own path.   |
-|                                    |                | Only the formal proof checks them        |
-+------------------------------------+----------------+------------------------------------------+
-| Formal abstractions                | Weakness       | The crest reduction proof uses 5-bit     |
-|                                    |                | samples and held thresholds, the         |
-|                                    |                | scheduler proof cuts the release units   |
-|                                    |                | and the coefficient store, uses 8- and   |
-|                                    |                | 12-clock slots, is bounded at 24 clocks  |
-|                                    |                | and does not model software swaps        |
+| CI run time                        | Weakness       | ``.ci/run`` runs the coverage build of   |
+|                                    |                | the whole suite, the proofs and the      |
+|                                    |                | mutants. On the 8-core machine, shared   |
+|                                    |                | with a synthesis run, the coverage suite |
+|                                    |                | took 32 minutes and the whole of         |
+|                                    |                | ``.ci/run`` about 55, against an aim of  |
+|                                    |                | half an hour                             |
 +------------------------------------+----------------+------------------------------------------+
 | Mutants m09 and m25 waived         | Weakness       | Neither can be killed by a test. m09     |
 |                                    |                | changes a reset value that only empty    |
@@ -142,21 +113,59 @@ them without failing.
 |                                    |                | the wall-clock limit, which is no kill.  |
 |                                    |                | The crest stage's mutants stay out of CI |
 +------------------------------------+----------------+------------------------------------------+
-| Mutant run time                    | Weakness       | The mutants of continuous integration    |
-|                                    |                | took 9 minutes on 2 jobs of the shared   |
-|                                    |                | machine, where the aim is about 8. The   |
-|                                    |                | last full run on 4 jobs, with the model  |
-|                                    |                | still optimised, took 38 minutes         |
+| Mutant equivalence proofs not in   | Weakness       | The proofs of m11, m14, m15 and m38      |
+| CI                                 |                | (``dv/mutants/proofs``) are run by hand, |
+|                                    |                | not by ``make mutants``, and must be     |
+|                                    |                | rerun when the crest stage or the        |
+|                                    |                | alignment unit changes. They pass on     |
+|                                    |                | this release                             |
 +------------------------------------+----------------+------------------------------------------+
-| Mutant equivalence proofs not      | Weakness       | The proofs of m11, m14, m15 and m38 read |
-| rerun                              |                | the crest stage and the alignment unit   |
-|                                    |                | as they are now. ``make mutants`` does   |
-|                                    |                | not rerun them, so they must be rerun    |
-|                                    |                | by hand when those units change          |
+| Formal abstractions                | Weakness       | The crest reduction proof uses 5-bit     |
+|                                    |                | samples and held thresholds. The         |
+|                                    |                | scheduler proof cuts the release units   |
+|                                    |                | and the coefficient store, uses 8- and   |
+|                                    |                | 12-clock slots, is bounded at 24 clocks  |
+|                                    |                | and does not model software swaps        |
 +------------------------------------+----------------+------------------------------------------+
-| Area of the pulse generators and   | Weakness       | One transmit path is 504,666 cells, 37 % |
-| of the engine multipliers          |                | of it in the 16 pulse generators, and    |
-|                                    |                | the engine is 757,624 cells              |
+| Release drop and swap arming rules | Weakness       | ``hld_sched_chk`` has no concurrent      |
+| of section 6.1 in the checker      |                | assertion for the drop of a release      |
+|                                    |                | whose previous job has not completed, or |
+|                                    |                | for swap arming on the job's own path.   |
+|                                    |                | Only the formal proof checks them        |
++------------------------------------+----------------+------------------------------------------+
+| Scheduler unit test and quarantine | Weakness       | The scheduler bench keeps its reference  |
+| clears                             |                | at slot level, so it writes              |
+|                                    |                | ``QUARANTINE_CLEAR`` only for a path     |
+|                                    |                | with no job. A clear in the clock of a   |
+|                                    |                | fault of the same path is checked by no  |
+|                                    |                | test                                     |
++------------------------------------+----------------+------------------------------------------+
+| Mode change seen in clock 0        | Weakness       | The engine model still lets a ``MODE``   |
+|                                    |                | change see the swap state of clock 1 of  |
+|                                    |                | the slot, while section 6.8 gives clock  |
+|                                    |                | 0. No test places a swap beat in clock 0 |
+|                                    |                | of a slot with a mode change pending     |
++------------------------------------+----------------+------------------------------------------+
+| Engine reset phases                | Weakness       | ``eng_reset_engine`` places its          |
+|                                    |                | alignment and accumulation resets by the |
+|                                    |                | approximate work figures of section 5.6, |
+|                                    |                | because no register shows those phases,  |
+|                                    |                | and the clock at which alignment ends is |
+|                                    |                | not specified. ``ENG_DELAY`` after an    |
+|                                    |                | engine reset is checked by               |
+|                                    |                | ``eng_delay_hold`` only                  |
++------------------------------------+----------------+------------------------------------------+
+| Receiver coupling in twin runs     | Weakness       | The harness receiver leaks the previous  |
+|                                    |                | path into the next capture at about      |
+|                                    |                | 1e-12 of full scale with its default     |
+|                                    |                | 120-sample transient, which can flip an  |
+|                                    |                | observed LSB. ``eng_random`` uses a      |
+|                                    |                | 60-sample transient, which leaves no     |
+|                                    |                | trace. ``eng_isolation`` and             |
+|                                    |                | ``eng_late_swap`` keep the default       |
++------------------------------------+----------------+------------------------------------------+
+| Area of the pulse generators       | Weakness       | One transmit path is 504,666 cells, 37 % |
+|                                    |                | of it in the 16 pulse generators         |
 +------------------------------------+----------------+------------------------------------------+
 | PAPR at the 0.01 % point           | Weakness       | The measured point rests on about 20     |
 |                                    |                | samples of each 60,000-sample run, about |
@@ -165,9 +174,4 @@ them without failing.
 | EVM method                         | Weakness       | EVM is the in-band error against the     |
 |                                    |                | input, filtered to each carrier. The     |
 |                                    |                | carriers are not demodulated             |
-+------------------------------------+----------------+------------------------------------------+
-| Counter saturation                 | Weakness       | 0xFFFFFFFF is not reached in simulation. |
-|                                    |                | The counter module is proved by the      |
-|                                    |                | formal proof in ``dv/formal/counter``,   |
-|                                    |                | which no make target runs yet            |
 +------------------------------------+----------------+------------------------------------------+

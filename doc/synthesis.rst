@@ -180,8 +180,13 @@ a unit run (40 ps minimum input delay against a 50 ps macro hold time).
 4. Adaptation engine
 ====================
 
+The figures of this section were measured on the previous release of the
+engine. The engine of the current release adds the held loop delay, the
+regularization centred on the applied vector and the new dispatch rules,
+and has not been synthesized yet.
+
 The engine was synthesized as a unit with the same configuration and
-constraints (``make synth HLD_TOP=hld_engine``). It has 757,624 cells and
+constraints (``make synth HLD_TOP=hld_engine``). It had 757,624 cells and
 116,000 um^2, including its five ``fakeram7_2048x39`` macros (four capture
 buffers and the normal-equation memory). The largest parts are the 16 lag
 multipliers of the alignment (138,371 cells) and the 16 multiply-accumulators
@@ -217,8 +222,11 @@ data pins of the normal-equation macro.
 
 The following steps have not been run:
 
-* synthesis of ``hld_dfe_top`` as a whole, for the run time given in
-  section 1;
+* synthesis of ``hld_dfe_top`` as a whole to its end. One run, of the
+  transmit paths and register file of the current release with the
+  previous engine, was still mapping the pulse generators after 2 hours
+  40 minutes;
+* synthesis of the current engine;
 * floorplan, placement, clock tree synthesis and routing, so no figure
   above includes wires, and the advance enable and reset trees are not yet
   buffered;

@@ -805,25 +805,19 @@ for example the default of a case that already decodes every value of its
 select, or the default of a state case that only an unused encoding
 reaches. A point that is merely hard to reach gets a test.
 
-The figures below were measured by ``make coverage`` with ``JOBS=4`` on a
-machine shared with other builds (load average 15 to 20 on 8 cores). The
-suite took 62 minutes, of which the instrumented ``hld_tb`` build took 6.
-In that run four engine tests (``eng_refresh``, ``eng_linearization``,
-``eng_isolation`` and ``eng_rollback_quarantine``) were stopped by the run
-limit of 600 s and wrote no counts, so the figures are a lower bound and the
-target failed on these runs. The limit of the coverage run has since been
-raised to 1,200 s (``RUN_TIMEOUT``), which has not yet been measured in a
-full run. Run alone with coverage afterwards, the four tests took between
-182 s and 411 s, ``eng_linearization`` failed as listed in the known issues,
-and their counts added no point to the figures. The figures per unit folder are given in the table below, and
-those per file in ``build/coverage/report.txt``.
+The figures below were measured by ``make coverage`` as ``.ci/run`` calls
+it, with ``JOBS=8`` on an 8-core machine that was also running a synthesis
+and a mutant run. The suite took 1,920 s, every test passed except those of
+the known-failing list, and all 58 cover points were reached. The figures
+per unit folder are given in the table below, and those per file in
+``build/coverage/report.txt``.
 
 +-----------------+--------------------------+--------------------------+
 | Unit folder     | Line points hit          | Branch points hit        |
 +=================+==========================+==========================+
 | ``rtl/common``  | 14 of 14 (100.0 %)       | 26 of 26 (100.0 %)       |
 +-----------------+--------------------------+--------------------------+
-| ``rtl/engine``  | 1,120 of 1,126 (99.5 %)  | 800 of 814 (98.3 %)      |
+| ``rtl/engine``  | 1,131 of 1,137 (99.5 %)  | 828 of 840 (98.6 %)      |
 +-----------------+--------------------------+--------------------------+
 | ``rtl/regs``    | 109 of 109 (100.0 %)     | 70 of 70 (100.0 %)       |
 +-----------------+--------------------------+--------------------------+
@@ -831,44 +825,33 @@ those per file in ``build/coverage/report.txt``.
 +-----------------+--------------------------+--------------------------+
 | ``rtl/tx``      | 410 of 410 (100.0 %)     | 252 of 252 (100.0 %)     |
 +-----------------+--------------------------+--------------------------+
-| Total           | 1,653 of 1,659 (99.6 %)  | 1,162 of 1,176 (98.8 %)  |
+| Total           | 1,664 of 1,670 (99.6 %)  | 1,190 of 1,202 (99.0 %)  |
 +-----------------+--------------------------+--------------------------+
 
-Eight points were excluded, all case defaults of the kinds above. The 20
-points missed in that run are listed in the table below.
+Eight points were excluded, all case defaults of the kinds above. The 18
+points missed are listed in the table below.
 
 +--------------------------------------+--------+--------------------------------------+
 | File                                 | Points | Condition not reached                |
 +======================================+========+======================================+
-| ``hld_eng_sched.v``,                 | 10     | Scheduler corner cases. The          |
-| ``hld_eng_sched_path.v``,            |        | scheduler is being changed, so these |
-| ``hld_eng_sched_release.v``,         |        | are left until it settles            |
-| ``hld_eng_sched_store.v``            |        |                                      |
+| ``hld_eng_sched.v``,                 | 9      | ``ENG_SLOT_LEN`` of 0, a store not   |
+| ``hld_eng_sched_path.v``,            |        | yet ready at the start of an         |
+| ``hld_eng_sched_release.v``          |        | accumulation or solve, a saturated   |
+|                                      |        | fault count or deadline counter, a   |
+|                                      |        | quarantine while an unjudged         |
+|                                      |        | candidate is applied, and a period   |
+|                                      |        | of 0                                 |
 +--------------------------------------+--------+--------------------------------------+
-| ``hld_eng_align.v``,                 | 4      | Alignment corner cases, among them   |
-| ``hld_eng_align_log.v``              |        | the logarithm of zero. The alignment |
-|                                      |        | unit is being changed as well        |
+| ``hld_eng_align.v``,                 | 3      | A flat correlation peak (zero        |
+| ``hld_eng_align_log.v``              |        | parabola denominator) and the        |
+|                                      |        | logarithm of zero                    |
 +--------------------------------------+--------+--------------------------------------+
-| ``hld_fd_table.v``                   | 3      | Fractional delays 1, 4 and 31 of 32  |
-|                                      |        | never estimated                      |
-+--------------------------------------+--------+--------------------------------------+
-| ``hld_eng_regs.v``                   | 1      | A store read answered after it timed |
-|                                      |        | out, which needs the store port busy |
-|                                      |        | for 58 clocks                        |
+| ``hld_fd_table.v``                   | 4      | Fractional delays never estimated    |
 +--------------------------------------+--------+--------------------------------------+
 | ``hld_eng_solver.v``                 | 2      | A zero coefficient shifted left by   |
 |                                      |        | more than 23, and a substitution     |
-|                                      |        | numerator past its width. Directed   |
-|                                      |        | solver cases with a zero target and  |
-|                                      |        | a small pivot did not reach either   |
+|                                      |        | numerator past its width             |
 +--------------------------------------+--------+--------------------------------------+
-
-In the same run the cover property ``hld_engine_chk.c_swap_req_at_capture_start``
-was missed while the harness counted its point three times, because the
-property took the capture unit's start strobe for the capture start. It now
-takes the clock in which the capture window opens, and a separate
-instrumented run of ``eng_swap_capture`` reached it twice. Every other cover
-property and every harness cover point was reached.
 
 5. Interpretations
 ==================
@@ -1095,53 +1078,53 @@ table below gives what each proof leaves free or restricts.
 7.3 Results
 -----------
 
-The results of the last ``make formal`` run are given in the table below.
-The run took 2 minutes 46 seconds and 3 minutes 37 seconds of processor
-time, two tasks at a time on a machine shared with other builds. The
-seconds are the elapsed time of each task.
+The results of ``make formal`` as ``.ci/run`` calls it (two tasks at a
+time) are given in the table below. The seconds are the elapsed time of
+each task on a machine that was also running a synthesis and other builds.
+The ``counter`` tasks are from a run of that proof alone on the same tree.
 
 +------------------------+----------+----------+
 | Proof and task         | Result   | Seconds  |
 +========================+==========+==========+
-| ``cfr prove``          | PASS     | 14       |
+| ``cfr prove``          | PASS     | 7        |
 +------------------------+----------+----------+
-| ``cfr cover``          | PASS     | 109      |
+| ``cfr cover``          | PASS     | 72       |
 +------------------------+----------+----------+
-| ``sched dispatch``     | FAIL     | 8        |
+| ``sched dispatch``     | PASS     | 52       |
 +------------------------+----------+----------+
-| ``sched dropped``      | FAIL     | 7        |
+| ``sched dropped``      | PASS     | 7        |
 +------------------------+----------+----------+
-| ``sched account``      | FAIL     | 17       |
+| ``sched account``      | PASS     | 21       |
 +------------------------+----------+----------+
-| ``sched modeoff``      | FAIL     | 6        |
+| ``sched modeoff``      | PASS     | 6        |
 +------------------------+----------+----------+
-| ``sched own``          | PASS     | 50       |
+| ``sched own``          | PASS     | 30       |
 +------------------------+----------+----------+
-| ``sched cover_main``   | PASS     | 56       |
+| ``sched cover_main``   | PASS     | 36       |
 +------------------------+----------+----------+
-| ``sched cover_gain``   | PASS     | 25       |
+| ``sched cover_gain``   | PASS     | 55       |
 +------------------------+----------+----------+
-| ``dpd prove``          | PASS     | 2        |
+| ``dpd prove``          | PASS     | 1        |
 +------------------------+----------+----------+
 | ``dpd cover``          | PASS     | 4        |
 +------------------------+----------+----------+
 | ``stream slice_prove`` | PASS     | 0        |
 +------------------------+----------+----------+
-| ``stream slice_cover`` | PASS     | 1        |
+| ``stream slice_cover`` | PASS     | 0        |
 +------------------------+----------+----------+
-| ``stream path_prove``  | PASS     | 2        |
+| ``stream path_prove``  | PASS     | 1        |
 +------------------------+----------+----------+
-| ``stream path_cover``  | PASS     | 2        |
+| ``stream path_cover``  | PASS     | 1        |
 +------------------------+----------+----------+
 | ``axil prove``         | PASS     | 1        |
 +------------------------+----------+----------+
 | ``axil cover``         | PASS     | 1        |
 +------------------------+----------+----------+
+| ``counter prove``      | PASS     | 0        |
++------------------------+----------+----------+
+| ``counter cover``      | PASS     | 0        |
++------------------------+----------+----------+
 
-The four failing scheduler tasks are counterexamples on the current
-scheduler and are listed in the known issues. The ``dispatch`` task checks
-the dispatch rule of section 6.1 of the interface specification, which the
-scheduler does not implement yet.
 8. Unit testbenches
 ===================
 
@@ -1250,9 +1233,8 @@ at a width of 3 bits, because a bounded run cannot reach 2^32 events.
 
 .. code-block:: sh
 
-   cd dv/formal/counter
-   sby -f hld_counter_formal.sby prove
-   sby -f hld_counter_formal.sby cover
+   sby -f dv/formal/counter/hld_counter_formal.sby prove
+   sby -f dv/formal/counter/hld_counter_formal.sby cover
 
 Both tasks pass. ``make formal`` runs them with the proofs of section 7.
 

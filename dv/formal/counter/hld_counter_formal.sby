@@ -25,5 +25,5 @@ cover: chparam -set COUNT_W 3 hld_event_counter_formal
 prep -top hld_event_counter_formal
 
 [files]
-../../../rtl/regs/hld_event_counter.v
-hld_event_counter_formal.sv
+rtl/regs/hld_event_counter.v
+dv/formal/counter/hld_event_counter_formal.sv

@@ -40,7 +40,31 @@ top-level test named in the last column. `hld_tb --test NAME` runs inside
 of the specification (section 6.9: 24 basis functions, `ENG_LAMBDA` 64)
 after six refreshes.
 
-@@RESULTS@@
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| Input-to-DAC latency, all paths, with gaps, swaps and commits | at most 128 clocks, fixed, identical | 122 clocks on every path | `hld_tb --test latency` |
+| PAPR at 0.01 % CCDF, 40 MHz 256-QAM + 40 MHz QPSK | at most 7.5 dB | 6.47 dB (input 9.65 dB) | `hld_tb --test papr_evm_narrow` |
+| EVM, same signal | 3.5 % and 17.5 % budgets | 2.34 % and 9.47 % | `hld_tb --test papr_evm_narrow` |
+| PAPR at 0.01 % CCDF, 100 MHz 256-QAM + 40 MHz QPSK | at most 7.5 dB | 6.85 dB (input 9.31 dB) | `hld_tb --test papr_evm_wide` |
+| EVM, same signal | 3.5 % and 17.5 % budgets | 3.00 % and 12.90 % | `hld_tb --test papr_evm_wide` |
+| ACLR improvement over no predistortion, mild point (ACLR -44 to -47 dBc without) | at least 15 dB per path | 19.3, 18.2, 17.7 and 18.3 dB on paths 0 to 3 | `hld_tb --test eng_linearization` |
+| ACLR improvement, hard point (ACLR -29 to -33 dBc without) | at least 15 dB per path | 27.0, 24.7, 26.1 and 28.3 dB | `hld_tb --test eng_linearization_hard` |
+| ACLR improvement, mild point, 32 basis functions | at least 15 dB per path | 26.6, 28.2, 27.5 and 24.3 dB | `hld_tb --test eng_linearization_32` |
+| Fixed-point against double-precision NMSE, mild point | within 1 dB | -52.6 against -57.9 dB on path 0, gaps of 5.3 to 7.2 dB on the four paths (not met) | `hld_tb --test eng_linearization` |
+| Fixed-point against double-precision NMSE, hard point | within 1 dB | -49.9 against -52.0 dB on path 0, gaps of 1.7 to 3.3 dB (not met) | `hld_tb --test eng_linearization_hard` |
+| Held loop delay: kept across captures, re-acquired after a step | | `ENG_DELAY` equal to the model on every capture | `hld_tb --test eng_delay_hold` |
+| Refresh interval, four healthy paths, 32 basis functions | at most 2 ms | 1.953 ms on every path | `hld_tb --test eng_refresh` |
+| Healthy paths: deadline misses and refresh interval | none, at most 2 ms | checked in every top-level test with healthy paths, none failed the check | every `hld_tb` test |
+| Isolation: other paths bit-identical to a twin run without the injected events | bit-identical | identical on eight seeds | `hld_tb --test eng_random`, `eng_late_swap` |
+| Solver against `numpy.linalg.lstsq` | agreement | extra fit error -100.0 dB (lambda 0) and -98.8 dB (lambda 200) | `hld_tb --test eng_lstsq` |
+| RTL line and branch coverage | at least 90 % each | 99.6 % of line points, 99.0 % of branch points, 58 of 58 cover points | `make coverage` |
+| Formal proofs | every proof passes | 19 of 19 tasks pass (k-induction or proof where the table of the verification plan says so, the scheduler bounded at 24 clocks) | `make formal` |
+| Mutants run in CI | every row killed, proved equivalent or waived (at most two) | 35 rows of 9 units: 29 killed, 4 proved equivalent, 2 waived (m09, m25); m28 has no result and is left out (known issues) | `make mutants` as `.ci/run` calls it |
+
+The whole design has not been synthesized in one run, and no layout has
+been run (see the known issues). `doc/synthesis.rst` gives the unit figures
+of the transmit path and the register file, whose RTL is unchanged in this
+release apart from named widths.
 
 ## Use
 
