@@ -77,18 +77,18 @@ them without failing.
 |                                    |                | started from the transmit paths,         |
 |                                    |                | register file and top of this release,   |
 |                                    |                | with the adaptation engine of the        |
-|                                    |                | previous one. After 2 hours 40 minutes   |
-|                                    |                | it was still mapping the pulse           |
-|                                    |                | generators module by module (about 45 of |
-|                                    |                | them done) and did not finish. The unit  |
-|                                    |                | figures of ``doc/synthesis.rst``         |
+|                                    |                | previous one. After about 3 hours it was |
+|                                    |                | still in the ABC mapping, module by      |
+|                                    |                | module with the four paths uniquified    |
+|                                    |                | (62 modules done, most of them pulse     |
+|                                    |                | generators), and did not finish. The     |
+|                                    |                | unit figures of ``doc/synthesis.rst``    |
 |                                    |                | (``hld_tx_path`` 504,666 cells with 1.1  |
 |                                    |                | ps of setup slack, no failing path)      |
 |                                    |                | stand for the transmit path, whose RTL   |
 |                                    |                | is unchanged apart from named widths.    |
 |                                    |                | The engine of this release has not been  |
-|                                    |                | synthesized, and no layout was run. Two  |
-|                                    |                | attempts were made                       |
+|                                    |                | synthesized, and no layout was run       |
 +------------------------------------+----------------+------------------------------------------+
 | CI run time                        | Weakness       | ``.ci/run`` runs the coverage build of   |
 |                                    |                | the whole suite, the proofs and the      |

@@ -224,8 +224,8 @@ The following steps have not been run:
 
 * synthesis of ``hld_dfe_top`` as a whole to its end. One run, of the
   transmit paths and register file of the current release with the
-  previous engine, was still mapping the pulse generators after 2 hours
-  40 minutes;
+  previous engine, was still in the ABC mapping of the uniquified
+  modules after about 3 hours;
 * synthesis of the current engine;
 * floorplan, placement, clock tree synthesis and routing, so no figure
   above includes wires, and the advance enable and reset trees are not yet
