@@ -94,9 +94,9 @@ them without failing.
 |                                    |                | the whole suite, the proofs and the      |
 |                                    |                | mutants. On the 8-core machine, shared   |
 |                                    |                | with a synthesis run, the coverage suite |
-|                                    |                | took 32 minutes and the whole of         |
-|                                    |                | ``.ci/run`` about 55, against an aim of  |
-|                                    |                | half an hour                             |
+|                                    |                | took 30 minutes and the whole of         |
+|                                    |                | ``.ci/run`` 39, against an aim of half   |
+|                                    |                | an hour                                  |
 +------------------------------------+----------------+------------------------------------------+
 | Mutants m09 and m25 waived         | Weakness       | Neither can be killed by a test. m09     |
 |                                    |                | changes a reset value that only empty    |
