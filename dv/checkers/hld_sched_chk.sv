@@ -32,6 +32,10 @@ module hld_sched_chk (
     input logic                                       front_convert,
     input logic [                `HLD_PATH_SEL_W-1:0] front_path,
     input logic [                 `HLD_NUM_PATHS-1:0] gain_ref_wr,
+    input logic [                 `HLD_NUM_PATHS-1:0] ev_swap_done,
+    input logic [                 `HLD_NUM_PATHS-1:0] ev_fault,
+    input logic [                 `HLD_NUM_PATHS-1:0] ev_miss,
+    input logic [                 `HLD_NUM_PATHS-1:0] ev_complete,
 
     input logic                       cap_start,
     input logic [`HLD_PATH_SEL_W-1:0] cap_path,
@@ -59,6 +63,14 @@ module hld_sched_chk (
     logic [NUM_PATHS-1:0] candidate;
     logic                 any_release;
     logic                 edf_ok;
+    logic [NUM_PATHS-1:0] release_due;
+    logic [NUM_PATHS-1:0] job_live;
+    logic [NUM_PATHS-1:0] job_started;
+    logic [NUM_PATHS-1:0] job_armed;
+    logic [NUM_PATHS-1:0] job_faulted;
+    logic [NUM_PATHS-1:0] pending_past;
+    logic [NUM_PATHS-1:0] dispatch_past;
+    logic [          1:0] job_age         [NUM_PATHS];
 
     // Release slots from the configuration alone, t = P + k*T
     function automatic logic due(input logic [31:0] slot, input logic [SLOTS_W-1:0] job_period,
@@ -69,6 +81,15 @@ module hld_sched_chk (
         if (step == 0) return slot == first;
         return ((slot - first) % step) == 0;
     endfunction
+
+    // Releases of step 2, dropped or kept
+    always_comb begin
+        for (int p = 0; p < NUM_PATHS; p++) begin
+            release_due[p] = stage_release &&
+                due(slot_index, period[SLOTS_W*p+:SLOTS_W], phase[SLOTS_W*p+:SLOTS_W]) &&
+                (mode[MODE_W*p+:MODE_W] != '0) && !quarantined[p];
+        end
+    end
 
     always_ff @(posedge clk) begin
         if (!rst_n || clear) begin
@@ -84,17 +105,48 @@ module hld_sched_chk (
                 release_new     <= '0;
             end
             if (stage_release) begin
-                for (int p = 0; p < NUM_PATHS; p++) begin
-                    release_seen[p] <=
-                        due(slot_index, period[SLOTS_W*p+:SLOTS_W], phase[SLOTS_W*p+:SLOTS_W]) &&
-                        (mode[MODE_W*p+:MODE_W] != '0) && !quarantined[p];
-                    // a path still holding an older pending job drops its release
-                    release_new[p] <=
-                        due(slot_index, period[SLOTS_W*p+:SLOTS_W], phase[SLOTS_W*p+:SLOTS_W]) &&
-                        (mode[MODE_W*p+:MODE_W] != '0) && !quarantined[p] && !pending[p];
-                end
+                release_seen <= release_due;
+                release_new  <= release_due & ~job_live;
             end
             if (dispatch_valid) slot_dispatched <= 1'b1;
+        end
+    end
+
+    // Job of each path from its release to its completion
+    always_ff @(posedge clk) begin
+        if (!rst_n || clear) begin
+            job_live      <= '0;
+            job_started   <= '0;
+            job_armed     <= '0;
+            job_faulted   <= '0;
+            pending_past  <= '0;
+            dispatch_past <= '0;
+            for (int p = 0; p < NUM_PATHS; p++) job_age[p] <= '0;
+        end else begin
+            pending_past <= pending;
+            for (int p = 0; p < NUM_PATHS; p++) begin
+                dispatch_past[p] <= dispatch_valid && (int'(chosen) == p);
+
+                // A pending job that leaves without a dispatch was dropped for
+                // its slack or discarded by a change to OFF.
+                if (ev_complete[p] || (pending_past[p] && !pending[p] && !dispatch_past[p])) begin
+                    job_live[p]    <= 1'b0;
+                    job_started[p] <= 1'b0;
+                    job_armed[p]   <= 1'b0;
+                end
+                if (release_due[p] && !job_live[p]) job_live[p] <= 1'b1;
+
+                if (dispatch_valid && (int'(chosen) == p)) begin
+                    job_started[p] <= 1'b1;
+                    job_armed[p]   <= 1'b0;
+                    job_faulted[p] <= 1'b0;
+                    job_age[p]     <= '0;
+                end else if (stage_end && job_started[p] && (job_age[p] != 2'd3)) begin
+                    job_age[p] <= job_age[p] + 2'd1;
+                end
+                if (arm_req[p]) job_armed[p] <= 1'b1;
+                if (ev_fault[p]) job_faulted[p] <= 1'b1;
+            end
         end
     end
 
@@ -175,6 +227,63 @@ module hld_sched_chk (
         clear
     ))
     else $error("hld_sched_chk: ownership changed outside the mode step");
+
+    // ------------------------------------------------------------------------
+    // Releases, completions and swap arming of each path
+    // ------------------------------------------------------------------------
+    // The release sees the job as step 1 left it. A completion in step 1
+    // shows on ev_complete in clock 1, ahead of the release in clock 2, while
+    // one from a swap beat of this slot shows from clock 2 on.
+    for (genvar p = 0; p < NUM_PATHS; p++) begin : g_job
+        a_release_drop :
+        assert property (@(posedge clk) disable iff (!rst_n || clear)
+            release_due[p] && job_live[p] |=> ev_miss[p] && $stable(
+            pending[p]
+        ) && $stable(
+            time_left[LEFT_W*p+:LEFT_W]
+        ))
+        else $error("hld_sched_chk: release of path %0d over an open job was not dropped", p);
+
+        a_release_kept :
+        assert property (@(posedge clk) disable iff (!rst_n || clear)
+            release_due[p] && !job_live[p] |=> pending[p])
+        else $error("hld_sched_chk: release of path %0d with no open job is not pending", p);
+
+        a_complete_started :
+        assert property (@(posedge clk) disable iff (!rst_n || clear)
+            ev_complete[p] |-> job_live[p] && job_started[p])
+        else $error("hld_sched_chk: completion of path %0d without a dispatched job", p);
+
+        a_complete_clock :
+        assert property (@(posedge clk) disable iff (!rst_n || clear || !run)
+            ev_complete[p] |-> (job_armed[p] ? $past(
+            ev_swap_done[p]
+        ) : $past(
+            stage_end
+        )))
+        else $error("hld_sched_chk: path %0d completed apart from its swap or slot end", p);
+
+        // The set swap comes at the end of the solve slot, a swap back at the
+        // end of the dispatch slot, of the solve slot or of the slot after an
+        // overrun of the solve.
+        a_arm_own_job :
+        assert property (@(posedge clk) disable iff (!rst_n || clear)
+            arm_req[p] |-> job_started[p] && !job_armed[p] && engine_owns[p] &&
+            (job_age[p] != 2'd3))
+        else $error("hld_sched_chk: swap of path %0d armed outside its own job", p);
+
+        a_arm_set_slot :
+        assert property (@(posedge clk) disable iff (!rst_n || clear)
+            arm_req[p] && in_back[p] |-> job_age[p] == 2'd1)
+        else $error("hld_sched_chk: set swap of path %0d armed outside its solve slot end", p);
+
+        // A fault in the last clock of the dispatch slot shows on ev_fault
+        // in the arming clock.
+        a_arm_back_fault :
+        assert property (@(posedge clk) disable iff (!rst_n || clear)
+            arm_req[p] && !in_back[p] |-> job_faulted[p] || ev_fault[p])
+        else $error("hld_sched_chk: swap back of path %0d armed by a job with no fault", p);
+    end
 
     // ------------------------------------------------------------------------
     // Capture start clock
@@ -311,6 +420,10 @@ bind hld_eng_sched hld_sched_chk u_hld_sched_chk (
     .front_convert   (front_kind == KIND_CONVERT),
     .front_path      (front_path_reg),
     .gain_ref_wr     (gain_ref_wr),
+    .ev_swap_done    (ev_swap_done),
+    .ev_fault        (ev_fault),
+    .ev_miss         (ev_miss),
+    .ev_complete     (ev_complete),
     .cap_start       (cap_start),
     .cap_path        (cap_path),
     .cap_busy        (cap_busy),
