@@ -73,6 +73,7 @@ module hld_sched_tb_top (
     output wire [`HLD_NUM_PATHS*2-1:0] mode,
     output wire [`HLD_NUM_PATHS*2-1:0] mode_req,
     output wire [  `HLD_NUM_PATHS-1:0] ev_quarantine,
+    output wire [  `HLD_NUM_PATHS-1:0] quarantine_clear,
     output wire [  `HLD_NUM_PATHS-1:0] ev_fault,
     output wire [  `HLD_NUM_PATHS-1:0] ev_miss,
     output wire [                31:0] slot_index
@@ -89,7 +90,6 @@ module hld_sched_tb_top (
     wire [                           NUM_PATHS*8-1:0] deadline;
     wire [                           NUM_PATHS*8-1:0] phase;
     wire [                          NUM_PATHS*16-1:0] gain_ref;
-    wire [                             NUM_PATHS-1:0] quarantine_clear;
     wire [                             NUM_PATHS-1:0] gain_ref_wr;
     wire [                                      15:0] gain_ref_wdata;
     wire [                          NUM_PATHS*16-1:0] job_status;

@@ -288,6 +288,11 @@ class Bench {
     int seen_cap_path = -1;
     int seen_convert_path = -1;
     long slot_start = 0;
+    long clear_at[kPaths] = {-1, -1, -1, -1};
+    int fault_events[kPaths] = {};
+    int quarantine_events[kPaths] = {};
+    long cap_done_at = -1;
+    std::vector<std::pair<int, long>> cap_log;  // path, clock
 
     void count_edge(long clock) {
         long in_slot = (clock - slot_start) % kSlotLen;
@@ -373,7 +378,14 @@ class Bench {
 
     void observe() {
         if (!dut->rst_n || dut->clear) return;
+        for (int i = 0; i < kPaths; ++i) {
+            if ((dut->quarantine_clear >> i) & 1u) clear_at[i] = cycle;
+            if ((dut->ev_fault >> i) & 1u) ++fault_events[i];
+            if ((dut->ev_quarantine >> i) & 1u) ++quarantine_events[i];
+        }
+        if (dut->cap_done) cap_done_at = cycle;
         if (dut->cap_start) {
+            cap_log.push_back({static_cast<int>(dut->cap_path), cycle});
             check(!cap.busy, "cap_start while busy");
             seen_cap_path = dut->cap_path;
             front_script = &model.p[dut->cap_path].script;
@@ -722,6 +734,95 @@ class Bench {
     }
 
     // ------------------------------------------------------------------------
+    // QUARANTINE_CLEAR around a capture fault of the same path
+    // ------------------------------------------------------------------------
+    // Path 0 runs MONITOR jobs with ENG_FAULT_LIMIT 1, so the capture fault of
+    // the slot 0 job quarantines it. The clear reaches the scheduler one clock
+    // before, in or one clock after the clock of that fault. Section 7 of the
+    // specification has no row for a clear meeting a fault, so in the clock of
+    // the fault only the fault itself is checked.
+    void test_clear_meets_fault() {
+        constexpr int kCapDelay = 200;
+        constexpr uint32_t kBase = 0x200u;
+        for (int offset = -1; offset <= 1; ++offset) {
+            reset();
+            model = Model();
+            cap = align = acc = sol = Unit();
+            for (int i = 0; i < kPaths; ++i) {
+                swap_at[i] = -1;
+                clear_at[i] = -1;
+                fault_events[i] = 0;
+                quarantine_events[i] = 0;
+            }
+            cap_done_at = -1;
+            cap_log.clear();
+
+            Script& s = model.p[0].script;
+            s.cap_delay = kCapDelay;
+            s.cap_result = O_GAP;
+            reg_write(0x118, 1);
+            reg_write(kBase + 0x00, M_MONITOR);
+            reg_write(0x100, kSlotLen);
+            dut->clear = 1;
+            tick();
+            dut->clear = 0;
+            const long start = cycle;
+
+            // slot 0 job of path 0
+            while (cap_log.empty() && cycle < start + kSlotLen) tick();
+            char name[128];
+            std::snprintf(name, sizeof name, "clear %+d: slot 0 capture of path 0", offset);
+            check(cap_log.size() == 1 && cap_log[0].first == 0, name);
+            if (cap_log.empty()) continue;
+            const long fault_at = cap_log[0].second + kCapDelay;
+
+            // The register file passes the clear on one clock after the write
+            while (cycle < fault_at + offset - 1) tick();
+            check(reg_write(kBase + 0x28, 1), "QUARANTINE_CLEAR write");
+
+            // up to the capture of slot 4, the next release of path 0
+            const long slot4 = start + 4L * kSlotLen;
+            while (cycle < slot4 + 10) tick();
+            std::snprintf(name, sizeof name, "clear %+d: fault in clock %ld, clear in %ld", offset,
+                          cap_done_at, clear_at[0]);
+            check(cap_done_at == fault_at && clear_at[0] == fault_at + offset, name);
+
+            uint32_t status = 0, faults = 0, misses = 0, completes = 0;
+            reg_peek(kBase + 0x10, status);
+            reg_peek(kBase + 0x14, faults);
+            reg_peek(kBase + 0x18, misses);
+            reg_peek(kBase + 0x30, completes);
+            const bool quarantined = (status >> 4) & 1u;
+            const uint32_t consecutive = (status >> 8) & 0xFFu;
+            const bool slot4_job = cap_log.size() == 2 && cap_log[1].first == 0 &&
+                                   cap_log[1].second >= slot4;
+            auto expect = [&](const char* what, bool ok) {
+                std::snprintf(name, sizeof name, "clear %+d: %s", offset, what);
+                check(ok, name);
+            };
+
+            // decided by sections 6.1 and 6.6 whatever the clock of the clear
+            expect("outcome capture gap", (status & 0xFu) == O_GAP);
+            expect("FAULT_COUNT 1", faults == 1 && fault_events[0] == 1);
+            expect("COMPLETE_COUNT 1, no miss", completes == 1 && misses == 0);
+            if (offset < 0) {
+                expect("quarantined by the fault", quarantined && quarantine_events[0] == 1);
+                expect("consecutive faults 1", consecutive == 1);
+                expect("no job in quarantine", cap_log.size() == 1);
+            } else if (offset > 0) {
+                expect("quarantine raised, then cleared", !quarantined && quarantine_events[0] == 1);
+                expect("jobs again from slot 4", slot4_job);
+            } else {
+                std::printf("   clear in the clock of the fault, not decided: quarantined %d, "
+                            "consecutive %u, QUARANTINE events %d, slot 4 job %d\n",
+                            quarantined, consecutive, quarantine_events[0], slot4_job);
+            }
+        }
+        reset();
+        cap = align = acc = sol = Unit();
+    }
+
+    // ------------------------------------------------------------------------
     // Random schedule against the model
     // ------------------------------------------------------------------------
     int pick(int lo, int hi) { return lo + static_cast<int>(rng() % (hi - lo + 1)); }
@@ -989,6 +1090,8 @@ int main(int argc, char** argv) {
     bench.test_store_writes();
     std::printf("-- normal equation window words\n");
     bench.test_ne_window();
+    std::printf("-- QUARANTINE_CLEAR around a capture fault of the same path\n");
+    bench.test_clear_meets_fault();
     std::printf("-- schedule, %d slots of %d clocks against the model\n", kSlots, kSlotLen);
     bench.test_schedule();
 #if VM_COVERAGE
