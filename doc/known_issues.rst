@@ -127,18 +127,26 @@ them without failing.
 |                                    |                | 12-clock slots, is bounded at 24 clocks  |
 |                                    |                | and does not model software swaps        |
 +------------------------------------+----------------+------------------------------------------+
-| Release drop and swap arming rules | Weakness       | ``hld_sched_chk`` has no concurrent      |
-| of section 6.1 in the checker      |                | assertion for the drop of a release      |
-|                                    |                | whose previous job has not completed, or |
-|                                    |                | for swap arming on the job's own path.   |
-|                                    |                | Only the formal proof checks them        |
+| Slack drops in the scheduler bench | Weakness       | The schedule of ``unit/sched`` never     |
+|                                    |                | leaves a pending job with negative       |
+|                                    |                | slack, so the slack drop of section 6.1  |
+|                                    |                | is reached by ``eng_miss_overrun`` and   |
+|                                    |                | the formal proof only                    |
 +------------------------------------+----------------+------------------------------------------+
-| Scheduler unit test and quarantine | Weakness       | The scheduler bench keeps its reference  |
-| clears                             |                | at slot level, so it writes              |
-|                                    |                | ``QUARANTINE_CLEAR`` only for a path     |
-|                                    |                | with no job. A clear in the clock of a   |
-|                                    |                | fault of the same path is checked by no  |
-|                                    |                | test                                     |
+| ``QUARANTINE_CLEAR`` in the clock  | Weakness       | Section 7 of the specification has no    |
+| of a fault                         |                | row for a clear that meets a fault of    |
+|                                    |                | the same path, and section 6.6 does not  |
+|                                    |                | say whether the clear resets the         |
+|                                    |                | consecutive-fault count, which the       |
+|                                    |                | design and the engine model both do.     |
+|                                    |                | ``unit/sched`` checks a clear one clock  |
+|                                    |                | before and one clock after a capture     |
+|                                    |                | fault that reaches ``ENG_FAULT_LIMIT``.  |
+|                                    |                | In the clock of the fault it checks the  |
+|                                    |                | outcome and the counts only. There the   |
+|                                    |                | design lets the clear win, so the path   |
+|                                    |                | is not quarantined and its count is 0,   |
+|                                    |                | yet ``QUARANTINE`` is raised             |
 +------------------------------------+----------------+------------------------------------------+
 | Mode change seen in clock 0        | Weakness       | The engine model still lets a ``MODE``   |
 |                                    |                | change see the swap state of clock 1 of  |

@@ -955,8 +955,13 @@ checkers, which every testbench run executes: ``a_spec_peak`` in
 ``hld_dpd_chk``, ``a_rst_quiet``, ``a_rst_exit_ready`` and
 ``a_reset_exit_ready`` in ``hld_tx_path_chk`` and the response counts in
 ``hld_axil_chk``, next to the checks that were there before. The scheduler
-rules belong to ``hld_sched_chk``. The crest reduction checker reads the threshold of a sample
-in the advance after the sample enters, which is when the stage reads it.
+rules belong to ``hld_sched_chk``, which keeps a record of the job of each
+path from its release to its completion. Against it the checker asserts the
+dispatch rule of ``sched dispatch``, the release drop of ``sched account``
+and the swap arming of ``sched own``, and that a job completes at its swap,
+or at a slot end when it armed none. The crest reduction checker reads the
+threshold of a sample in the advance after the sample enters, which is when
+the stage reads it.
 
 7.1 Proofs
 ----------
@@ -1155,6 +1160,11 @@ listed in the table below.
 +----------------+--------------------------------------------------------+
 | ``sched``      | Engine scheduler (``hld_eng_sched``)                   |
 +----------------+--------------------------------------------------------+
+
+The ``sched`` bench runs a random schedule of 420 slots against a reference
+kept at slot level, which writes ``QUARANTINE_CLEAR`` only for a path with no
+job. A directed case places the clear one clock before, in and one clock
+after a capture fault of the same path that reaches ``ENG_FAULT_LIMIT``.
 
 The actuator accepts a table or term write at any time and drops it while
 its writes are blocked, so the ``dpd`` bench drives such writes and expects
