@@ -791,6 +791,7 @@ registers sit at ``0x0200 + 0x40*p`` plus the offset.
 |                  |                       |      |        | start                            |
 +------------------+-----------------------+------+--------+----------------------------------+
 | +0x28            | ``QUARANTINE_CLEAR``  | WO   |        | [0] write 1 to clear quarantine  |
+|                  |                       |      |        | and the consecutive-fault count  |
 +------------------+-----------------------+------+--------+----------------------------------+
 | +0x2C            | ``GAIN_REF``          | RW   | 0x8000 | [15:0] loop gain magnitude       |
 |                  |                       |      |        | reference, scale 2^-15, 0 means  |
@@ -1197,7 +1198,8 @@ candidate is applied also arms the swap back to the last good bank. Every
 fault increments ``FAULT_COUNT`` and the consecutive-fault count, which a
 committed or no-signal job clears. At ``ENG_FAULT_LIMIT`` consecutive faults
 the path is quarantined with its last good set applied and gets no jobs
-until ``QUARANTINE_CLEAR``. MONITOR jobs capture, align and check, report
+until ``QUARANTINE_CLEAR``, which also clears the consecutive-fault count.
+MONITOR jobs capture, align and check, report
 the NMSE and never solve. The engine arms a swap back only while the path
 is in ADAPT, because software owns the bank in the other modes, so a fault
 or a quarantine of a MONITOR path leaves an applied candidate in place.
@@ -1369,6 +1371,12 @@ in the table below with its outcome.
 | the path is in progress                       | after both have ended                    |
 +-----------------------------------------------+------------------------------------------+
 | Coefficient store write in ADAPT              | SLVERR, nothing changes                  |
++-----------------------------------------------+------------------------------------------+
+| ``QUARANTINE_CLEAR`` in the clock of a fault  | The fault is counted and quarantines the |
+| that reaches ``ENG_FAULT_LIMIT`` on the path  | path, raising ``QUARANTINE``. The clear  |
+|                                               | then lifts the quarantine and clears the |
+|                                               | consecutive-fault count, so the path     |
+|                                               | gets its next job                        |
 +-----------------------------------------------+------------------------------------------+
 | AXI4-Lite read and write in progress together | Order free. A read sampled in the clock  |
 |                                               | of the write returns the old value       |

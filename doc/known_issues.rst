@@ -133,21 +133,6 @@ them without failing.
 |                                    |                | is reached by ``eng_miss_overrun`` and   |
 |                                    |                | the formal proof only                    |
 +------------------------------------+----------------+------------------------------------------+
-| ``QUARANTINE_CLEAR`` in the clock  | Weakness       | Section 7 of the specification has no    |
-| of a fault                         |                | row for a clear that meets a fault of    |
-|                                    |                | the same path, and section 6.6 does not  |
-|                                    |                | say whether the clear resets the         |
-|                                    |                | consecutive-fault count, which the       |
-|                                    |                | design and the engine model both do.     |
-|                                    |                | ``unit/sched`` checks a clear one clock  |
-|                                    |                | before and one clock after a capture     |
-|                                    |                | fault that reaches ``ENG_FAULT_LIMIT``.  |
-|                                    |                | In the clock of the fault it checks the  |
-|                                    |                | outcome and the counts only. There the   |
-|                                    |                | design lets the clear win, so the path   |
-|                                    |                | is not quarantined and its count is 0,   |
-|                                    |                | yet ``QUARANTINE`` is raised             |
-+------------------------------------+----------------+------------------------------------------+
 | Mode change seen in clock 0        | Weakness       | The engine model still lets a ``MODE``   |
 |                                    |                | change see the swap state of clock 1 of  |
 |                                    |                | the slot, while section 6.8 gives clock  |

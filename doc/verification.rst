@@ -1164,7 +1164,8 @@ listed in the table below.
 The ``sched`` bench runs a random schedule of 420 slots against a reference
 kept at slot level, which writes ``QUARANTINE_CLEAR`` only for a path with no
 job. A directed case places the clear one clock before, in and one clock
-after a capture fault of the same path that reaches ``ENG_FAULT_LIMIT``.
+after a capture fault of the same path that reaches ``ENG_FAULT_LIMIT``,
+with the outcomes of sections 6.6 and 7 of the interface specification.
 
 The actuator accepts a table or term write at any time and drops it while
 its writes are blocked, so the ``dpd`` bench drives such writes and expects

@@ -738,9 +738,7 @@ class Bench {
     // ------------------------------------------------------------------------
     // Path 0 runs MONITOR jobs with ENG_FAULT_LIMIT 1, so the capture fault of
     // the slot 0 job quarantines it. The clear reaches the scheduler one clock
-    // before, in or one clock after the clock of that fault. Section 7 of the
-    // specification has no row for a clear meeting a fault, so in the clock of
-    // the fault only the fault itself is checked.
+    // before, in or one clock after the clock of that fault.
     void test_clear_meets_fault() {
         constexpr int kCapDelay = 200;
         constexpr uint32_t kBase = 0x200u;
@@ -809,13 +807,11 @@ class Bench {
                 expect("quarantined by the fault", quarantined && quarantine_events[0] == 1);
                 expect("consecutive faults 1", consecutive == 1);
                 expect("no job in quarantine", cap_log.size() == 1);
-            } else if (offset > 0) {
-                expect("quarantine raised, then cleared", !quarantined && quarantine_events[0] == 1);
-                expect("jobs again from slot 4", slot4_job);
             } else {
-                std::printf("   clear in the clock of the fault, not decided: quarantined %d, "
-                            "consecutive %u, QUARANTINE events %d, slot 4 job %d\n",
-                            quarantined, consecutive, quarantine_events[0], slot4_job);
+                // in the clock of the fault the clear acts after the fault
+                expect("quarantine raised, then cleared", !quarantined && quarantine_events[0] == 1);
+                expect("consecutive faults cleared", consecutive == 0);
+                expect("jobs again from slot 4", slot4_job);
             }
         }
         reset();
