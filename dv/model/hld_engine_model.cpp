@@ -609,6 +609,8 @@ void HldEngineModel::clear_runtime() {
     job_[p] = Job();
     arm_next_[p] = false;
     busy_at_release_[p] = false;
+    busy_at_mode_[p] = false;
+    armed_at_mode_[p] = false;
     health_[p] = Health();
     outcome_[p] = 0;
     min_slack_[p] = 127;
@@ -1246,11 +1248,7 @@ void HldEngineModel::update_modes() {
   for (int p = 0; p < kHldEngPaths; p++) {
     int requested = mode_req_[p] == 3 ? 0 : (int)mode_req_[p];
     if (requested == mode_[p]) continue;
-    const Job& job = job_[p];
-    bool busy = job.state == kCapture || job.state == kSolve || job.state == kWaitSwap;
-    // armed in this clock, the clock of a swap beat included
-    bool armed = arm_next_[p] || (paths_[p] && paths_[p]->tap().swap_armed);
-    if (busy || armed) continue;
+    if (busy_at_mode_[p] || armed_at_mode_[p]) continue;
     if (mode_[p] == 2) health_[p] = Health();
     held_[p].held = false;
     mode_[p] = requested;
@@ -1277,7 +1275,12 @@ void HldEngineModel::boundary(int next_slot) {
   released_ = false;
 
   // The release sees each path as it stands now, so a swap beat in clocks 0 to 2 completes after it
-  for (int p = 0; p < kHldEngPaths; p++) busy_at_release_[p] = job_[p].state != kIdle;
+  for (int p = 0; p < kHldEngPaths; p++) {
+    JobState state = job_[p].state;
+    busy_at_release_[p] = state != kIdle;
+    busy_at_mode_[p] = state == kCapture || state == kSolve || state == kWaitSwap;
+    armed_at_mode_[p] = false;
+  }
 }
 
 void HldEngineModel::release_jobs() {
@@ -1410,6 +1413,11 @@ void HldEngineModel::clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1
 
   for (const PendingWrite& write : pending_) apply_write(write);
   pending_.clear();
+
+  // The mode change in clock 1 counts a swap armed in clock 0, so a swap beat in clock 0 still blocks it
+  // and a SWAP_REQ performed in clock 0 does not. The tap shows the armed state at the start of the clock.
+  if (slot_clock_ == 0)
+    for (int p = 0; p < kHldEngPaths; p++) armed_at_mode_[p] = arm_next_[p] || (paths_[p] && paths_[p]->tap().swap_armed);
 
   // Swaps decided in step 1 are armed in clock 0
   for (int p = 0; p < kHldEngPaths; p++) {

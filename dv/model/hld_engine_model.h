@@ -392,6 +392,9 @@ class HldEngineModel {
   bool arm_next_[kHldEngPaths] = {};
   // previous job not completed after step 1 of this boundary
   bool busy_at_release_[kHldEngPaths] = {};
+  // path state seen by the mode change: job after step 1, swap armed in clock 0
+  bool busy_at_mode_[kHldEngPaths] = {};
+  bool armed_at_mode_[kHldEngPaths] = {};
   bool released_ = false;
   int capture_path_ = -1;
   int solve_path_ = -1;
