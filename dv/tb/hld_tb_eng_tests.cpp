@@ -1112,6 +1112,183 @@ void test_eng_write_block(HldEnv& env) {
 }
 
 // ============================================================================
+// Mode change meeting a swap beat at the slot boundary
+// ============================================================================
+// A path's boundaries are stopped by an offset above the period, so an armed
+// swap waits. A BOUNDARY_PERIOD write of offset + 1 performed in clock w then
+// places the swap beat in clock w + 1 + offset, on a path that advances in
+// every clock.
+enum EdgeSwapKind { kEdgeNoSwap, kEdgeEngine, kEdgeSoftware, kEdgeRequest };
+
+struct EdgePath {
+  const char* name;
+  uint32_t mode;
+  uint32_t phase;
+  uint32_t period;
+  uint32_t deadline;
+  uint32_t new_mode;
+  int write_slot;
+  EdgeSwapKind swap;
+  int beat_slot;
+};
+
+struct EdgePlan {
+  const char* name;
+  int last_slot;
+  EdgePath path[kPaths];
+};
+
+const int64_t kEdgeSweepClock = 100;
+const int64_t kEdgeWriteClock = 600;
+
+uint32_t edge_offset(int p) { return 3000 + 500 * uint32_t(p); }
+
+std::string mode_name(uint32_t mode) {
+  static const char* const names[] = {"OFF", "MONITOR", "ADAPT", "OFF"};
+  return names[mode & 3];
+}
+
+struct EdgeAction {
+  int64_t clock;
+  int kind;
+  int index;
+  bool operator<(const EdgeAction& other) const { return clock < other.clock; }
+};
+
+// clock: slot clock of the swap beat, or of the SWAP_REQ of a request case
+void edge_run(Eng& e, const EdgePlan& plan, int64_t clock, const IndexClock* base) {
+  HldEnv& env = e.env;
+  const std::string tag = std::string(plan.name) + ", clock " + num(clock) + ", ";
+
+  // configuration in the engine reset
+  env.wr_ok(HLD_CTRL, HLD_CTRL_ENGINE_RESET);
+  for (int p = 0; p < kPaths; p++) {
+    const EdgePath& c = plan.path[p];
+    env.wr_ok(HLD_BOUNDARY_OFFSET(p), 0);
+    env.wr_ok(HLD_BOUNDARY_PERIOD(p), 1);
+    if (c.swap == kEdgeEngine || c.swap == kEdgeSoftware) env.wr_ok(HLD_BOUNDARY_OFFSET(p), edge_offset(p));
+    env.wr_ok(HLD_JOB_PERIOD(p), c.period);
+    env.wr_ok(HLD_JOB_DEADLINE(p), c.deadline);
+    env.wr_ok(HLD_JOB_PHASE(p), c.phase);
+    env.wr_ok(HLD_MODE(p), c.mode);
+  }
+  auto release = env.post_write(HLD_CTRL, 0);
+  env.wait(release);
+  e.slot0 = release->perform + 1;
+
+  // actions in time order: 0 sweep, 1 MODE and SWAP_REQ writes, 2 boundary release, 3 timed SWAP_REQ
+  std::vector<EdgeAction> actions;
+  for (int slot = 1; slot <= plan.last_slot; slot++) actions.push_back({e.slot_start(slot) + kEdgeSweepClock, 0, slot});
+  for (int p = 0; p < kPaths; p++) {
+    const EdgePath& c = plan.path[p];
+    if (c.write_slot >= 0) actions.push_back({e.slot_start(c.write_slot) + kEdgeWriteClock, 1, p});
+    if (c.swap == kEdgeEngine || c.swap == kEdgeSoftware)
+      actions.push_back({e.slot_start(c.beat_slot) + clock - 1 - int64_t(edge_offset(p)), 2, p});
+    if (c.swap == kEdgeRequest) actions.push_back({e.slot_start(c.beat_slot) + clock, 3, p});
+  }
+  std::stable_sort(actions.begin(), actions.end());
+
+  // effective mode seen in each sweep
+  std::string modes[kPaths];
+  for (const EdgeAction& a : actions) {
+    if (a.kind == 0) {
+      run_to(e, a.index, kEdgeSweepClock);
+      env.rd(HLD_ENG_SLOT_INDEX);
+      for (int p = 0; p < kPaths; p++) {
+        const EdgePath& c = plan.path[p];
+        uint32_t status = env.rd(HLD_PATH_STATUS(p));
+        env.rd(HLD_MODE(p));
+        env.rd(HLD_JOB_STATUS(p));
+        env.rd(HLD_COMPLETE_COUNT(p));
+        env.rd(HLD_MISS_COUNT(p));
+        env.rd(HLD_FAULT_COUNT(p));
+        env.rd(HLD_MIN_SLACK(p));
+        uint32_t swap_index = env.rd(HLD_SWAP_INDEX(p));
+        modes[p] += (modes[p].empty() ? "" : ",") + mode_name(status >> HLD_PATH_STATUS_MODE_SHIFT);
+        bool swapped = c.swap == kEdgeEngine || c.swap == kEdgeSoftware;
+        if (swapped && a.index == c.beat_slot) {
+          int64_t beat = base[p].clock + int64_t(int32_t(swap_index + HLD_DPD_INDEX_OFFSET - base[p].value));
+          env.check(beat == e.slot_start(c.beat_slot) + clock,
+                    tag + path_name(p) + ": swap beat in slot clock " + num(beat - e.slot_start(c.beat_slot)) + ", " +
+                        num(clock) + " intended");
+        }
+      }
+    } else if (a.kind == 1) {
+      const EdgePath& c = plan.path[a.index];
+      run_to(e, c.write_slot, kEdgeWriteClock);
+      if (c.swap == kEdgeSoftware) env.wr_ok(HLD_SWAP_REQ(a.index), 1);
+      if (c.new_mode != c.mode) {
+        env.wr_ok(HLD_MODE(a.index), c.new_mode);
+        // the case needs the change still pending at the next boundary
+        uint32_t status = env.rd(HLD_PATH_STATUS(a.index));
+        env.check(((status >> HLD_PATH_STATUS_MODE_SHIFT) & 3) == c.mode,
+                  tag + path_name(a.index) + ": MODE changed in the slot of its write, PATH_STATUS " + hld_hex(status));
+      }
+    } else {
+      int p = a.index;
+      uint32_t addr = a.kind == 2 ? HLD_BOUNDARY_PERIOD(p) : HLD_SWAP_REQ(p);
+      uint32_t data = a.kind == 2 ? edge_offset(p) + 1 : 1;
+      if (a.clock - 20 > env.now()) env.run(a.clock - 20 - env.now());
+      auto op = env.post_write(addr, data, a.clock - 1, true);
+      env.wait(op);
+      env.check(op->perform == a.clock && op->resp == HLD_RESP_OKAY,
+                tag + path_name(p) + ": write to " + hld_hex(addr) + " performed " + num(op->perform - a.clock) +
+                    " clocks from its aim, response " + num(op->resp));
+    }
+  }
+
+  for (int p = 0; p < kPaths; p++)
+    env.note(tag + path_name(p) + " " + plan.path[p].name + ": MODE in slots 1 to " + num(plan.last_slot) + " " + modes[p] +
+             ", JOB_STATUS " + hld_hex(env.rd(HLD_JOB_STATUS(p))) + ", MISS_COUNT " + num(env.rd(HLD_MISS_COUNT(p))) +
+             ", COMPLETE_COUNT " + num(env.rd(HLD_COMPLETE_COUNT(p))));
+}
+
+void test_eng_mode_swap_edge(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  Eng e(env);
+  e.cfg.gmp = false;
+  e.cfg.num_basis = 1;
+  for (int p = 0; p < kPaths; p++) env.mark_unhealthy(p);
+  start(e);
+
+  IndexClock base[kPaths];
+  for (int p = 0; p < kPaths; p++) {
+    auto op = env.post_read(HLD_SAMPLE_INDEX(p));
+    env.wait(op);
+    base[p] = IndexClock{op->rdata, op->ar_hs + 1};
+  }
+
+  // Start-vector jobs only, so nothing is captured. Paths 0 and 2 leave ADAPT
+  // while their start-vector swap waits for the beat, path 3 enters ADAPT with
+  // a software swap waiting, and path 1 changes mode with no swap of its own.
+  const EdgePlan swaps = {
+      "swap beats",
+      5,
+      {{"ADAPT to OFF, engine swap beat in slot 3, release in slot 3", HLD_MODE_ADAPT, 0, 3, 4, HLD_MODE_OFF, 2,
+        kEdgeEngine, 3},
+       {"OFF to ADAPT in slot 3, no swap of its own", HLD_MODE_OFF, 3, 8, 4, HLD_MODE_ADAPT, 2, kEdgeNoSwap, -1},
+       {"ADAPT to MONITOR, engine swap beat in slot 4, release in slot 4", HLD_MODE_ADAPT, 1, 3, 4, HLD_MODE_MONITOR, 3,
+        kEdgeEngine, 4},
+       {"OFF to ADAPT, software swap beat in slot 4", HLD_MODE_OFF, 20, 8, 4, HLD_MODE_ADAPT, 3, kEdgeSoftware, 4}}};
+
+  // Path 1 goes to OFF with a job pending behind the start-vector job of
+  // path 0, while path 2 takes a software swap beat. The SWAP_REQ of path 3
+  // is performed in the given clock with every beat a boundary.
+  const EdgePlan pending = {
+      "pending job",
+      3,
+      {{"ADAPT, start-vector job dispatched in slot 1", HLD_MODE_ADAPT, 1, 8, 2, HLD_MODE_ADAPT, -1, kEdgeNoSwap, -1},
+       {"ADAPT to OFF in slot 2 with a job pending", HLD_MODE_ADAPT, 1, 8, 6, HLD_MODE_OFF, 1, kEdgeNoSwap, -1},
+       {"OFF, software swap beat in slot 2", HLD_MODE_OFF, 40, 8, 4, HLD_MODE_OFF, 1, kEdgeSoftware, 2},
+       {"OFF to MONITOR, SWAP_REQ in slot 2", HLD_MODE_OFF, 40, 8, 4, HLD_MODE_MONITOR, 1, kEdgeRequest, 2}}};
+
+  // clock -1 is the last clock of the slot before
+  for (const EdgePlan* plan : {&swaps, &pending})
+    for (int64_t clock : {-1, 0, 1}) edge_run(e, *plan, clock, base);
+  stop_traffic(env);
+}
+
+// ============================================================================
 // MONITOR
 // ============================================================================
 void test_eng_monitor(HldEnv& env) {
@@ -1670,6 +1847,7 @@ void hld_add_engine_tests(std::vector<HldTestInfo>* list) {
       {"eng_bad_candidate",       test_eng_bad_candidate,       true, false, {1},       1200000},
       {"eng_low_then_full",       test_eng_low_then_full,       true, false, {1},       1200000},
       {"eng_write_block",         test_eng_write_block,         true, false, {1},       700000},
+      {"eng_mode_swap_edge",      test_eng_mode_swap_edge,      true, false, {1},       1200000},
       {"eng_late_swap",           test_eng_late_swap,           true, false, {1},       800000},
       {"eng_no_signal",           test_eng_no_signal,           true, false, {1},       1300000},
       {"eng_monitor",             test_eng_monitor,             true, false, {1},       600000},
