@@ -140,11 +140,21 @@ them without failing.
 |                                    |                | fault of the same path is checked by no  |
 |                                    |                | test                                     |
 +------------------------------------+----------------+------------------------------------------+
-| Mode change seen in clock 0        | Weakness       | The engine model still lets a ``MODE``   |
-|                                    |                | change see the swap state of clock 1 of  |
-|                                    |                | the slot, while section 6.8 gives clock  |
-|                                    |                | 0. No test places a swap beat in clock 0 |
-|                                    |                | of a slot with a mode change pending     |
+| Mode change with a held or late    | Weakness       | ``eng_mode_swap_edge`` places swap beats |
+| swap                               |                | and SWAP_REQ writes in the last clock    |
+|                                    |                | before a slot and in clocks 0 and 1 of   |
+|                                    |                | it, with a mode change pending. No test  |
+|                                    |                | changes the mode of a path whose capture |
+|                                    |                | hands a held request over in clock 2 of  |
+|                                    |                | the next slot, after an overrun. A       |
+|                                    |                | SWAP_REQ performed in clock 0 lets OFF   |
+|                                    |                | change to ADAPT with the swap still      |
+|                                    |                | armed, and section 6.5 does not say what |
+|                                    |                | the load of the starting vector does     |
+|                                    |                | while that swap waits for a later        |
+|                                    |                | boundary beat. The engine model ends the |
+|                                    |                | job as an overrun. This case is not      |
+|                                    |                | tested                                   |
 +------------------------------------+----------------+------------------------------------------+
 | Engine reset phases                | Weakness       | ``eng_reset_engine`` places its          |
 |                                    |                | alignment and accumulation resets by the |

@@ -635,6 +635,14 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | ADAPT, all accepted in OFF after the      |                  |        |
 |                             | drain                                     |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_mode_swap_edge``      | MODE changed from ADAPT to OFF or         | 6.1, 6.2, 6.8    | 1      |
+|                             | MONITOR, from OFF to ADAPT or MONITOR and |                  |        |
+|                             | to OFF with a job pending, while a swap   |                  |        |
+|                             | beat of the same or another path falls in |                  |        |
+|                             | the last clock of the slot before, in     |                  |        |
+|                             | clock 0 or in clock 1, or a SWAP_REQ is   |                  |        |
+|                             | performed in one of these clocks          |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_no_signal``           | Zero-valued traffic: no-signal outcomes,  | 6.2, DR-14       | 1      |
 |                             | no fault, commits when traffic returns    |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
@@ -909,10 +917,6 @@ choices in the table below.
 |                                   | alignment faults and roll-backs at the        |
 |                                   | capture end, so tests reset after the work of |
 |                                   | a slot, where the design has decided them too |
-+-----------------------------------+-----------------------------------------------+
-| Mode change and a swap beat in    | The swap is armed up to and including the     |
-| clock 1                           | clock of its beat, so a beat in clock 1 holds |
-|                                   | the mode change to the next boundary          |
 +-----------------------------------+-----------------------------------------------+
 | Coefficient store after ``rst_n`` | Not defined until written. Any value is       |
 |                                   | accepted                                      |
