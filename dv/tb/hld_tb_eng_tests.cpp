@@ -1148,9 +1148,11 @@ std::string mode_name(uint32_t mode) {
   return names[mode & 3];
 }
 
+enum EdgeActionKind { kEdgeSweep, kEdgeWrites, kEdgeBoundary, kEdgeTimedRequest };
+
 struct EdgeAction {
   int64_t clock;
-  int kind;
+  EdgeActionKind kind;
   int index;
   bool operator<(const EdgeAction& other) const { return clock < other.clock; }
 };
@@ -1176,22 +1178,24 @@ void edge_run(Eng& e, const EdgePlan& plan, int64_t clock, const IndexClock* bas
   env.wait(release);
   e.slot0 = release->perform + 1;
 
-  // actions in time order: 0 sweep, 1 MODE and SWAP_REQ writes, 2 boundary release, 3 timed SWAP_REQ
+  // actions in time order
   std::vector<EdgeAction> actions;
-  for (int slot = 1; slot <= plan.last_slot; slot++) actions.push_back({e.slot_start(slot) + kEdgeSweepClock, 0, slot});
+  for (int slot = 1; slot <= plan.last_slot; slot++)
+    actions.push_back({e.slot_start(slot) + kEdgeSweepClock, kEdgeSweep, slot});
   for (int p = 0; p < kPaths; p++) {
     const EdgePath& c = plan.path[p];
-    if (c.write_slot >= 0) actions.push_back({e.slot_start(c.write_slot) + kEdgeWriteClock, 1, p});
+    if (c.write_slot >= 0) actions.push_back({e.slot_start(c.write_slot) + kEdgeWriteClock, kEdgeWrites, p});
     if (c.swap == kEdgeEngine || c.swap == kEdgeSoftware)
-      actions.push_back({e.slot_start(c.beat_slot) + clock - 1 - int64_t(edge_offset(p)), 2, p});
-    if (c.swap == kEdgeRequest) actions.push_back({e.slot_start(c.beat_slot) + clock, 3, p});
+      actions.push_back({e.slot_start(c.beat_slot) + clock - 1 - int64_t(edge_offset(p)), kEdgeBoundary, p});
+    if (c.swap == kEdgeRequest) actions.push_back({e.slot_start(c.beat_slot) + clock, kEdgeTimedRequest, p});
   }
   std::stable_sort(actions.begin(), actions.end());
 
   // effective mode seen in each sweep
   std::string modes[kPaths];
   for (const EdgeAction& a : actions) {
-    if (a.kind == 0) {
+    if (a.kind == kEdgeSweep) {
+      // The scoreboard compares every read with the model, most values are not used here
       run_to(e, a.index, kEdgeSweepClock);
       env.rd(HLD_ENG_SLOT_INDEX);
       for (int p = 0; p < kPaths; p++) {
@@ -1213,7 +1217,7 @@ void edge_run(Eng& e, const EdgePlan& plan, int64_t clock, const IndexClock* bas
                         num(clock) + " intended");
         }
       }
-    } else if (a.kind == 1) {
+    } else if (a.kind == kEdgeWrites) {
       const EdgePath& c = plan.path[a.index];
       run_to(e, c.write_slot, kEdgeWriteClock);
       if (c.swap == kEdgeSoftware) env.wr_ok(HLD_SWAP_REQ(a.index), 1);
@@ -1226,8 +1230,8 @@ void edge_run(Eng& e, const EdgePlan& plan, int64_t clock, const IndexClock* bas
       }
     } else {
       int p = a.index;
-      uint32_t addr = a.kind == 2 ? HLD_BOUNDARY_PERIOD(p) : HLD_SWAP_REQ(p);
-      uint32_t data = a.kind == 2 ? edge_offset(p) + 1 : 1;
+      uint32_t addr = a.kind == kEdgeBoundary ? HLD_BOUNDARY_PERIOD(p) : HLD_SWAP_REQ(p);
+      uint32_t data = a.kind == kEdgeBoundary ? edge_offset(p) + 1 : 1;
       if (a.clock - 20 > env.now()) env.run(a.clock - 20 - env.now());
       auto op = env.post_write(addr, data, a.clock - 1, true);
       env.wait(op);
