@@ -153,8 +153,8 @@ them without failing.
 |                                    |                | the load of the starting vector does     |
 |                                    |                | while that swap waits for a later        |
 |                                    |                | boundary beat. The engine model ends the |
-|                                    |                | job as an overrun. This case is not      |
-|                                    |                | tested                                   |
+|                                    |                | job as an overrun, and so did the design |
+|                                    |                | in a single run outside the test list    |
 +------------------------------------+----------------+------------------------------------------+
 | Engine reset phases                | Weakness       | ``eng_reset_engine`` places its          |
 |                                    |                | alignment and accumulation resets by the |
