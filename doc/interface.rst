@@ -1232,7 +1232,8 @@ coefficient store. In ADAPT the engine owns them, and software writes to
 them and ``SWAP_REQ`` are refused with SLVERR. The first ADAPT job converts
 and loads the starting vector in its solve slot instead of capturing, so
 in its dispatch slot nothing is captured and ``obs_path_sel`` keeps its
-value.
+value. A software swap that is still armed at that load holds the inactive
+bank, so the job ends with the overrun fault.
 
 6.9 Recommended configuration
 -----------------------------

@@ -142,12 +142,11 @@ them without failing.
 |                                    |                | the next slot, after an overrun. A       |
 |                                    |                | SWAP_REQ performed in clock 0 lets OFF   |
 |                                    |                | change to ADAPT with the swap still      |
-|                                    |                | armed, and section 6.5 does not say what |
-|                                    |                | the load of the starting vector does     |
-|                                    |                | while that swap waits for a later        |
-|                                    |                | boundary beat. The engine model ends the |
-|                                    |                | job as an overrun, and so did the design |
-|                                    |                | in a single run outside the test list    |
+|                                    |                | armed, and the load of the starting      |
+|                                    |                | vector then ends as an overrun (section  |
+|                                    |                | 6.8). Model and design agreed on this in |
+|                                    |                | a single run outside the test list, and  |
+|                                    |                | no test in the suite checks it           |
 +------------------------------------+----------------+------------------------------------------+
 | Engine reset phases                | Weakness       | ``eng_reset_engine`` places its          |
 |                                    |                | alignment and accumulation resets by the |
