@@ -199,14 +199,27 @@ The engine tests use the PA models of ``hld_pa_model.h`` and a periodic
 multitone of 8,192 samples at 368.64 MS/s with tones up to 36 MHz, driven
 on every clock with the DAC always ready. ACLR is the worse of the two
 adjacent 80 MHz channels against the main channel, from a Welch estimate
-with a Hann window of 4,096 points on the PA output at 737.28 MS/s. The
-output NMSE is the residual of the PA output after the best five-tap
-linear fit of the actuator input. Basis entry ``j`` is term ``j/4`` at
-power ``j mod 4``. Most engine tests use 4 basis functions (term 0, powers
-0 to 3), the linearization and solver tests use 8 (terms 0 and 1), the
-random test 1 to 8 and the refresh test 32. The linearization tests use
-the basis sets and registers of the recommended configuration (section 6.9
-of the interface specification) instead.
+with a Hann window of 4,096 points on the PA output at 737.28 MS/s.
+
+The output NMSE is the power of the residual of the PA output after the
+best five-tap linear fit of the actuator input, relative to the power of
+the fit. The PA output is taken after the loop delay and gain of the PA
+model. The five taps are consecutive whole-sample lags of the PA output
+behind the actuator input. Every placement with lags from 0 to 128 samples
+is fitted on the same samples, from sample 128 to the end of the record,
+and the placement with the lowest residual is the best. A best placement
+at either end of that range fails the test. The same measure is applied
+to the record of the top-level run and to that of the double-precision
+loop. The PA output of the top-level record lags by about 67 samples, 36
+more than in the double-precision record because of the actuator and
+output stages.
+
+Basis entry ``j`` is term ``j/4`` at power ``j mod 4``. Most engine tests
+use 4 basis functions (term 0, powers 0 to 3), the linearization and solver
+tests use 8 (terms 0 and 1), the random test 1 to 8 and the refresh test
+32. The linearization tests use the basis sets and registers of the
+recommended configuration (section 6.9 of the interface specification)
+instead.
 
 ``ENG_LAMBDA`` is 0 in every engine test except the linearization tests,
 which use the recommended 64, and two more. The solver test runs

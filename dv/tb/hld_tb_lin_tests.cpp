@@ -35,6 +35,11 @@ const int kHard = 1;
 const int kRefreshes = 6;
 const uint32_t kLambda = 64;
 
+// Lag range of the output NMSE fit. The top-level record lags by about 67
+// samples (36 of them in the actuator and output stages), the
+// double-precision record by about 31.
+const int kNmseMaxLag = 128;
+
 // Hard operating point: crest limit of the stimulus and GAIN_REF over its
 // latched value (1 dB)
 const double kHardPapr = 5.0;
@@ -171,6 +176,7 @@ struct DoubleResult {
   bool ok = false;
   std::string error;
   double nmse = 0.0;
+  int nmse_lag = 0;
   double aclr = 0.0;
 };
 
@@ -238,8 +244,14 @@ DoubleResult double_loop(int p, int point, const BasisSet& set, const std::vecto
 
   std::vector<HldCx> x = engine.actuate(twice, engine.applied(), engine.applied_bin());
   std::vector<HldCx> pa_out = pa.run(x);
+  HldTbNmse nmse = hld_tb_nmse(u, second(pa.delay_block(pa_out)), kNmseMaxLag);
+  if (!nmse.inside) {
+    out.error = "best NMSE fit centred at lag " + num(nmse.lag) + ", at the end of the range 0 .. " + num(kNmseMaxLag);
+    return out;
+  }
   out.aclr = hld_tb_aclr_db(second(pa_out), kFsDac, 80e6);
-  out.nmse = hld_tb_nmse_db(u, second(pa.delay_block(pa_out)), 64, 2);
+  out.nmse = nmse.db;
+  out.nmse_lag = nmse.lag;
   out.ok = true;
   return out;
 }
@@ -279,7 +291,7 @@ void linearization(HldEnv& env, int point, const std::vector<Term>& terms) {
   uint32_t gain_ref[kPaths] = {0, 0, 0, 0};
   for (int p = 0; p < kPaths; p++) {
     aclr_before[p] = hld_tb_aclr_db(env.obs.pa_out[p], kFsDac, 80e6);
-    nmse_before[p] = hld_tb_nmse_db(env.obs.taps[p], env.obs.pa_out[p], 64, 2);
+    nmse_before[p] = hld_tb_nmse(env.obs.taps[p], env.obs.pa_out[p], kNmseMaxLag).db;
     u_before[p] = env.obs.taps[p];
     index_before[p] = env.obs.tap_index[p];
 #if HLD_TB_LIN_DOUBLE
@@ -310,16 +322,19 @@ void linearization(HldEnv& env, int point, const std::vector<Term>& terms) {
   for (int p = 0; p < kPaths; p++) {
     std::string name = "path " + num(p);
     double aclr_after = hld_tb_aclr_db(env.obs.pa_out[p], kFsDac, 80e6);
-    double nmse_fixed = hld_tb_nmse_db(env.obs.taps[p], env.obs.pa_out[p], 64, 2);
+    HldTbNmse fixed_fit = hld_tb_nmse(env.obs.taps[p], env.obs.pa_out[p], kNmseMaxLag);
+    double nmse_fixed = fixed_fit.db;
     double gain = aclr_before[p] - aclr_after;
     uint32_t faults = env.rd(HLD_FAULT_COUNT(p)), misses = env.rd(HLD_MISS_COUNT(p));
     env.check(int(captures[p].size()) == kRefreshes,
               name + ": " + num(int64_t(captures[p].size())) + " refreshes seen, " + num(kRefreshes) + " expected");
     env.check(gain >= 15.0, name + ": ACLR improved by " + fixed(gain, 1) + " dB, target 15");
     env.check(misses == 0, name + ": " + num(misses) + " deadline misses");
+    env.check(fixed_fit.inside, name + ": best NMSE fit centred at lag " + num(fixed_fit.lag) + ", at the end of the range 0 .. " +
+                                    num(kNmseMaxLag));
     std::string line = name + ": ACLR " + fixed(aclr_before[p], 1) + " -> " + fixed(aclr_after, 1) + " dB (" +
                        fixed(gain, 1) + " dB, target 15), NMSE " + fixed(nmse_before[p], 1) + " -> " +
-                       fixed(nmse_fixed, 1) + " dB after " + num(int64_t(captures[p].size())) + " refreshes, " +
+                       fixed(nmse_fixed, 1) + " dB (lag " + num(fixed_fit.lag) + ") after " + num(int64_t(captures[p].size())) + " refreshes, " +
                        num(faults) + " faults, ENG_DELAY 0x" + [&] {
                          char text[16];
                          std::snprintf(text, sizeof(text), "%05X", env.rd(HLD_ENG_DELAY(p)));
@@ -330,7 +345,8 @@ void linearization(HldEnv& env, int point, const std::vector<Term>& terms) {
     if (env.check(reference.ok, name + ": double-precision loop failed: " + reference.error)) {
       env.check(nmse_fixed <= reference.nmse + 1.0, name + ": fixed-point NMSE " + fixed(nmse_fixed, 2) +
                                                         " dB, double-precision " + fixed(reference.nmse, 2) + " dB, limit +1 dB");
-      line += ", double-precision NMSE " + fixed(reference.nmse, 1) + " dB, ACLR " + fixed(reference.aclr, 1) + " dB";
+      line += ", double-precision NMSE " + fixed(reference.nmse, 1) + " dB (lag " + num(reference.nmse_lag) + "), ACLR " +
+              fixed(reference.aclr, 1) + " dB";
     }
 #else
     env.fail("the double-precision engine model is not built into this testbench");

@@ -194,11 +194,12 @@ double hld_tb_aclr_db(const std::vector<HldCx>& x, double fs, double bw) {
 
 namespace {
 
-double fir_residual_db(const std::vector<HldCx>& u, const std::vector<HldCx>& y, size_t lag, int span) {
-  size_t n = std::min(u.size() + lag, y.size()), taps = size_t(2 * span + 1);
+// residual over the fit of y[k] by u[k - lag - i], i = 0 .. taps - 1, for k
+// in first .. n - 1
+double fir_residual_db(const std::vector<HldCx>& u, const std::vector<HldCx>& y, size_t lag, size_t taps,
+                       size_t first, size_t n) {
   std::vector<std::vector<HldCx>> a(taps, std::vector<HldCx>(taps, HldCx(0, 0)));
   std::vector<HldCx> b(taps, HldCx(0, 0));
-  size_t first = lag + size_t(2 * span);
   for (size_t k = first; k < n; k++)
     for (size_t i = 0; i < taps; i++) {
       HldCx ui = u[k - lag - i];
@@ -218,21 +219,25 @@ double fir_residual_db(const std::vector<HldCx>& u, const std::vector<HldCx>& y,
 
 }  // namespace
 
-double hld_tb_nmse_db(const std::vector<HldCx>& u, const std::vector<HldCx>& y, int max_lag, int span) {
-  // coarse lag from the cross-correlation, then the FIR fit around it
-  size_t best = 0;
-  double best_mag = -1.0;
-  size_t n = std::min(u.size(), y.size());
-  for (size_t lag = 0; lag <= size_t(max_lag) && lag < n; lag++) {
-    HldCx c(0, 0);
-    for (size_t k = lag; k < n; k++) c += y[k] * std::conj(u[k - lag]);
-    if (std::abs(c) > best_mag) {
-      best_mag = std::abs(c);
-      best = lag;
+HldTbNmse hld_tb_nmse(const std::vector<HldCx>& u, const std::vector<HldCx>& y, int max_lag) {
+  const size_t taps = size_t(kHldTbNmseTaps), half = taps / 2;
+  HldTbNmse out;
+  size_t n = std::min(u.size(), y.size()), first = size_t(max_lag);
+  if (max_lag < int(taps) + 1 || n <= first + taps) return out;
+
+  // Every placement is fitted on the same samples, so that the residuals
+  // compare. A best placement at either end of the range may lie outside it.
+  double best = 0.0;
+  for (size_t centre = half; centre + half <= size_t(max_lag); centre++) {
+    double db = fir_residual_db(u, y, centre - half, taps, first, n);
+    if (out.lag < 0 || db < best) {
+      best = db;
+      out.lag = int(centre);
     }
   }
-  size_t lag = best >= size_t(span) ? best - size_t(span) : 0;
-  return fir_residual_db(u, y, lag, span);
+  out.db = best;
+  out.inside = out.lag > int(half) && out.lag + int(half) < max_lag;
+  return out;
 }
 
 std::vector<HldIq> hld_tb_multitone(uint64_t seed, int n, double fs, double edge_hz, double rms, double papr_db) {

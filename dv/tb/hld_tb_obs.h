@@ -90,9 +90,18 @@ struct HldObsChain {
 // Welch estimate with a Hann window
 double hld_tb_aclr_db(const std::vector<HldCx>& x, double fs, double bw);
 
-// y against the best linear FIR of u, after the best whole-sample lag of y
-// behind u in 0 .. max_lag, in dB
-double hld_tb_nmse_db(const std::vector<HldCx>& u, const std::vector<HldCx>& y, int max_lag, int span);
+// Output NMSE in dB: y against the best fit by kHldTbNmseTaps consecutive
+// lags of u, placed anywhere in 0 .. max_lag. lag is the centre of the best
+// placement, and inside is false when it touches an end of the range.
+const int kHldTbNmseTaps = 5;
+
+struct HldTbNmse {
+  double db = 0.0;
+  int lag = -1;
+  bool inside = false;
+};
+
+HldTbNmse hld_tb_nmse(const std::vector<HldCx>& u, const std::vector<HldCx>& y, int max_lag);
 
 // periodic multitone of n samples with tones up to edge_hz, scaled to rms,
 // crest-limited to papr_db over the rms by clipping and filtering when given
