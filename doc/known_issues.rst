@@ -17,55 +17,51 @@ them without failing.
 +------------------------------------+----------------+------------------------------------------+
 | Item                               | Kind           | Reason                                   |
 +====================================+================+==========================================+
-| Fixed-point NMSE within 1 dB of    | Missed target  | Measured after six refreshes with the    |
-| double precision                   |                | recommended configuration.               |
-|                                    |                | ``eng_linearization`` (mild point):      |
-|                                    |                | fixed point -52.6, -50.6, -49.0 and      |
-|                                    |                | -47.8 dB against double precision -57.9, |
-|                                    |                | -56.9, -55.8 and -55.0 dB on paths 0 to  |
-|                                    |                | 3. ``eng_linearization_hard``: -49.9,    |
-|                                    |                | -47.2, -46.4 and -45.9 dB against -52.0, |
-|                                    |                | -48.9, -48.8 and -49.2 dB. The model's   |
-|                                    |                | own closed loop comes closer             |
+| Fixed-point NMSE within 1 dB of    | Missed target  | The top-level tests meet the target on   |
+| double precision, model closed     |                | every path. The model's own closed loop  |
+| loop                               |                | misses it after six refreshes with the   |
+|                                    |                | recommended configuration                |
 |                                    |                | (``recommended_mild``: -65.2 against     |
 |                                    |                | -66.3 dB on path 0, every other path and |
-|                                    |                | the hard point within 0.5 dB;            |
+|                                    |                | the hard point within 0.5 dB,            |
 |                                    |                | ``closed_loop_nmse``: -60.3 against      |
 |                                    |                | -64.6 dB in-loop). The linearization     |
 |                                    |                | study of the verification plan traces    |
-|                                    |                | most of the gap to the 8-tap fractional- |
-|                                    |                | delay filter, which cannot follow the    |
-|                                    |                | half-band images near half the DAC rate. |
-|                                    |                | A 16-tap filter recovered 0.8 dB only,   |
-|                                    |                | so no change is decided. Two attempts    |
-|                                    |                | were made                                |
-+------------------------------------+----------------+------------------------------------------+
-| ``eng_linearization``,             | Failing test   | Each fails only on the NMSE target of    |
-| ``eng_linearization_hard``,        |                | the row above. The RTL matches the       |
-| ``eng_linearization_32``           |                | fixed-point model bit for bit, and the   |
-|                                    |                | ACLR improvement target is met on every  |
-|                                    |                | path at both points (19.3, 18.2, 17.7,   |
-|                                    |                | 18.3 dB mild, 27.0, 24.7, 26.1, 28.3 dB  |
-|                                    |                | hard and 26.6, 28.2, 27.5, 24.3 dB with  |
-|                                    |                | 32 entries)                              |
+|                                    |                | most of the gap to the 8-tap             |
+|                                    |                | fractional-delay filter, which cannot    |
+|                                    |                | follow the half-band images near half    |
+|                                    |                | the DAC rate. A 16-tap filter recovered  |
+|                                    |                | 0.8 dB only, so no change is decided     |
 +------------------------------------+----------------+------------------------------------------+
 | ``closed_loop_nmse``,              | Failing test   | Model self-tests of the same NMSE        |
-| ``recommended_mild``               |                | target, figures in the first row         |
+| ``recommended_mild``               |                | target, figures in the row above         |
 +------------------------------------+----------------+------------------------------------------+
-| NMSE gap between model and         | Weakness       | The model's closed loop misses the NMSE  |
-| testbench                          |                | limit by 0.1 dB on one path              |
-|                                    |                | (``recommended_mild``), while the top-   |
-|                                    |                | level tests miss it by 1.7 to 7.2 dB on  |
-|                                    |                | the same configuration with ACLR figures |
-|                                    |                | of the two loops within about 1 dB. With |
-|                                    |                | 32 entries the fixed-point loop reaches  |
-|                                    |                | a better ACLR than double precision      |
-|                                    |                | (-73.7 against -69.5 dB on path 0) and   |
-|                                    |                | still a worse NMSE (-53.1 against -59.7  |
-|                                    |                | dB), which points at a linear gain or    |
-|                                    |                | delay term that the testbench's NMSE     |
-|                                    |                | measure does not remove. This has not    |
-|                                    |                | been investigated                        |
+| Linear residual in the output NMSE | Weakness       | The five-tap fit of the output NMSE      |
+|                                    |                | cannot follow the loop delay filter of   |
+|                                    |                | the PA model, and leaves a linear        |
+|                                    |                | residual that is common to both loops.   |
+|                                    |                | On the records of the top-level tests, a |
+|                                    |                | 33-tap fit lowers both figures by 0.4 to |
+|                                    |                | 1.5 dB at the mild point and by 0.4 to   |
+|                                    |                | 4.2 dB with 32 basis functions. It       |
+|                                    |                | widens the gaps of                       |
+|                                    |                | ``eng_linearization_32`` on paths 1 and  |
+|                                    |                | 2 from 0.4 and 0.3 dB to 0.8 and 0.7 dB, |
+|                                    |                | and those of the mild point stay within  |
+|                                    |                | 0.2 dB. The hard point was not measured  |
+|                                    |                | this way                                 |
++------------------------------------+----------------+------------------------------------------+
+| Last good window read during the   | Weakness       | The engine model judges a capture, and   |
+| capture slot of its path           |                | updates the last good vector, in the     |
+|                                    |                | clock in which the capture ends. The RTL |
+|                                    |                | does so once its alignment has measured  |
+|                                    |                | the NMSE. A read of the window between   |
+|                                    |                | the two disagrees with the model, as     |
+|                                    |                | reads of path 1 in slot 29 of            |
+|                                    |                | ``eng_linearization`` did on 39 words.   |
+|                                    |                | The specification does not give the      |
+|                                    |                | clock at which the window may change,    |
+|                                    |                | and the testbench does not allow for it  |
 +------------------------------------+----------------+------------------------------------------+
 | Linearization test run time        | Weakness       | Each linearization test needs about 30   |
 |                                    |                | slots of 131,000 clocks and runs for 8   |

@@ -30,7 +30,7 @@ runs on one 368.64 MHz clock and targets the ASAP7 PDK.
 | 23-tap half-band 2x interpolator | Built and tested |
 | 8-term GMP actuator, exact magnitude index, double-buffered LUTs, hitless swap at a boundary beat | Built and tested |
 | AXI4-Lite register file, counters, interrupt, C register header | Built and tested |
-| Adaptation engine: capture, alignment with a held loop delay per path, accumulator, Cholesky solver with regularization centred on the applied set, EDF scheduler, health monitor | Built and tested; the fixed-point NMSE target is missed (see the known issues) |
+| Adaptation engine: capture, alignment with a held loop delay per path, accumulator, Cholesky solver with regularization centred on the applied set, EDF scheduler, health monitor | Built and tested; the fixed-point NMSE target is met at the top level and missed in two model self-tests (see the known issues) |
 
 ## Measured results
 
@@ -50,8 +50,9 @@ after six refreshes.
 | ACLR improvement over no predistortion, mild point (ACLR -44 to -47 dBc without) | at least 15 dB per path | 19.3, 18.2, 17.7 and 18.3 dB on paths 0 to 3 | `hld_tb --test eng_linearization` |
 | ACLR improvement, hard point (ACLR -29 to -33 dBc without) | at least 15 dB per path | 27.0, 24.7, 26.1 and 28.3 dB | `hld_tb --test eng_linearization_hard` |
 | ACLR improvement, mild point, 32 basis functions | at least 15 dB per path | 26.6, 28.2, 27.5 and 24.3 dB | `hld_tb --test eng_linearization_32` |
-| Fixed-point against double-precision NMSE, mild point | within 1 dB | -52.6 against -57.9 dB on path 0, gaps of 5.3 to 7.2 dB on the four paths (not met) | `hld_tb --test eng_linearization` |
-| Fixed-point against double-precision NMSE, hard point | within 1 dB | -49.9 against -52.0 dB on path 0, gaps of 1.7 to 3.3 dB (not met) | `hld_tb --test eng_linearization_hard` |
+| Fixed-point against double-precision NMSE, mild point | within 1 dB | -57.9 against -58.0 dB on path 0, gaps of 0.0 to 0.2 dB on the four paths | `hld_tb --test eng_linearization` |
+| Fixed-point against double-precision NMSE, hard point | within 1 dB | -52.0 against -52.0 dB on path 0, gaps of -0.1 to 0.0 dB | `hld_tb --test eng_linearization_hard` |
+| Fixed-point against double-precision NMSE, mild point, 32 basis functions | within 1 dB | -59.6 against -59.8 dB on path 0, gaps of 0.0 to 0.5 dB | `hld_tb --test eng_linearization_32` |
 | Held loop delay: kept across captures, re-acquired after a step | | `ENG_DELAY` equal to the model on every capture | `hld_tb --test eng_delay_hold` |
 | Refresh interval, four healthy paths, 32 basis functions | at most 2 ms | 1.953 ms on every path | `hld_tb --test eng_refresh` |
 | Healthy paths: deadline misses and refresh interval | none, at most 2 ms | checked in every top-level test with healthy paths, none failed the check | every `hld_tb` test |
