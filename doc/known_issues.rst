@@ -58,10 +58,11 @@ them without failing.
 |                                    |                | the NMSE. A read of the window between   |
 |                                    |                | the two disagrees with the model, as     |
 |                                    |                | reads of path 1 in slot 29 of            |
-|                                    |                | ``eng_linearization`` did on 39 words.   |
-|                                    |                | The specification does not give the      |
-|                                    |                | clock at which the window may change,    |
-|                                    |                | and the testbench does not allow for it  |
+|                                    |                | ``eng_linearization`` did on at least 39 |
+|                                    |                | of its 48 words. The specification does  |
+|                                    |                | not give the clock at which the window   |
+|                                    |                | may change, and the testbench does not   |
+|                                    |                | allow for it                             |
 +------------------------------------+----------------+------------------------------------------+
 | Linearization test run time        | Weakness       | Each linearization test needs about 30   |
 |                                    |                | slots of 131,000 clocks and runs for 8   |
