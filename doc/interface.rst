@@ -845,6 +845,12 @@ Reads of these windows may take up to 64 clocks, so ``rvalid`` rises
 between two and 64 clocks after the AR handshake for them. Every other read
 keeps the timing of section 5.1.
 
+The last good vector of a path changes only in the dispatch slot of one of
+its jobs, between the end of the capture and the end of the slot, when the
+health monitor judges the capture. A read of that window in this interval
+can return the old or the new vector, so software reads it in another
+slot.
+
 6. Adaptation engine
 ====================
 

@@ -59,10 +59,12 @@ them without failing.
 |                                    |                | the two disagrees with the model, as     |
 |                                    |                | reads of path 1 in slot 29 of            |
 |                                    |                | ``eng_linearization`` did on at least 39 |
-|                                    |                | of its 48 words. The specification does  |
-|                                    |                | not give the clock at which the window   |
-|                                    |                | may change, and the testbench does not   |
-|                                    |                | allow for it                             |
+|                                    |                | of its 48 words. Section 5.7 of the      |
+|                                    |                | specification allows either vector in    |
+|                                    |                | that interval, but the testbench         |
+|                                    |                | compares each read with the model        |
+|                                    |                | exactly, so no test reads the window     |
+|                                    |                | there                                    |
 +------------------------------------+----------------+------------------------------------------+
 | Linearization test run time        | Weakness       | Each linearization test needs about 30   |
 |                                    |                | slots of 131,000 clocks and runs for 8   |
