@@ -63,8 +63,8 @@ them without failing.
 |                                    |                | specification allows either vector in    |
 |                                    |                | that interval, but the testbench         |
 |                                    |                | compares each read with the model        |
-|                                    |                | exactly, so no test reads the window     |
-|                                    |                | there                                    |
+|                                    |                | exactly, so a read there fails. No test  |
+|                                    |                | of the suite fails on it                 |
 +------------------------------------+----------------+------------------------------------------+
 | Linearization test run time        | Weakness       | Each linearization test needs about 30   |
 |                                    |                | slots of 131,000 clocks and runs for 8   |
