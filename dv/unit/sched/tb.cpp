@@ -21,6 +21,8 @@ constexpr int kPaths = 4;
 constexpr int kBasis = 32;
 constexpr int kSlotLen = 1500;
 constexpr int kSlots = 420;
+constexpr int kDropRuns = 8;
+constexpr int kDropSlots = 50;
 
 enum Outcome {
     O_NONE = 0, O_COMMITTED = 1, O_ROLLED = 2, O_GAP = 3, O_FEEDBACK = 4, O_SAT = 5,
@@ -89,6 +91,7 @@ struct Model {
     int dispatched = -1;
     int held_back = 0;
     bool late_dispatch = false;
+    std::vector<int> release_drops, slack_drops;
 
     bool cand_applied(const PathModel& m) const { return m.has_good && m.bank != m.good_bank; }
 
@@ -116,6 +119,8 @@ struct Model {
     // Boundary of slot t, steps 1 to 4
     void boundary(long t) {
         arms.clear();
+        release_drops.clear();
+        slack_drops.clear();
         dispatched = -1;
         for (int i = 0; i < kPaths; ++i) {
             PathModel& m = p[i];
@@ -165,7 +170,7 @@ struct Model {
             if (!due(m, t) || m.mode == M_OFF || m.quar) continue;
             m.released = true;
             if (m.state == S_IDLE) { m.state = S_PENDING; m.left = m.deadline; m.released_at = t; }
-            else { m.outcome = O_DROPPED; ++m.misses; }
+            else { m.outcome = O_DROPPED; ++m.misses; release_drops.push_back(i); }
         }
         // step 3, slack
         for (int i = 0; i < kPaths; ++i) {
@@ -173,7 +178,12 @@ struct Model {
             if (m.state != S_PENDING) continue;
             int slack = m.left - 2;
             m.min_slack = std::min(m.min_slack, std::max(-128, std::min(127, slack)));
-            if (slack < 0) { m.state = S_IDLE; m.outcome = O_DROPPED; ++m.misses; }
+            if (slack < 0) {
+                m.state = S_IDLE;
+                m.outcome = O_DROPPED;
+                ++m.misses;
+                slack_drops.push_back(i);
+            }
         }
         // step 4, jobs released now first, older pending jobs only in a slot
         // without a release, earliest deadline and lowest path on a tie
@@ -291,18 +301,9 @@ class Bench {
     long clear_at[kPaths] = {-1, -1, -1, -1};
     int fault_events[kPaths] = {};
     int quarantine_events[kPaths] = {};
+    int miss_events[kPaths] = {};
     long cap_done_at = -1;
     std::vector<std::pair<int, long>> cap_log;  // path, clock
-
-    void count_edge(long clock) {
-        long in_slot = (clock - slot_start) % kSlotLen;
-        if (in_slot >= 1 && in_slot <= 3) ++cov_swap_release;
-    }
-
-    // coverage
-    int cov_dispatch = 0, cov_overrun = 0, cov_rollback = 0, cov_quar = 0, cov_drop = 0;
-    int cov_convert = 0, cov_late = 0, cov_promote = 0;
-    int cov_held = 0, cov_late_dispatch = 0, cov_swap_clock0 = 0, cov_swap_release = 0;
 
     void check(bool ok, const std::string& what) {
         if (ok) { ++passed; return; }
@@ -382,6 +383,7 @@ class Bench {
             if ((dut->quarantine_clear >> i) & 1u) clear_at[i] = cycle;
             if ((dut->ev_fault >> i) & 1u) ++fault_events[i];
             if ((dut->ev_quarantine >> i) & 1u) ++quarantine_events[i];
+            if ((dut->ev_miss >> i) & 1u) ++miss_events[i];
         }
         if (dut->cap_done) cap_done_at = cycle;
         if (dut->cap_start) {
@@ -819,30 +821,60 @@ class Bench {
     }
 
     // ------------------------------------------------------------------------
-    // Random schedule against the model
+    // Schedules against the model
     // ------------------------------------------------------------------------
     int pick(int lo, int hi) { return lo + static_cast<int>(rng() % (hi - lo + 1)); }
     int bus_pick(int lo, int hi) { return lo + static_cast<int>(bus_rng() % (hi - lo + 1)); }
+
+    struct Plan {
+        int period[kPaths];
+        int deadline[kPaths];
+        int phase[kPaths];
+        int mode[kPaths];
+        int latch_path;  // GAIN_REF 0, latched at its first ADAPT capture
+    };
+
+    struct Coverage {
+        int dispatch = 0, convert = 0, overrun = 0, rollback = 0, promote = 0, drop = 0;
+        int late = 0, quar = 0, held = 0, late_dispatch = 0, swap_clock0 = 0, swap_release = 0;
+        int release_drop = 0, slack_drop = 0, slack_drop_pair = 0, slack_drop_idle = 0;
+        int slack_drop_on_release = 0;
+    };
+    Coverage cov;
+
+    // Directed jobs run clean, apart from one capture fault
+    bool directed = false;
+    int fault_path = -1;
+    int adapt_share = 70;  // percent of MODE writes that ask for ADAPT
 
     void make_script(int i) {
         PathModel& m = model.p[i];
         Script s;
         s.path = i;
         s.kind = m.kind;
-        bool over = pick(0, 99) < 4;
-        s.cap_delay = over && pick(0, 2) == 0 ? kSlotLen + 300 : pick(60, 300);
-        s.align_delay = over && pick(0, 1) == 0 ? kSlotLen + 300 : pick(40, 150);
-        s.acc_delay = over ? kSlotLen + 300 : pick(40, 150);
-        s.sol_delay = pick(0, 99) < 4 ? kSlotLen + 300 : pick(60, 400);
-        int r = pick(0, 99);
-        s.cap_result = r < 80 ? 0 : r < 85 ? O_GAP : r < 89 ? O_FEEDBACK : r < 92 ? O_SAT : O_NOSIG;
-        s.align_result = pick(0, 99) < 90 ? 0 : O_ALIGN;
-        r = pick(0, 99);
-        s.sol_result = r < 88 ? 0 : r < 94 ? O_SOLVER : O_CONVERSION;
-        s.nmse = static_cast<int16_t>(-0x2000 + pick(0, 0x1000));
-        if (pick(0, 99) < 10) s.nmse = static_cast<int16_t>(-0x0800);
-        s.acc_bin = pick(20, 63);
-        s.sol_bin = pick(20, 63);
+        if (directed) {
+            s.cap_delay = 100; s.align_delay = 60; s.acc_delay = 60; s.sol_delay = 100;
+            s.cap_result = i == fault_path ? O_GAP : 0;
+            fault_path = i == fault_path ? -1 : fault_path;
+            s.nmse = static_cast<int16_t>(-0x2000);
+            s.acc_bin = 40; s.sol_bin = 40;
+            s.swap_delay = 400;
+        } else {
+            bool over = pick(0, 99) < 4;
+            s.cap_delay = over && pick(0, 2) == 0 ? kSlotLen + 300 : pick(60, 300);
+            s.align_delay = over && pick(0, 1) == 0 ? kSlotLen + 300 : pick(40, 150);
+            s.acc_delay = over ? kSlotLen + 300 : pick(40, 150);
+            s.sol_delay = pick(0, 99) < 4 ? kSlotLen + 300 : pick(60, 400);
+            int r = pick(0, 99);
+            s.cap_result = r < 80 ? 0 : r < 85 ? O_GAP : r < 89 ? O_FEEDBACK : r < 92 ? O_SAT : O_NOSIG;
+            s.align_result = pick(0, 99) < 90 ? 0 : O_ALIGN;
+            r = pick(0, 99);
+            s.sol_result = r < 88 ? 0 : r < 94 ? O_SOLVER : O_CONVERSION;
+            s.nmse = static_cast<int16_t>(-0x2000 + pick(0, 0x1000));
+            if (pick(0, 99) < 10) s.nmse = static_cast<int16_t>(-0x0800);
+            s.acc_bin = pick(20, 63);
+            s.sol_bin = pick(20, 63);
+        }
         s.gain = static_cast<uint16_t>(0x1000 + i);
         for (auto& w : s.solved) w = rng() & 0xFFFFFFu;
         // the applied set at dispatch stays applied through the capture
@@ -851,8 +883,10 @@ class Bench {
         s.acc_bin_expect = cand ? m.cand_bin : m.good_bin;
         s.expect_latch = m.kind == J_ADAPT && m.gain_ref == 0;
         s.expect_gain_ref = m.gain_ref;
-        int slots = pick(0, 99) < 12 ? pick(1, 3) : 0;
-        s.swap_delay = swap_delay(slots);
+        if (!directed) {
+            int slots = pick(0, 99) < 12 ? pick(1, 3) : 0;
+            s.swap_delay = swap_delay(slots);
+        }
         m.script = s;
     }
 
@@ -863,6 +897,11 @@ class Bench {
         int offset = pick(20, kSlotLen - 40);
         if (pick(0, 99) < 15) offset = slots == 0 ? pick(2, 3) : pick(0, 3);
         return slots * kSlotLen + offset;
+    }
+
+    void count_edge(long clock) {
+        long in_slot = (clock - slot_start) % kSlotLen;
+        if (in_slot >= 1 && in_slot <= 3) ++cov.swap_release;
     }
 
     void compare_slot(long t) {
@@ -881,6 +920,7 @@ class Bench {
             cmp("FAULT_COUNT", v, m.faults);
             reg_peek(b + 0x18, v);
             cmp("MISS_COUNT", v, m.misses);
+            cmp("DEADLINE_MISS events", static_cast<uint32_t>(miss_events[i]), m.misses);
             reg_peek(b + 0x30, v);
             cmp("COMPLETE_COUNT", v, m.completes);
             reg_peek(b + 0x1C, v);
@@ -896,10 +936,22 @@ class Bench {
     }
     uint32_t v_slot = 0;
 
-    void test_schedule() {
+    // Reset, starting vectors in OFF, then modes and schedules. The engine
+    // reset starts slot 0 with the new slot length.
+    void start_plan(const Plan& plan) {
         reset();
         model = Model();
-        // starting vectors in OFF, then modes and schedules
+        cap = align = acc = sol = Unit();
+        for (int i = 0; i < kPaths; ++i) {
+            swap_at[i] = -1;
+            arm_clock[i] = -1;
+            bank[i] = false;
+            clear_at[i] = -1;
+            fault_events[i] = 0;
+            quarantine_events[i] = 0;
+            miss_events[i] = 0;
+        }
+        cap_log.clear();
         for (int i = 0; i < kPaths; ++i) {
             for (int k = 0; k < 2 * kBasis; ++k) {
                 uint32_t w = rng() & 0xFFFFFFu;
@@ -909,141 +961,148 @@ class Bench {
                 for (int c = 0; c < 3; ++c) tick();
             }
         }
-        // Paths 0 and 2 release together in slots 8k and 8k+4, and slot 8k+7
-        // has no release, so older pending jobs are served there.
-        const int period[kPaths] = {4, 4, 2, 8};
-        const int deadline[kPaths] = {10, 4, 3, 6};
-        const int phase[kPaths] = {0, 1, 0, 3};
-        const int mode[kPaths] = {M_ADAPT, M_MONITOR, M_ADAPT, M_ADAPT};
         for (int i = 0; i < kPaths; ++i) {
             uint32_t b = 0x200u + 0x40u * i;
             PathModel& m = model.p[i];
-            m.period = period[i]; m.deadline = deadline[i]; m.phase = phase[i];
-            m.mode_req = mode[i];
-            m.gain_ref = i == 3 ? 0 : 0x8000;
-            reg_write(b + 0x04, period[i]);
-            reg_write(b + 0x08, deadline[i]);
-            reg_write(b + 0x0C, phase[i]);
+            m.period = plan.period[i]; m.deadline = plan.deadline[i]; m.phase = plan.phase[i];
+            m.mode_req = plan.mode[i];
+            m.gain_ref = i == plan.latch_path ? 0 : 0x8000;
+            reg_write(b + 0x04, plan.period[i]);
+            reg_write(b + 0x08, plan.deadline[i]);
+            reg_write(b + 0x0C, plan.phase[i]);
             reg_write(b + 0x2C, m.gain_ref);
-            reg_write(b + 0x00, mode[i]);
+            reg_write(b + 0x00, plan.mode[i]);
         }
         reg_write(0x118, model.fault_limit);
         reg_write(0x100, kSlotLen);
-
-        // The engine reset starts slot 0 with the new slot length
         dut->clear = 1;
         tick();
         dut->clear = 0;
-        for (long t = 0; t < kSlots; ++t) {
-            slot_start = cycle;
-            // A swap event in clock 0 is a beat of the slot before, so its job
-            // completes ahead of this boundary
-            for (int i = 0; i < kPaths; ++i) {
-                PathModel& m = model.p[i];
-                if (m.swap_clock == slot_start) {
-                    if (m.state == S_SWAP && m.left < 0) ++cov_late;
-                    ++cov_swap_clock0;
-                    m.swap_clock = -1;
-                    model.swap_done(i);
-                }
-            }
-            model.boundary(t);
-            if (model.dispatched >= 0) {
-                make_script(model.dispatched);
-                ++cov_dispatch;
-                if (model.p[model.dispatched].kind == J_CONVERT) ++cov_convert;
-            }
-            for (int i : model.arms) {
-                if (model.p[i].arm_kind == A_BACK) {
-                    model.p[i].script.swap_delay = swap_delay(pick(0, 99) < 12 ? 1 : 0);
-                }
-            }
-            if (model.held_back > 0) ++cov_held;
-            if (model.late_dispatch) ++cov_late_dispatch;
-            seen_arms.clear();
-            seen_cap_path = -1;
-            seen_convert_path = -1;
-            // Software writes come after every job event of the slot, as the model
-            // applies them in that order
-            int write_at = pick(kSlotLen - 100, kSlotLen - 60);
-            for (int c = 0; c < kSlotLen - 1; ++c) {
-                if (c == write_at && pick(0, 99) < 12) {
-                    int i = pick(0, kPaths - 1);
-                    int r = pick(0, 99);
-                    uint32_t b = 0x200u + 0x40u * i;
-                    if (r < 70) {
-                        int want = pick(0, 99) < 70 ? M_ADAPT : pick(0, 3);
-                        model.p[i].mode_req = want;
-                        check(reg_write(b, want), "MODE write");
-                    } else if (model.p[i].state == S_IDLE) {
-                        // A clear meeting a result of the same slot would need the
-                        // result's clock, which the slot-level model does not keep.
-                        check(reg_write(b + 0x28, 1), "QUARANTINE_CLEAR write");
-                        if (model.p[i].quar) ++cov_quar;
-                        model.p[i].quar = false;
-                        model.p[i].consec = 0;
-                    } else {
-                        tick();
-                    }
-                    continue;
-                }
-                tick();
-            }
-            // in-slot results in time order: swaps, then the two jobs
-            const long slot_end = slot_start + kSlotLen;
-            for (int i = 0; i < kPaths; ++i) {
-                PathModel& m = model.p[i];
-                if (m.swap_clock >= 0 && m.swap_clock < slot_end) {
-                    if (m.state == S_SWAP && m.left < 0) ++cov_late;
-                    count_edge(m.swap_clock);
-                    m.swap_clock = -1;
-                    model.swap_done(i);
-                }
-            }
-            for (int i : model.arms) {
-                PathModel& m = model.p[i];
-                m.swap_clock = slot_start + m.script.swap_delay;
-                if (m.swap_clock < slot_end) {
-                    count_edge(m.swap_clock);
-                    m.swap_clock = -1;
-                    model.swap_done(i);
-                }
-            }
-            int f = model.front;
-            bool cand_before = f >= 0 && model.cand_applied(model.p[f]);
-            model.run_front(kSlotLen - 20);
-            if (f >= 0 && model.p[f].outcome == O_ROLLED && model.p[f].state == S_ENDED) ++cov_rollback;
-            if (f >= 0 && cand_before && !model.cand_applied(model.p[f])) ++cov_promote;
-            model.run_back(kSlotLen - 20);
+    }
 
-            // observed schedule
-            char name[96];
-            std::vector<int> arms;
-            for (auto& a : seen_arms) {
-                check(a.second == 0, "arm_req in the first clock of the slot");
-                arms.push_back(a.first);
+    // One slot of the model and the design, compared in its last clock
+    void run_slot(long t, bool writes) {
+        slot_start = cycle;
+        // A swap event in clock 0 is a beat of the slot before, so its job
+        // completes ahead of this boundary
+        for (int i = 0; i < kPaths; ++i) {
+            PathModel& m = model.p[i];
+            if (m.swap_clock == slot_start) {
+                if (m.state == S_SWAP && m.left < 0) ++cov.late;
+                ++cov.swap_clock0;
+                m.swap_clock = -1;
+                model.swap_done(i);
             }
-            std::vector<int> want_arms = model.arms;
-            std::sort(arms.begin(), arms.end());
-            std::sort(want_arms.begin(), want_arms.end());
-            std::snprintf(name, sizeof name, "slot %ld arms", t);
-            check(arms == want_arms, name);
-            int want_cap = (model.dispatched >= 0 && model.p[model.dispatched].kind != J_CONVERT)
-                               ? model.dispatched : -1;
-            std::snprintf(name, sizeof name, "slot %ld capture path %d expected %d", t,
-                          seen_cap_path, want_cap);
-            check(seen_cap_path == want_cap, name);
-            compare_slot(t);
-            for (int i = 0; i < kPaths; ++i) {
-                if (model.p[i].outcome == O_OVERRUN) ++cov_overrun;
-                if (model.p[i].outcome == O_DROPPED) ++cov_drop;
+        }
+        model.boundary(t);
+        if (model.dispatched >= 0) {
+            make_script(model.dispatched);
+            ++cov.dispatch;
+            if (model.p[model.dispatched].kind == J_CONVERT) ++cov.convert;
+        }
+        for (int i : model.arms) {
+            if (model.p[i].arm_kind == A_BACK) {
+                model.p[i].script.swap_delay =
+                    directed ? 400 : swap_delay(pick(0, 99) < 12 ? 1 : 0);
+            }
+        }
+        if (model.held_back > 0) ++cov.held;
+        if (model.late_dispatch) ++cov.late_dispatch;
+        bool any_release = false;
+        for (int i = 0; i < kPaths; ++i) any_release = any_release || model.p[i].released;
+        cov.release_drop += static_cast<int>(model.release_drops.size());
+        cov.slack_drop += static_cast<int>(model.slack_drops.size());
+        if (model.slack_drops.size() >= 2) ++cov.slack_drop_pair;
+        if (!model.slack_drops.empty() && !any_release) ++cov.slack_drop_idle;
+        for (int i : model.slack_drops) {
+            if (std::find(model.release_drops.begin(), model.release_drops.end(), i) !=
+                model.release_drops.end())
+                ++cov.slack_drop_on_release;
+        }
+        seen_arms.clear();
+        seen_cap_path = -1;
+        seen_convert_path = -1;
+        // Software writes come after every job event of the slot, as the model
+        // applies them in that order
+        int write_at = writes ? pick(kSlotLen - 100, kSlotLen - 60) : -1;
+        for (int c = 0; c < kSlotLen - 1; ++c) {
+            if (c == write_at && pick(0, 99) < 12) {
+                int i = pick(0, kPaths - 1);
+                int r = pick(0, 99);
+                uint32_t b = 0x200u + 0x40u * i;
+                if (r < 70) {
+                    int want = pick(0, 99) < adapt_share ? M_ADAPT : pick(0, 3);
+                    model.p[i].mode_req = want;
+                    check(reg_write(b, want), "MODE write");
+                } else if (model.p[i].state == S_IDLE) {
+                    // A clear meeting a result of the same slot would need the
+                    // result's clock, which the slot-level model does not keep.
+                    check(reg_write(b + 0x28, 1), "QUARANTINE_CLEAR write");
+                    if (model.p[i].quar) ++cov.quar;
+                    model.p[i].quar = false;
+                    model.p[i].consec = 0;
+                } else {
+                    tick();
+                }
+                continue;
             }
             tick();
         }
-        // The engine reset stops the schedule and keeps the store
+        // in-slot results in time order: swaps, then the two jobs
+        const long slot_end = slot_start + kSlotLen;
+        for (int i = 0; i < kPaths; ++i) {
+            PathModel& m = model.p[i];
+            if (m.swap_clock >= 0 && m.swap_clock < slot_end) {
+                if (m.state == S_SWAP && m.left < 0) ++cov.late;
+                count_edge(m.swap_clock);
+                m.swap_clock = -1;
+                model.swap_done(i);
+            }
+        }
+        for (int i : model.arms) {
+            PathModel& m = model.p[i];
+            m.swap_clock = slot_start + m.script.swap_delay;
+            if (m.swap_clock < slot_end) {
+                count_edge(m.swap_clock);
+                m.swap_clock = -1;
+                model.swap_done(i);
+            }
+        }
+        int f = model.front;
+        bool cand_before = f >= 0 && model.cand_applied(model.p[f]);
+        model.run_front(kSlotLen - 20);
+        if (f >= 0 && model.p[f].outcome == O_ROLLED && model.p[f].state == S_ENDED) ++cov.rollback;
+        if (f >= 0 && cand_before && !model.cand_applied(model.p[f])) ++cov.promote;
+        model.run_back(kSlotLen - 20);
+
+        // observed schedule
+        char name[96];
+        std::vector<int> arms;
+        for (auto& a : seen_arms) {
+            check(a.second == 0, "arm_req in the first clock of the slot");
+            arms.push_back(a.first);
+        }
+        std::vector<int> want_arms = model.arms;
+        std::sort(arms.begin(), arms.end());
+        std::sort(want_arms.begin(), want_arms.end());
+        std::snprintf(name, sizeof name, "slot %ld arms", t);
+        check(arms == want_arms, name);
+        int want_cap = (model.dispatched >= 0 && model.p[model.dispatched].kind != J_CONVERT)
+                           ? model.dispatched : -1;
+        std::snprintf(name, sizeof name, "slot %ld capture path %d expected %d", t,
+                      seen_cap_path, want_cap);
+        check(seen_cap_path == want_cap, name);
+        compare_slot(t);
+        for (int i = 0; i < kPaths; ++i) {
+            if (model.p[i].outcome == O_OVERRUN) ++cov.overrun;
+            if (model.p[i].outcome == O_DROPPED) ++cov.drop;
+        }
+    }
+
+    // The engine reset stops the schedule and keeps the store
+    void check_good_windows() {
         dut->clear = 1;
         tick();
-        // last good vectors through the window
         int clocks = 0;
         for (int i = 0; i < kPaths; ++i) {
             const PathModel& m = model.p[i];
@@ -1060,17 +1119,213 @@ class Bench {
             check(same, name);
         }
         dut->clear = 0;
+    }
+
+    void print_drops() {
+        std::printf("   coverage: %d release drops, %d slack drops, %d boundaries with two slack "
+                    "drops, %d slack drops in a slot without release, %d slack drops next to a "
+                    "release drop of the same path\n",
+                    cov.release_drop, cov.slack_drop, cov.slack_drop_pair, cov.slack_drop_idle,
+                    cov.slack_drop_on_release);
+    }
+
+    // ------------------------------------------------------------------------
+    // Random schedule, few slack drops
+    // ------------------------------------------------------------------------
+    // Paths 0 and 2 release together in slots 8k and 8k+4, and slot 8k+7 has
+    // no release, so older pending jobs are served there.
+    void test_schedule() {
+        const Plan plan = {{4, 4, 2, 8}, {10, 4, 3, 6}, {0, 1, 0, 3},
+                           {M_ADAPT, M_MONITOR, M_ADAPT, M_ADAPT}, 3};
+        directed = false;
+        start_plan(plan);
+        cov = Coverage();
+        for (long t = 0; t < kSlots; ++t) {
+            run_slot(t, true);
+            tick();
+        }
+        check_good_windows();
         std::printf("   coverage: %d dispatches, %d conversions, %d overruns, %d rollbacks, "
                     "%d promotions, %d drops, %d late swaps, %d quarantine clears\n",
-                    cov_dispatch, cov_convert, cov_overrun, cov_rollback, cov_promote, cov_drop,
-                    cov_late, cov_quar);
+                    cov.dispatch, cov.convert, cov.overrun, cov.rollback, cov.promote, cov.drop,
+                    cov.late, cov.quar);
         std::printf("   coverage: %d slots holding back an older job, %d older jobs dispatched, "
                     "%d swaps in clock 0, %d swaps in clocks 1 to 3\n",
-                    cov_held, cov_late_dispatch, cov_swap_clock0, cov_swap_release);
-        check(cov_convert > 2 && cov_overrun > 0 && cov_rollback > 0 && cov_promote > 0 &&
-                  cov_drop > 0 && cov_held > 0 && cov_late_dispatch > 0 && cov_swap_clock0 > 0 &&
-                  cov_swap_release > 0,
+                    cov.held, cov.late_dispatch, cov.swap_clock0, cov.swap_release);
+        print_drops();
+        check(cov.convert > 2 && cov.overrun > 0 && cov.rollback > 0 && cov.promote > 0 &&
+                  cov.drop > 0 && cov.held > 0 && cov.late_dispatch > 0 && cov.swap_clock0 > 0 &&
+                  cov.swap_release > 0,
               "schedule reached the interesting cases");
+    }
+
+    // ------------------------------------------------------------------------
+    // Random schedules with short deadlines
+    // ------------------------------------------------------------------------
+    // Each run draws its own periods, phases and deadlines, with slack of 0
+    // to 4 slots at a release and a few deadlines below two slots, so jobs
+    // that lose the earliest deadline are mostly dropped for their slack.
+    void test_drop_schedule() {
+        Coverage total;
+        directed = false;
+        adapt_share = 40;
+        for (int run = 0; run < kDropRuns; ++run) {
+            Plan plan{};
+            for (int i = 0; i < kPaths; ++i) {
+                plan.period[i] = pick(1, 6);
+                plan.phase[i] = pick(0, 5);
+                plan.deadline[i] = pick(0, 99) < 10 ? pick(0, 1) : pick(2, 6);
+                int r = pick(0, 99);
+                plan.mode[i] = r < 55 ? M_MONITOR : r < 90 ? M_ADAPT : M_OFF;
+            }
+            plan.latch_path = -1;
+            start_plan(plan);
+            cov = Coverage();
+            for (long t = 0; t < kDropSlots; ++t) {
+                run_slot(t, true);
+                tick();
+            }
+            check_good_windows();
+            total.dispatch += cov.dispatch;
+            total.convert += cov.convert;
+            total.late_dispatch += cov.late_dispatch;
+            total.release_drop += cov.release_drop;
+            total.slack_drop += cov.slack_drop;
+            total.slack_drop_pair += cov.slack_drop_pair;
+            total.slack_drop_idle += cov.slack_drop_idle;
+            total.slack_drop_on_release += cov.slack_drop_on_release;
+        }
+        adapt_share = 70;
+        cov = total;
+        std::printf("   coverage: %d dispatches, %d conversions, %d older jobs dispatched\n",
+                    cov.dispatch, cov.convert, cov.late_dispatch);
+        print_drops();
+        check(cov.slack_drop > 0, "slack drops reached");
+        check(cov.slack_drop_pair > 0, "two slack drops at one boundary reached");
+        check(cov.slack_drop_idle > 0, "slack drop in a slot without release reached");
+        check(cov.slack_drop_on_release > 0, "slack drop next to a release drop reached");
+        check(cov.late_dispatch > 0 && cov.convert > 0, "older jobs and conversions dispatched");
+    }
+
+    // ------------------------------------------------------------------------
+    // Slack drops, directed
+    // ------------------------------------------------------------------------
+    // Expected values worked out by hand from the boundary steps, checked on
+    // the model and on the design. MONITOR jobs end in their dispatch slot and
+    // complete in step 1 of the next boundary.
+    struct SlackRow {
+        int slot, path, outcome, consec, min_slack, misses, completes;
+    };
+    struct SlackCase {
+        const char* name;
+        Plan plan;
+        int fault_path;  // capture gap on its first job
+        std::vector<int> captures;
+        std::vector<SlackRow> rows;
+    };
+
+    void check_row(const char* label, const SlackRow& row) {
+        const PathModel& m = model.p[row.path];
+        const uint32_t b = 0x200u + 0x40u * row.path;
+        uint32_t status = 0, slack = 0, misses = 0, completes = 0;
+        reg_peek(b + 0x10, status);
+        reg_peek(b + 0x1C, slack);
+        reg_peek(b + 0x18, misses);
+        reg_peek(b + 0x30, completes);
+        const uint32_t want_status = (static_cast<uint32_t>(row.consec) << 8) | row.outcome;
+        char name[128];
+        auto expect = [&](const char* what, long model_value, long design_value, long want) {
+            std::snprintf(name, sizeof name, "%s slot %d path %d %s model %ld design %ld "
+                          "expected %ld", label, row.slot, row.path, what, model_value,
+                          design_value, want);
+            check(model_value == want && design_value == want, name);
+        };
+        expect("JOB_STATUS",
+               static_cast<long>((m.consec << 8) | (m.quar ? 16u : 0u) | m.outcome), status,
+               want_status);
+        expect("MIN_SLACK", m.min_slack, static_cast<int32_t>(slack), row.min_slack);
+        expect("MISS_COUNT", m.misses, misses, row.misses);
+        expect("DEADLINE_MISS events", m.misses, miss_events[row.path], row.misses);
+        expect("COMPLETE_COUNT", m.completes, completes, row.completes);
+    }
+
+    void test_slack_cases() {
+        const int mon = M_MONITOR, off = M_OFF;
+        const std::vector<SlackCase> cases = {
+            // Path 0 loses to path 1 and is dropped in slot 2, which has no
+            // release and so stays idle. Its release of slot 4 is pending again.
+            {"edf loser",
+             {{4, 4, 2, 4}, {3, 2, 4, 4}, {0, 0, 1, 3}, {mon, mon, mon, off}, -1},
+             -1,
+             {1, 2, -1, 2, 1, 2, -1, 2},
+             {{0, 0, O_NONE, 0, 1, 0, 0},     {1, 0, O_NONE, 0, 0, 0, 0},
+              {2, 0, O_DROPPED, 0, -1, 1, 0}, {4, 0, O_DROPPED, 0, -1, 1, 0},
+              {5, 0, O_DROPPED, 0, -1, 1, 0}, {6, 0, O_DROPPED, 0, -1, 2, 0},
+              {0, 1, O_COMMITTED, 0, 0, 0, 0}, {1, 1, O_COMMITTED, 0, 0, 0, 1},
+              {1, 2, O_COMMITTED, 0, 2, 0, 0}, {2, 2, O_COMMITTED, 0, 2, 0, 1}}},
+            // Paths 1 and 2 lose a tie to path 0 and are dropped together,
+            // in slot 1 next to a release of path 3, in slot 5 with none.
+            {"two paths",
+             {{4, 4, 4, 8}, {2, 2, 2, 3}, {0, 0, 0, 1}, {mon, mon, mon, mon}, -1},
+             -1,
+             {0, 3, -1, -1, 0, -1},
+             {{0, 1, O_NONE, 0, 0, 0, 0},     {0, 2, O_NONE, 0, 0, 0, 0},
+              {1, 1, O_DROPPED, 0, -1, 1, 0}, {1, 2, O_DROPPED, 0, -1, 1, 0},
+              {4, 1, O_DROPPED, 0, -1, 1, 0}, {4, 2, O_DROPPED, 0, -1, 1, 0},
+              {5, 1, O_DROPPED, 0, -1, 2, 0}, {5, 2, O_DROPPED, 0, -1, 2, 0},
+              {1, 3, O_COMMITTED, 0, 1, 0, 0}, {1, 0, O_COMMITTED, 0, 0, 0, 1}}},
+            // Path 1 releases every slot. In slot 1 its new release is dropped
+            // in step 2, its pending job in step 3, and slot 2 runs a fresh job.
+            {"own release",
+             {{4, 1, 4, 4}, {2, 2, 4, 4}, {0, 0, 2, 3}, {mon, mon, off, off}, -1},
+             -1,
+             {0, -1, 1, 1, 0, -1, 1},
+             {{0, 1, O_NONE, 0, 0, 0, 0},      {1, 1, O_DROPPED, 0, -1, 2, 0},
+              {2, 1, O_COMMITTED, 0, -1, 2, 0}, {3, 1, O_COMMITTED, 0, -1, 2, 1},
+              {4, 1, O_COMMITTED, 0, -1, 2, 2}, {5, 1, O_DROPPED, 0, -1, 4, 2},
+              {6, 1, O_COMMITTED, 0, -1, 4, 2}, {5, 0, O_COMMITTED, 0, 0, 0, 2}}},
+            // Deadlines of 1 and 0 slots drop every release at once. Those
+            // releases still close their slots to the pending job of path 3.
+            {"short deadline",
+             {{2, 2, 4, 4}, {1, 0, 3, 4}, {0, 1, 0, 0}, {mon, mon, mon, mon}, -1},
+             -1,
+             {2, -1, -1, -1, 2, -1},
+             {{0, 0, O_DROPPED, 0, -1, 1, 0}, {0, 1, O_NONE, 0, 127, 0, 0},
+              {1, 1, O_DROPPED, 0, -2, 1, 0}, {2, 0, O_DROPPED, 0, -1, 2, 0},
+              {3, 1, O_DROPPED, 0, -2, 2, 0}, {4, 0, O_DROPPED, 0, -1, 3, 0},
+              {5, 1, O_DROPPED, 0, -2, 3, 0}, {0, 3, O_NONE, 0, 2, 0, 0},
+              {1, 3, O_NONE, 0, 1, 0, 0},     {2, 3, O_NONE, 0, 0, 0, 0},
+              {3, 3, O_DROPPED, 0, -1, 1, 0}, {5, 3, O_DROPPED, 0, -1, 1, 0},
+              {0, 2, O_COMMITTED, 0, 1, 0, 0}, {1, 2, O_COMMITTED, 0, 1, 0, 1}}},
+            // A drop leaves the consecutive-fault count of the capture gap
+            // before it, and the committed job after it clears the count.
+            {"fault count",
+             {{4, 2, 4, 4}, {2, 2, 4, 4}, {2, 0, 2, 3}, {mon, mon, off, off}, -1},
+             1,
+             {1, -1, 0, -1, 1},
+             {{0, 1, O_GAP, 1, 0, 0, 0},      {1, 1, O_GAP, 1, 0, 0, 1},
+              {2, 1, O_GAP, 1, 0, 0, 1},      {3, 1, O_DROPPED, 1, -1, 1, 1},
+              {4, 1, O_COMMITTED, 0, -1, 1, 1}}},
+        };
+
+        directed = true;
+        for (const SlackCase& c : cases) {
+            start_plan(c.plan);
+            fault_path = c.fault_path;
+            const long slots = static_cast<long>(c.captures.size());
+            for (long t = 0; t < slots; ++t) {
+                run_slot(t, false);
+                char name[96];
+                std::snprintf(name, sizeof name, "%s slot %ld capture path %d expected %d", c.name,
+                              t, seen_cap_path, c.captures[t]);
+                check(seen_cap_path == c.captures[t], name);
+                for (const SlackRow& row : c.rows)
+                    if (row.slot == t) check_row(c.name, row);
+                tick();
+            }
+        }
+        directed = false;
+        fault_path = -1;
     }
 };
 
@@ -1090,6 +1345,11 @@ int main(int argc, char** argv) {
     bench.test_clear_meets_fault();
     std::printf("-- schedule, %d slots of %d clocks against the model\n", kSlots, kSlotLen);
     bench.test_schedule();
+    std::printf("-- slack drops, directed\n");
+    bench.test_slack_cases();
+    std::printf("-- %d schedules with short deadlines, %d slots each against the model\n",
+                kDropRuns, kDropSlots);
+    bench.test_drop_schedule();
 #if VM_COVERAGE
     context->coveragep()->write();
 #endif
