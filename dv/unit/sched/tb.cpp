@@ -1335,21 +1335,25 @@ int main(int argc, char** argv) {
     auto context = std::make_unique<VerilatedContext>();
     context->commandArgs(argc, argv);
     Bench bench(context.get());
-    std::printf("-- engine register reset values and access types\n");
-    bench.test_registers();
-    std::printf("-- coefficient store writes at the register file pace\n");
-    bench.test_store_writes();
-    std::printf("-- normal equation window words\n");
-    bench.test_ne_window();
-    std::printf("-- QUARANTINE_CLEAR around a capture fault of the same path\n");
-    bench.test_clear_meets_fault();
-    std::printf("-- schedule, %d slots of %d clocks against the model\n", kSlots, kSlotLen);
-    bench.test_schedule();
-    std::printf("-- slack drops, directed\n");
-    bench.test_slack_cases();
-    std::printf("-- %d schedules with short deadlines, %d slots each against the model\n",
-                kDropRuns, kDropSlots);
-    bench.test_drop_schedule();
+    auto section = [&bench](const std::string& title, void (Bench::*test)()) {
+        std::printf("-- %s\n", title.c_str());
+        const int before = bench.failed;
+        bench.printed = 0;
+        (bench.*test)();
+        if (bench.failed > before) std::printf("   %d checks failed\n", bench.failed - before);
+    };
+    section("engine register reset values and access types", &Bench::test_registers);
+    section("coefficient store writes at the register file pace", &Bench::test_store_writes);
+    section("normal equation window words", &Bench::test_ne_window);
+    section("QUARANTINE_CLEAR around a capture fault of the same path",
+            &Bench::test_clear_meets_fault);
+    section("schedule, " + std::to_string(kSlots) + " slots of " + std::to_string(kSlotLen) +
+                " clocks against the model",
+            &Bench::test_schedule);
+    section("slack drops, directed", &Bench::test_slack_cases);
+    section(std::to_string(kDropRuns) + " schedules with short deadlines, " +
+                std::to_string(kDropSlots) + " slots each against the model",
+            &Bench::test_drop_schedule);
 #if VM_COVERAGE
     context->coveragep()->write();
 #endif
