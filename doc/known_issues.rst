@@ -127,12 +127,6 @@ them without failing.
 |                                    |                | 12-clock slots, is bounded at 24 clocks  |
 |                                    |                | and does not model software swaps        |
 +------------------------------------+----------------+------------------------------------------+
-| Slack drops in the scheduler bench | Weakness       | The schedule of ``unit/sched`` never     |
-|                                    |                | leaves a pending job with negative       |
-|                                    |                | slack, so the slack drop of section 6.1  |
-|                                    |                | is reached by ``eng_miss_overrun`` and   |
-|                                    |                | the formal proof only                    |
-+------------------------------------+----------------+------------------------------------------+
 | Mode change with a held or late    | Weakness       | ``eng_mode_swap_edge`` places swap beats |
 | swap                               |                | and SWAP_REQ writes in the last clock    |
 |                                    |                | before a slot and in clocks 0 and 1 of   |

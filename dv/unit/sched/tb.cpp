@@ -904,14 +904,16 @@ class Bench {
         if (in_slot >= 1 && in_slot <= 3) ++cov.swap_release;
     }
 
+    std::string label = "schedule";  // names the run in failure lines
+
     void compare_slot(long t) {
-        char name[96];
+        char name[128];
         for (int i = 0; i < kPaths; ++i) {
             const PathModel& m = model.p[i];
             uint32_t b = 0x200u + 0x40u * i, v = 0;
             auto cmp = [&](const char* what, uint32_t got, uint32_t exp) {
-                std::snprintf(name, sizeof name, "slot %ld path %d %s got %u expected %u", t, i,
-                              what, got, exp);
+                std::snprintf(name, sizeof name, "%s slot %ld path %d %s got %u expected %u",
+                              label.c_str(), t, i, what, got, exp);
                 check(got == exp, name);
             };
             reg_peek(b + 0x10, v);
@@ -931,7 +933,7 @@ class Bench {
             cmp("GAIN_REF", v, m.gain_ref);
         }
         reg_peek(0x138, v_slot);
-        std::snprintf(name, sizeof name, "slot %ld ENG_SLOT_INDEX", t);
+        std::snprintf(name, sizeof name, "%s slot %ld ENG_SLOT_INDEX", label.c_str(), t);
         check(v_slot == static_cast<uint32_t>(t), name);
     }
     uint32_t v_slot = 0;
@@ -1076,7 +1078,7 @@ class Bench {
         model.run_back(kSlotLen - 20);
 
         // observed schedule
-        char name[96];
+        char name[128];
         std::vector<int> arms;
         for (auto& a : seen_arms) {
             check(a.second == 0, "arm_req in the first clock of the slot");
@@ -1085,12 +1087,12 @@ class Bench {
         std::vector<int> want_arms = model.arms;
         std::sort(arms.begin(), arms.end());
         std::sort(want_arms.begin(), want_arms.end());
-        std::snprintf(name, sizeof name, "slot %ld arms", t);
+        std::snprintf(name, sizeof name, "%s slot %ld arms", label.c_str(), t);
         check(arms == want_arms, name);
         int want_cap = (model.dispatched >= 0 && model.p[model.dispatched].kind != J_CONVERT)
                            ? model.dispatched : -1;
-        std::snprintf(name, sizeof name, "slot %ld capture path %d expected %d", t,
-                      seen_cap_path, want_cap);
+        std::snprintf(name, sizeof name, "%s slot %ld capture path %d expected %d",
+                      label.c_str(), t, seen_cap_path, want_cap);
         check(seen_cap_path == want_cap, name);
         compare_slot(t);
         for (int i = 0; i < kPaths; ++i) {
@@ -1138,6 +1140,7 @@ class Bench {
         const Plan plan = {{4, 4, 2, 8}, {10, 4, 3, 6}, {0, 1, 0, 3},
                            {M_ADAPT, M_MONITOR, M_ADAPT, M_ADAPT}, 3};
         directed = false;
+        label = "schedule";
         start_plan(plan);
         cov = Coverage();
         for (long t = 0; t < kSlots; ++t) {
@@ -1179,6 +1182,7 @@ class Bench {
                 plan.mode[i] = r < 55 ? M_MONITOR : r < 90 ? M_ADAPT : M_OFF;
             }
             plan.latch_path = -1;
+            label = "short deadlines " + std::to_string(run);
             start_plan(plan);
             cov = Coverage();
             for (long t = 0; t < kDropSlots; ++t) {
@@ -1224,7 +1228,7 @@ class Bench {
         std::vector<SlackRow> rows;
     };
 
-    void check_row(const char* label, const SlackRow& row) {
+    void check_row(const SlackRow& row) {
         const PathModel& m = model.p[row.path];
         const uint32_t b = 0x200u + 0x40u * row.path;
         uint32_t status = 0, slack = 0, misses = 0, completes = 0;
@@ -1236,7 +1240,7 @@ class Bench {
         char name[128];
         auto expect = [&](const char* what, long model_value, long design_value, long want) {
             std::snprintf(name, sizeof name, "%s slot %d path %d %s model %ld design %ld "
-                          "expected %ld", label, row.slot, row.path, what, model_value,
+                          "expected %ld", label.c_str(), row.slot, row.path, what, model_value,
                           design_value, want);
             check(model_value == want && design_value == want, name);
         };
@@ -1310,6 +1314,7 @@ class Bench {
 
         directed = true;
         for (const SlackCase& c : cases) {
+            label = c.name;
             start_plan(c.plan);
             fault_path = c.fault_path;
             const long slots = static_cast<long>(c.captures.size());
@@ -1320,7 +1325,7 @@ class Bench {
                               t, seen_cap_path, c.captures[t]);
                 check(seen_cap_path == c.captures[t], name);
                 for (const SlackRow& row : c.rows)
-                    if (row.slot == t) check_row(c.name, row);
+                    if (row.slot == t) check_row(row);
                 tick();
             }
         }
