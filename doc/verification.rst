@@ -1165,11 +1165,103 @@ listed in the table below.
 | ``sched``      | Engine scheduler (``hld_eng_sched``)                   |
 +----------------+--------------------------------------------------------+
 
-The ``sched`` bench runs a random schedule of 420 slots against a reference
-kept at slot level, which writes ``QUARANTINE_CLEAR`` only for a path with no
-job. A directed case places the clear one clock before, in and one clock
-after a capture fault of the same path that reaches ``ENG_FAULT_LIMIT``,
-with the outcomes of sections 6.6 and 7 of the interface specification.
+The ``sched`` bench runs its schedules against a reference kept at slot
+level, which writes ``QUARANTINE_CLEAR`` only for a path with no job. In the
+last clock of every slot it compares ``JOB_STATUS``, ``FAULT_COUNT``,
+``MISS_COUNT``, ``COMPLETE_COUNT``, ``MIN_SLACK``, ``GAIN_REF``, the mode,
+the captured path and the armed swaps with the reference, and the
+``DEADLINE_MISS`` events (``ev_miss``) counted since the start with its
+misses. The main random schedule runs 420 slots, in which every job that
+loses the earliest deadline is served before its slack runs out. Eight
+further schedules of 50 slots each draw their periods, phases and deadlines
+at random, with a slack of 0 to 4 slots at a release and one deadline in
+ten below two slots, so that jobs are dropped for their slack. The bench
+fails unless these reach a slack drop, two slack drops at one boundary, a
+slack drop in a slot without a release and a slack drop at a boundary that
+also drops a release of the same path. A directed case places the clear one
+clock before, in and one clock after a capture fault of the same path that
+reaches ``ENG_FAULT_LIMIT``, with the outcomes of sections 6.6 and 7 of the
+interface specification.
+
+The directed cases of slack drops are listed in the table below. Their
+expected captured paths, ``JOB_STATUS``, ``MIN_SLACK``, ``MISS_COUNT``,
+``COMPLETE_COUNT`` and event counts were worked out from section 6.1 of the
+interface specification, and both the reference and the design are checked
+against them. Every job runs in MONITOR without a fault unless the table
+says otherwise.
+
++------------------+-------------------------------------------------------+
+| Case             | Schedule and result                                   |
++==================+=======================================================+
+| ``edf loser``    | Path 0 loses to an earlier deadline in slot 0 and is  |
+|                  | dropped with ``MIN_SLACK`` -1 in slot 2, which has no |
+|                  | release and stays idle. Its next release is pending   |
+|                  | and dropped again in slot 6                           |
++------------------+-------------------------------------------------------+
+| ``two paths``    | Paths 1 and 2 lose a tie to path 0 and are dropped at |
+|                  | the same boundary, once next to a release of path 3   |
+|                  | and once in a slot without a release                  |
++------------------+-------------------------------------------------------+
+| ``own release``  | A path with a period of one slot loses a tie. At the  |
+|                  | next boundary its new release is dropped in step 2    |
+|                  | and its pending job in step 3, two misses in one      |
+|                  | slot, and the following release runs                  |
++------------------+-------------------------------------------------------+
+| ``short          | Deadlines of 1 and 0 slots drop every release at once |
+| deadline``       | (``MIN_SLACK`` -1 and -2). These releases keep an     |
+|                  | older pending job from their slots until it is        |
+|                  | dropped for its slack                                 |
++------------------+-------------------------------------------------------+
+| ``fault count``  | A capture gap, then a slack drop of the same path.    |
+|                  | The drop keeps the consecutive-fault count and raises |
+|                  | no fault, and the committed job after it clears the   |
+|                  | count                                                 |
++------------------+-------------------------------------------------------+
+
+The faults in the table below are deliberate test bugs. Each was applied
+to a copy of the committed tree under ``build/``, never to the product
+sources, and ``unit/sched`` was run on the copy with this bench and with
+the bench as it was before the slack drops were added. A fault is caught
+when the run fails.
+
++-------+-------------------------------------+------------------------------+-----------+
+| Fault | Change in ``hld_eng_sched_path``    | Caught by                    | Earlier   |
+|       | (P9 in ``hld_eng_regs``)            |                              | bench     |
++=======+=====================================+==============================+===========+
+| P1    | Slack ``d - t - 1``                 | ``MIN_SLACK`` in every       | Caught    |
+|       |                                     | schedule and case            |           |
++-------+-------------------------------------+------------------------------+-----------+
+| P2    | Drop one slot late (slack below -1) | Captured path and            | Passed    |
+|       |                                     | ``JOB_STATUS`` in the cases  |           |
+|       |                                     | and short-deadline schedules |           |
++-------+-------------------------------------+------------------------------+-----------+
+| P3    | Slack drop without a miss           | ``MISS_COUNT`` and           | Passed    |
+|       |                                     | ``DEADLINE_MISS`` events     |           |
++-------+-------------------------------------+------------------------------+-----------+
+| P4    | Slack drop keeps the last outcome   | ``JOB_STATUS``               | Passed    |
++-------+-------------------------------------+------------------------------+-----------+
+| P5    | Dropped job stays pending           | Captured path, ``JOB_STATUS``| Passed    |
++-------+-------------------------------------+------------------------------+-----------+
+| P6    | ``MIN_SLACK`` ignores negative      | ``MIN_SLACK``                | Passed    |
+|       | slack                               |                              |           |
++-------+-------------------------------------+------------------------------+-----------+
+| P7    | Slack drop clears the               | ``JOB_STATUS`` in ``fault    | Passed    |
+|       | consecutive-fault count             | count`` and the              |           |
+|       |                                     | short-deadline schedules     |           |
++-------+-------------------------------------+------------------------------+-----------+
+| P8    | Slack of jobs released at this      | ``MIN_SLACK`` in every       | Caught    |
+|       | boundary only                       | schedule and case            |           |
++-------+-------------------------------------+------------------------------+-----------+
+| P9    | ``MIN_SLACK`` read without sign     | ``MIN_SLACK``                | Passed    |
+|       | extension                           |                              |           |
++-------+-------------------------------------+------------------------------+-----------+
+| P10   | Miss of a release drop one clock    | ``a_release_drop`` of        | Caught    |
+|       | late                                | ``hld_sched_chk``            |           |
++-------+-------------------------------------+------------------------------+-----------+
+| P11   | No miss for a slack drop at a       | ``MISS_COUNT`` and events in | Passed    |
+|       | boundary that drops a release of    | ``own release`` and the      |           |
+|       | the same path                       | short-deadline schedules     |           |
++-------+-------------------------------------+------------------------------+-----------+
 
 The actuator accepts a table or term write at any time and drops it while
 its writes are blocked, so the ``dpd`` bench drives such writes and expects
