@@ -1118,7 +1118,7 @@ void test_eng_write_block(HldEnv& env) {
 // swap waits. A BOUNDARY_PERIOD write of offset + 1 performed in clock w then
 // places the swap beat in clock w + 1 + offset, on a path that advances in
 // every clock.
-enum EdgeSwapKind { kEdgeNoSwap, kEdgeEngine, kEdgeSoftware, kEdgeRequest };
+enum EdgeSwapKind { kEdgeNoSwap, kEdgeEngine, kEdgeSoftware, kEdgeRequest, kEdgeStoppedRequest };
 
 struct EdgePath {
   const char* name;
@@ -1130,6 +1130,15 @@ struct EdgePath {
   int write_slot;
   EdgeSwapKind swap;
   int beat_slot;
+  // stopped request: slot of the beat that takes it
+  int release_slot = -1;
+  // slot clock to which the clock of the run is added, for the beat of a
+  // swap or the SWAP_REQ of a request
+  int64_t base_clock = 0;
+  // no valid observed beat through this slot
+  int blind_slot = -1;
+  // the beat may come before the swap is armed, and a later boundary takes it
+  bool beat_ahead = false;
 };
 
 struct EdgePlan {
@@ -1140,12 +1149,72 @@ struct EdgePlan {
 
 const int64_t kEdgeSweepClock = 100;
 const int64_t kEdgeWriteClock = 600;
+const int64_t kEdgeReleaseClock = 10000;
 
 uint32_t edge_offset(int p) { return 3000 + 500 * uint32_t(p); }
 
 std::string mode_name(uint32_t mode) {
   static const char* const names[] = {"OFF", "MONITOR", "ADAPT", "OFF"};
   return names[mode & 3];
+}
+
+bool edge_stopped(const EdgePath& c) {
+  return c.swap == kEdgeEngine || c.swap == kEdgeSoftware || c.swap == kEdgeStoppedRequest;
+}
+
+// slot and slot clock of the beat that the boundary release places
+int edge_beat_slot(const EdgePath& c) { return c.swap == kEdgeStoppedRequest ? c.release_slot : c.beat_slot; }
+
+int64_t edge_beat_clock(const EdgePath& c, int64_t clock) {
+  return c.swap == kEdgeStoppedRequest ? kEdgeReleaseClock : c.base_clock + clock;
+}
+
+// Model values of the registers read in one sweep
+struct EdgeSweep {
+  uint32_t path_status, job_status, faults, completes, misses;
+  // clock of the last swap beat from the start of the run, -1 before it
+  int64_t swap_clock;
+  bool operator==(const EdgeSweep& o) const {
+    return path_status == o.path_status && job_status == o.job_status && faults == o.faults && completes == o.completes &&
+           misses == o.misses && swap_clock == o.swap_clock;
+  }
+};
+
+using EdgeTrace = std::array<std::vector<EdgeSweep>, kPaths>;
+
+// Counters and the bank run on across engine resets, so traces of two runs
+// are compared from their first sweep on
+std::vector<EdgeSweep> relative(const std::vector<EdgeSweep>& list) {
+  std::vector<EdgeSweep> out;
+  for (const EdgeSweep& w : list) {
+    EdgeSweep r = w;
+    r.path_status ^= list.front().path_status & HLD_PATH_STATUS_DPD_BANK;
+    r.faults -= list.front().faults;
+    r.completes -= list.front().completes;
+    r.misses -= list.front().misses;
+    out.push_back(r);
+  }
+  return out;
+}
+
+std::string sweep_text(const std::vector<EdgeSweep>& list) {
+  std::string s;
+  for (const EdgeSweep& w : list) {
+    uint32_t armed = (w.path_status & HLD_PATH_STATUS_SWAP_ARMED) != 0, bank = (w.path_status & HLD_PATH_STATUS_DPD_BANK) != 0;
+    s += (s.empty() ? "" : " ") + mode_name(w.path_status >> HLD_PATH_STATUS_MODE_SHIFT) + "/a" + num(armed) + "/b" +
+         num(bank) + "/" + hld_hex(w.job_status) + "/f" + num(w.faults) + "/c" + num(w.completes) + "/m" + num(w.misses) +
+         "/s" + num(w.swap_clock);
+  }
+  return s;
+}
+
+// read compared by the scoreboard, returning the model's value
+uint32_t rd_model(HldEnv& env, uint32_t addr, uint32_t* seen = nullptr) {
+  auto op = env.post_read(addr);
+  bool done = env.wait(op) && op->state == HldAxiOp::DONE;
+  env.check(done && op->resp == HLD_RESP_OKAY, "read of " + hld_hex(addr) + " answered " + num(done ? op->resp : 0xFF));
+  if (seen) *seen = op->rdata;
+  return op->exp_data;
 }
 
 enum EdgeActionKind { kEdgeSweep, kEdgeWrites, kEdgeBoundary, kEdgeTimedRequest };
@@ -1157,18 +1226,20 @@ struct EdgeAction {
   bool operator<(const EdgeAction& other) const { return clock < other.clock; }
 };
 
-// clock: slot clock of the swap beat, or of the SWAP_REQ of a request case
-void edge_run(Eng& e, const EdgePlan& plan, int64_t clock, const IndexClock* base) {
+// clock: slot clock of the swap beat, or added to the SWAP_REQ clock of a request case
+void edge_run(Eng& e, const EdgePlan& plan, int64_t clock, const IndexClock* base, EdgeTrace* trace = nullptr) {
   HldEnv& env = e.env;
   const std::string tag = std::string(plan.name) + ", clock " + num(clock) + ", ";
 
   // configuration in the engine reset
-  env.wr_ok(HLD_CTRL, HLD_CTRL_ENGINE_RESET);
+  auto hold = env.post_write(HLD_CTRL, HLD_CTRL_ENGINE_RESET);
+  env.wait(hold);
+  env.check(hold->resp == HLD_RESP_OKAY, tag + "engine reset write answered " + num(hold->resp));
   for (int p = 0; p < kPaths; p++) {
     const EdgePath& c = plan.path[p];
     env.wr_ok(HLD_BOUNDARY_OFFSET(p), 0);
     env.wr_ok(HLD_BOUNDARY_PERIOD(p), 1);
-    if (c.swap == kEdgeEngine || c.swap == kEdgeSoftware) env.wr_ok(HLD_BOUNDARY_OFFSET(p), edge_offset(p));
+    if (edge_stopped(c)) env.wr_ok(HLD_BOUNDARY_OFFSET(p), edge_offset(p));
     env.wr_ok(HLD_JOB_PERIOD(p), c.period);
     env.wr_ok(HLD_JOB_DEADLINE(p), c.deadline);
     env.wr_ok(HLD_JOB_PHASE(p), c.phase);
@@ -1177,6 +1248,17 @@ void edge_run(Eng& e, const EdgePlan& plan, int64_t clock, const IndexClock* bas
   auto release = env.post_write(HLD_CTRL, 0);
   env.wait(release);
   e.slot0 = release->perform + 1;
+  e.resets.push_back({hold->perform + 1, e.slot0});
+
+  // observed beats withheld at the port through the blind slots, ahead of the cable
+  Eng* ep = &e;
+  env.obs.on_clock = [ep, &env, &plan](int64_t now, uint32_t, int64_t) {
+    int64_t port = now + env.obs.cable_delay;
+    int slot = port < ep->slot0 ? -1 : int((port - ep->slot0) / int64_t(ep->cfg.slot_len));
+    bool blind = false;
+    for (const EdgePath& c : plan.path) blind = blind || (c.blind_slot >= 0 && c.blind_slot == slot);
+    env.obs.valid = blind ? 0.0 : 1.0;
+  };
 
   // actions in time order
   std::vector<EdgeAction> actions;
@@ -1185,9 +1267,11 @@ void edge_run(Eng& e, const EdgePlan& plan, int64_t clock, const IndexClock* bas
   for (int p = 0; p < kPaths; p++) {
     const EdgePath& c = plan.path[p];
     if (c.write_slot >= 0) actions.push_back({e.slot_start(c.write_slot) + kEdgeWriteClock, kEdgeWrites, p});
-    if (c.swap == kEdgeEngine || c.swap == kEdgeSoftware)
-      actions.push_back({e.slot_start(c.beat_slot) + clock - 1 - int64_t(edge_offset(p)), kEdgeBoundary, p});
-    if (c.swap == kEdgeRequest) actions.push_back({e.slot_start(c.beat_slot) + clock, kEdgeTimedRequest, p});
+    if (edge_stopped(c))
+      actions.push_back({e.slot_start(edge_beat_slot(c)) + edge_beat_clock(c, clock) - 1 - int64_t(edge_offset(p)),
+                         kEdgeBoundary, p});
+    if (c.swap == kEdgeRequest || c.swap == kEdgeStoppedRequest)
+      actions.push_back({e.slot_start(c.beat_slot) + c.base_clock + clock, kEdgeTimedRequest, p});
   }
   std::stable_sort(actions.begin(), actions.end());
 
@@ -1200,21 +1284,34 @@ void edge_run(Eng& e, const EdgePlan& plan, int64_t clock, const IndexClock* bas
       env.rd(HLD_ENG_SLOT_INDEX);
       for (int p = 0; p < kPaths; p++) {
         const EdgePath& c = plan.path[p];
-        uint32_t status = env.rd(HLD_PATH_STATUS(p));
+        EdgeSweep w;
+        uint32_t status = 0;
+        w.path_status = rd_model(env, HLD_PATH_STATUS(p), &status);
         env.rd(HLD_MODE(p));
-        env.rd(HLD_JOB_STATUS(p));
-        env.rd(HLD_COMPLETE_COUNT(p));
-        env.rd(HLD_MISS_COUNT(p));
-        env.rd(HLD_FAULT_COUNT(p));
+        w.job_status = rd_model(env, HLD_JOB_STATUS(p));
+        w.completes = rd_model(env, HLD_COMPLETE_COUNT(p));
+        w.misses = rd_model(env, HLD_MISS_COUNT(p));
+        w.faults = rd_model(env, HLD_FAULT_COUNT(p));
         env.rd(HLD_MIN_SLACK(p));
-        uint32_t swap_index = env.rd(HLD_SWAP_INDEX(p));
+        env.rd(HLD_CAPTURE_INDEX(p));
+        env.rd(HLD_LAST_NMSE(p));
+        uint32_t swap_index = 0;
+        uint32_t swap_model = rd_model(env, HLD_SWAP_INDEX(p), &swap_index);
+        auto clock_of = [&](uint32_t index) {
+          return base[p].clock + int64_t(int32_t(index + HLD_DPD_INDEX_OFFSET - base[p].value));
+        };
+        w.swap_clock = clock_of(swap_model) >= e.slot0 ? clock_of(swap_model) - e.slot0 : -1;
+        if (trace) (*trace)[size_t(p)].push_back(w);
         modes[p] += (modes[p].empty() ? "" : ",") + mode_name(status >> HLD_PATH_STATUS_MODE_SHIFT);
-        bool swapped = c.swap == kEdgeEngine || c.swap == kEdgeSoftware;
-        if (swapped && a.index == c.beat_slot) {
-          int64_t beat = base[p].clock + int64_t(int32_t(swap_index + HLD_DPD_INDEX_OFFSET - base[p].value));
-          env.check(beat == e.slot_start(c.beat_slot) + clock,
-                    tag + path_name(p) + ": swap beat in slot clock " + num(beat - e.slot_start(c.beat_slot)) + ", " +
-                        num(clock) + " intended");
+        // first sweep after the beat
+        int64_t aim = edge_beat_clock(c, clock);
+        int beat_slot = edge_beat_slot(c);
+        int sweep_slot = aim < kEdgeSweepClock ? beat_slot : beat_slot + 1;
+        if (edge_stopped(c) && !c.beat_ahead && a.index == sweep_slot) {
+          int64_t beat = clock_of(swap_index);
+          env.check(beat == e.slot_start(beat_slot) + aim,
+                    tag + path_name(p) + ": swap beat in slot clock " + num(beat - e.slot_start(beat_slot)) + ", " +
+                        num(aim) + " intended");
         }
       }
     } else if (a.kind == kEdgeWrites) {
@@ -1240,11 +1337,22 @@ void edge_run(Eng& e, const EdgePlan& plan, int64_t clock, const IndexClock* bas
                     " clocks from its aim, response " + num(op->resp));
     }
   }
+  env.obs.on_clock = nullptr;
+  env.obs.valid = 1.0;
 
   for (int p = 0; p < kPaths; p++)
     env.note(tag + path_name(p) + " " + plan.path[p].name + ": MODE in slots 1 to " + num(plan.last_slot) + " " + modes[p] +
              ", JOB_STATUS " + hld_hex(env.rd(HLD_JOB_STATUS(p))) + ", MISS_COUNT " + num(env.rd(HLD_MISS_COUNT(p))) +
              ", COMPLETE_COUNT " + num(env.rd(HLD_COMPLETE_COUNT(p))));
+}
+
+// time stamp of each path's sample index, to place swap beats
+void index_clocks(HldEnv& env, IndexClock* base) {
+  for (int p = 0; p < kPaths; p++) {
+    auto op = env.post_read(HLD_SAMPLE_INDEX(p));
+    env.wait(op);
+    base[p] = IndexClock{op->rdata, op->ar_hs + 1};
+  }
 }
 
 void test_eng_mode_swap_edge(HldEnv& env) {
@@ -1256,11 +1364,7 @@ void test_eng_mode_swap_edge(HldEnv& env) {
   start(e);
 
   IndexClock base[kPaths];
-  for (int p = 0; p < kPaths; p++) {
-    auto op = env.post_read(HLD_SAMPLE_INDEX(p));
-    env.wait(op);
-    base[p] = IndexClock{op->rdata, op->ar_hs + 1};
-  }
+  index_clocks(env, base);
 
   // Start-vector jobs only, so nothing is captured. Paths 0 and 2 leave ADAPT
   // while their start-vector swap waits for the beat, path 3 enters ADAPT with
@@ -1289,6 +1393,105 @@ void test_eng_mode_swap_edge(HldEnv& env) {
   // clock -1 is the last clock of the slot before
   for (const EdgePlan* plan : {&swaps, &pending})
     for (int64_t clock : {-1, 0, 1}) edge_run(e, *plan, clock, base);
+  check_switch_times(e);
+  stop_traffic(env);
+}
+
+// ============================================================================
+// Mode change meeting a held or late software swap
+// ============================================================================
+const EdgePath kEdgeIdle = {"OFF", HLD_MODE_OFF, 40, 8, 4, HLD_MODE_OFF, -1, kEdgeNoSwap, -1};
+
+// an outcome seen in a sweep, then a second one in a later sweep
+bool outcome_then(const std::vector<EdgeSweep>& list, int first, int then) {
+  size_t k = 0;
+  while (k < list.size() && int(list[k].job_status & 0xF) != first) k++;
+  for (; k < list.size(); k++)
+    if (int(list[k].job_status & 0xF) == then) return true;
+  return false;
+}
+
+void test_eng_mode_swap_held(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  Eng e(env);
+  e.cfg.gmp = false;
+  e.cfg.num_basis = 1;
+  for (int p = 0; p < kPaths; p++) env.mark_unhealthy(p);
+  start(e);
+  IndexClock base[kPaths];
+  index_clocks(env, base);
+
+  // SWAP_REQ of paths 0 and 1 in the last clock of the slot before their
+  // release or in its clock 0, with OFF to ADAPT pending. The beat of path 0
+  // waits until slot 4, after the starting-vector load at the end of slot 3,
+  // and its next release is in slot 5. The beat of path 1 falls in its
+  // dispatch slot, before the load.
+  const EdgePlan load = {
+      "starting-vector load",
+      8,
+      {{"OFF to ADAPT, SWAP_REQ at slot 2, beat in slot 4", HLD_MODE_OFF, 2, 3, 4, HLD_MODE_ADAPT, 1, kEdgeStoppedRequest, 2,
+        4, 0, -1},
+       {"OFF to ADAPT, SWAP_REQ at slot 3, beat in slot 3", HLD_MODE_OFF, 3, 8, 4, HLD_MODE_ADAPT, 2, kEdgeStoppedRequest, 3,
+        3, 0, -1},
+       kEdgeIdle,
+       kEdgeIdle}};
+
+  // The MONITOR capture of path 2 in slot 2 sees no valid observed beat, so
+  // it ends as an overrun at the boundary of slot 3. Its SWAP_REQ is
+  // performed in clock 5, 6 or 7 of slot 2, and MODE OFF is pending.
+  const EdgePlan held = {
+      "held request",
+      5,
+      {kEdgeIdle,
+       kEdgeIdle,
+       {"MONITOR to OFF, SWAP_REQ in capture slot 2, beat in slot 4", HLD_MODE_MONITOR, 2, 8, 4, HLD_MODE_OFF, 2,
+        kEdgeStoppedRequest, 2, 4, kSelectClock, 2},
+       kEdgeIdle}};
+
+  // As above with the request performed in clock 600 and held. A boundary
+  // beat in clock 1, 2 or 3 of slot 3 takes the request only if it was
+  // handed over before it, otherwise the next boundary 4,001 beats later.
+  const EdgePlan hand_over = {
+      "hand-over",
+      5,
+      {kEdgeIdle,
+       kEdgeIdle,
+       {"MONITOR to OFF, SWAP_REQ held in capture slot 2, beat in slot 3", HLD_MODE_MONITOR, 2, 8, 4, HLD_MODE_OFF, 2,
+        kEdgeSoftware, 3, -1, 2, 2, true},
+       kEdgeIdle}};
+
+  EdgeTrace load_trace[2], held_trace[3], hand_trace[3];
+  for (int64_t clock : {-1, 0}) edge_run(e, load, clock, base, &load_trace[clock + 1]);
+  for (int64_t clock : {-1, 0, 1}) edge_run(e, held, clock, base, &held_trace[clock + 1]);
+  for (int64_t clock : {-1, 0, 1}) edge_run(e, hand_over, clock, base, &hand_trace[clock + 1]);
+
+  // Model predictions, counters and bank from the first sweep of each run.
+  // Each case must depend on the clock of its request.
+  std::vector<EdgeSweep> load_path[2], held_path[3];
+  for (int k = 0; k < 2; k++) {
+    load_path[k] = relative(load_trace[k][0]);
+    env.note("load, clock " + num(k - 1) + ", path 0 predicted " + sweep_text(load_path[k]));
+    env.note("load, clock " + num(k - 1) + ", path 1 predicted " + sweep_text(relative(load_trace[k][1])));
+  }
+  for (int k = 0; k < 3; k++) {
+    held_path[k] = relative(held_trace[k][2]);
+    env.note("held, SWAP_REQ in clock " + num(kSelectClock + k - 1) + ", path 2 predicted " + sweep_text(held_path[k]));
+  }
+  env.check(!(load_path[0] == load_path[1]), "path 0: the model predicts the same for SWAP_REQ in clocks -1 and 0 of slot 2");
+  env.check(outcome_then(load_path[1], 9, 1),
+            "path 0: the model predicts no overrun for the load with the software swap armed, or no commit after it");
+  env.check(!(held_path[0] == held_path[1]),
+            "path 2: the model predicts the same for SWAP_REQ in clocks 5 and 6 of the capture slot");
+  env.check(held_path[1] == held_path[2], "path 2: the model predicts differently for requests held in clocks 6 and 7");
+  for (int k = 0; k < 3; k++) {
+    int64_t aim = 3 * int64_t(e.cfg.slot_len) + 2 + k - 1;
+    int64_t swap = hand_trace[k][2].back().swap_clock;
+    env.note("hand-over, beat in clock " + num(k + 1) + ", path 2 predicted " + sweep_text(relative(hand_trace[k][2])));
+    env.check((swap == aim) == (k == 2), "path 2: the model takes the handed-over request at " +
+                                             num(swap - 3 * int64_t(e.cfg.slot_len)) + " in slot 3 with a beat in clock " +
+                                             num(k + 1));
+  }
+  check_switch_times(e);
   stop_traffic(env);
 }
 
@@ -1852,6 +2055,7 @@ void hld_add_engine_tests(std::vector<HldTestInfo>* list) {
       {"eng_low_then_full",       test_eng_low_then_full,       true, false, {1},       1200000},
       {"eng_write_block",         test_eng_write_block,         true, false, {1},       700000},
       {"eng_mode_swap_edge",      test_eng_mode_swap_edge,      true, false, {1},       1200000},
+      {"eng_mode_swap_held",      test_eng_mode_swap_held,      true, false, {1},       1600000},
       {"eng_late_swap",           test_eng_late_swap,           true, false, {1},       800000},
       {"eng_no_signal",           test_eng_no_signal,           true, false, {1},       1300000},
       {"eng_monitor",             test_eng_monitor,             true, false, {1},       600000},
