@@ -133,20 +133,21 @@ them without failing.
 |                                    |                | is reached by ``eng_miss_overrun`` and   |
 |                                    |                | the formal proof only                    |
 +------------------------------------+----------------+------------------------------------------+
-| Mode change with a held or late    | Weakness       | ``eng_mode_swap_edge`` places swap beats |
-| swap                               |                | and SWAP_REQ writes in the last clock    |
-|                                    |                | before a slot and in clocks 0 and 1 of   |
-|                                    |                | it, with a mode change pending. No test  |
-|                                    |                | changes the mode of a path whose capture |
-|                                    |                | hands a held request over in clock 2 of  |
-|                                    |                | the next slot, after an overrun. A       |
-|                                    |                | SWAP_REQ performed in clock 0 lets OFF   |
-|                                    |                | change to ADAPT with the swap still      |
-|                                    |                | armed, and the load of the starting      |
-|                                    |                | vector then ends as an overrun (section  |
-|                                    |                | 6.8). Model and design agreed on this in |
-|                                    |                | a single run outside the test list, and  |
-|                                    |                | no test in the suite checks it           |
+| Mode change with a held or late    | Weakness       | ``eng_mode_swap_held`` checks a          |
+| swap                               |                | starting-vector load with a software     |
+|                                    |                | swap armed and a request held by a       |
+|                                    |                | capture that overruns. Two cases are not |
+|                                    |                | tested because the specification does    |
+|                                    |                | not decide them: a SWAP_REQ performed in |
+|                                    |                | clock 1 of the slot in which OFF changes |
+|                                    |                | to ADAPT, and a request held by a        |
+|                                    |                | MONITOR capture and handed over after    |
+|                                    |                | the change to ADAPT. The model accepts   |
+|                                    |                | and arms both. After a starting-vector   |
+|                                    |                | job that ended as an overrun, model and  |
+|                                    |                | design load the starting vector again in |
+|                                    |                | the next job, which section 6.8 does not |
+|                                    |                | state                                    |
 +------------------------------------+----------------+------------------------------------------+
 | Engine reset phases                | Weakness       | ``eng_reset_engine`` places its          |
 |                                    |                | alignment and accumulation resets by the |

@@ -643,6 +643,21 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | clock 0 or in clock 1, or a SWAP_REQ is   |                  |        |
 |                             | performed in one of these clocks          |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_mode_swap_held``      | OFF to ADAPT with a SWAP_REQ in the last  | 6.1, 6.2, 6.7,   | 1      |
+|                             | clock before the release slot or in its   | 6.8, 7           |        |
+|                             | clock 0, its beat held back until after   |                  |        |
+|                             | the starting-vector load. In clock 0 the  |                  |        |
+|                             | mode changes and the load ends as an      |                  |        |
+|                             | overrun, and the job after the beat loads |                  |        |
+|                             | the starting vector. A second path takes  |                  |        |
+|                             | its beat before the load. MONITOR to OFF  |                  |        |
+|                             | with a SWAP_REQ in clock 5, 6 or 7 of a   |                  |        |
+|                             | capture that gets no observed beat and    |                  |        |
+|                             | overruns: a held request is handed over   |                  |        |
+|                             | in clock 2, after the mode change. The    |                  |        |
+|                             | model's predictions must differ between   |                  |        |
+|                             | clocks -1 and 0 and between 5 and 6       |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_no_signal``           | Zero-valued traffic: no-signal outcomes,  | 6.2, DR-14       | 1      |
 |                             | no fault, commits when traffic returns    |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
