@@ -654,7 +654,9 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | with a SWAP_REQ in clock 5, 6 or 7 of a   |                  |        |
 |                             | capture that gets no observed beat and    |                  |        |
 |                             | overruns: a held request is handed over   |                  |        |
-|                             | in clock 2, after the mode change. The    |                  |        |
+|                             | in clock 2, after the mode change, and a  |                  |        |
+|                             | boundary beat in clock 1, 2 or 3 of that  |                  |        |
+|                             | slot takes it only in clock 3. The        |                  |        |
 |                             | model's predictions must differ between   |                  |        |
 |                             | clocks -1 and 0 and between 5 and 6       |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
