@@ -1235,10 +1235,10 @@ job that is still pending when the effective mode becomes OFF is discarded
 without a miss or a completion, and ``JOB_STATUS`` keeps its value. In OFF
 and MONITOR software owns the inactive predistortion bank and the
 coefficient store. In ADAPT the engine owns them, and software writes to
-them and ``SWAP_REQ`` are refused with SLVERR. The first ADAPT job converts
-and loads the starting vector in its solve slot instead of capturing, so
-in its dispatch slot nothing is captured and ``obs_path_sel`` keeps its
-value. A software swap that is still armed at that load holds the inactive
+them and ``SWAP_REQ`` are refused with SLVERR. The first ADAPT job, and each later one
+until such a load has ended without a fault, converts and loads the
+starting vector in its solve slot instead of capturing, so in its dispatch
+slot nothing is captured and ``obs_path_sel`` keeps its value. A software swap that is still armed at that load holds the inactive
 bank, so the job ends with the overrun fault.
 
 6.9 Recommended configuration
