@@ -89,36 +89,29 @@ module hld_eng_corr_stream (
     // ------------------------------------------------------------------------
     // Tag and data delay to the index
     // ------------------------------------------------------------------------
+    // The delay lines are packed vectors. Yosys read them as memories when
+    // they were arrays and left part of the data line undriven.
     localparam LINE_STAGES = 2 + ROOT_STAGES;
+    localparam DATA_W = LINE_W - TAG_W;
 
-    reg     [       TAG_W-1:0] tag_line_reg [0:LINE_STAGES-1];
-    reg     [LINE_W-TAG_W-1:0] data_line_reg[0:LINE_STAGES-1];
-    integer                    stage;
-    integer                    data_stage;
+    reg [ LINE_STAGES*TAG_W-1:0] tag_line_reg;
+    reg [LINE_STAGES*DATA_W-1:0] data_line_reg;
 
     always @(posedge clk) begin
         if (!rst_n || clear) begin
-            for (stage = 0; stage < LINE_STAGES; stage = stage + 1) begin
-                tag_line_reg[stage] <= {TAG_W{1'b0}};
-            end
+            tag_line_reg <= {(LINE_STAGES * TAG_W) {1'b0}};
         end else begin
-            tag_line_reg[0] <= in_tag;
-            for (stage = 1; stage < LINE_STAGES; stage = stage + 1) begin
-                tag_line_reg[stage] <= tag_line_reg[stage-1];
-            end
+            tag_line_reg <= {tag_line_reg[(LINE_STAGES-1)*TAG_W-1:0], in_tag};
         end
     end
 
     always @(posedge clk) begin
-        data_line_reg[0] <= {in_z, in_u};
-        for (data_stage = 1; data_stage < LINE_STAGES; data_stage = data_stage + 1) begin
-            data_line_reg[data_stage] <= data_line_reg[data_stage-1];
-        end
+        data_line_reg <= {data_line_reg[(LINE_STAGES-1)*DATA_W-1:0], in_z, in_u};
     end
 
-    wire [TAG_W-1:0] root_tag = tag_line_reg[LINE_STAGES-1];
-    wire [ IQ_W-1:0] root_u = data_line_reg[LINE_STAGES-1][IQ_W-1:0];
-    wire [  Z_W-1:0] root_z = data_line_reg[LINE_STAGES-1][IQ_W+Z_W-1:IQ_W];
+    wire [TAG_W-1:0] root_tag = tag_line_reg[(LINE_STAGES-1)*TAG_W+:TAG_W];
+    wire [ IQ_W-1:0] root_u = data_line_reg[(LINE_STAGES-1)*DATA_W+:IQ_W];
+    wire [  Z_W-1:0] root_z = data_line_reg[(LINE_STAGES-1)*DATA_W+IQ_W+:Z_W];
 
     assign idx_valid = root_tag[0];
     assign idx       = root;
