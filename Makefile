@@ -112,6 +112,7 @@ synth:
 	@cat $(SYN_REPORTS)/synth_paths_summary.rpt
 	@echo "synth: worst setup slack per unit (ps)"
 	@cat $(SYN_REPORTS)/synth_unit_slack.rpt
+	@echo "synth: worst path of each unit in $(SYN_REPORTS)/synth_unit_paths.rpt"
 
 clean:
 	rm -rf build

@@ -32,6 +32,10 @@ export SDC_FILE             = $(HLD_SYN_DIR)/constraints.sdc
 # ----------------------------------------------------------------------------
 
 export SYNTH_HDL_FRONTEND   = slang
+# Instances with the same parameters share one module, so that each unit is
+# mapped once rather than once per instance (the four transmit paths, the
+# sixteen pulse generators of a path).
+export SYNTH_SLANG_ARGS     = --disable-instance-caching=false
 export SYNTH_ARGS           = -noabc
 export ADDER_MAP_FILE       =
 

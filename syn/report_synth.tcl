@@ -12,6 +12,7 @@ set_false_path -from [get_ports rst_n]
 set summary $::env(REPORTS_DIR)/synth_paths_summary.rpt
 set report  $::env(REPORTS_DIR)/synth_paths.rpt
 set units   $::env(REPORTS_DIR)/synth_unit_slack.rpt
+set unit_paths $::env(REPORTS_DIR)/synth_unit_paths.rpt
 
 # ----------------------------------------------------------------------------
 # Summary
@@ -36,24 +37,31 @@ report_checks -unconstrained -group_path_count 5 -digits 1 >> $report
 # Worst setup slack per unit
 # ----------------------------------------------------------------------------
 
-# An endpoint belongs to the instance named by the first level of its path,
-# or by the first two levels when the second is a unit instance (u_, g_).
-# Generate indices are folded, so the eight generators share one row.
+# An endpoint belongs to the chain of unit instances (u_, g_) at the head of
+# its path, at most three deep. Generate indices are folded, so the four
+# paths share one row and so do the eight generators of a stage.
 proc endpoint_unit { name } {
-    set levels [split $name /]
-    if { [llength $levels] < 3 || ![regexp {^[ug]_} [lindex $levels 0]] } {
+    set levels [lrange [split [string map {\\ {}} $name] /] 0 end-1]
+    set units {}
+    foreach level $levels {
+        if { [llength $units] == 3 || ![regexp {^[ug]_} $level] } {
+            break
+        }
+        lappend units [regsub -all {\[[0-9]+\]} $level {[*]}]
+    }
+    if { [llength $units] == 0 } {
         return top
     }
-    set unit [lindex $levels 0]
-    set second [lindex $levels 1]
-    if { [llength $levels] > 3 && [regexp {^[ug]_} $second] } {
-        append unit / [regsub -all {\[[0-9]+\]} $second {[*]}]
-    }
-    return $unit
+    return [join $units /]
 }
 
-proc worst_per_unit { } {
+# worst_per_unit fills the dict of worst slack and the dict of the endpoint
+# that has it, both keyed by unit
+proc worst_per_unit { slack_var pin_var } {
+    upvar $slack_var worst
+    upvar $pin_var worst_pin
     set worst [dict create]
+    set worst_pin [dict create]
     set endpoints [concat [all_registers -data_pins] [all_outputs]]
     foreach pin $endpoints {
         set slack [get_property $pin slack_max]
@@ -63,25 +71,35 @@ proc worst_per_unit { } {
         set unit [endpoint_unit [get_full_name $pin]]
         if { ![dict exists $worst $unit] || $slack < [dict get $worst $unit] } {
             dict set worst $unit $slack
+            dict set worst_pin $unit $pin
         }
     }
-    return $worst
 }
 
 # Second column: the path reset is a port in a unit run of hld_tx_path, where
 # its 40 % input budget stands in for the register that drives it.
-set with_rst_n_excluded [worst_per_unit]
+worst_per_unit with_rst_n_excluded unused_pins
 if { [llength [get_ports -quiet path_reset]] > 0 } {
     set_false_path -from [get_ports path_reset]
 }
-set with_resets_excluded [worst_per_unit]
+worst_per_unit with_resets_excluded worst_pins
 
 set out [open $units w]
-puts $out [format "%-28s %12s %12s" unit rst_n_excl resets_excl]
+puts $out [format "%-44s %12s %12s" unit rst_n_excl resets_excl]
 foreach unit [lsort [dict keys $with_rst_n_excluded]] {
-    puts $out [format "%-28s %12.1f %12.1f" $unit \
+    puts $out [format "%-44s %12.1f %12.1f" $unit \
         [dict get $with_rst_n_excluded $unit] [dict get $with_resets_excluded $unit]]
 }
 close $out
 
-puts "report_synth.tcl: wrote $report and $units"
+# Worst path of each unit, both resets excluded
+set out [open $unit_paths w]
+close $out
+foreach unit [lsort [dict keys $worst_pins]] {
+    set out [open $unit_paths a]
+    puts $out "unit $unit"
+    close $out
+    report_checks -path_delay max -to [dict get $worst_pins $unit] -digits 1 >> $unit_paths
+}
+
+puts "report_synth.tcl: wrote $report, $units and $unit_paths"
