@@ -37,11 +37,11 @@ report_checks -unconstrained -group_path_count 5 -digits 1 >> $report
 # Worst setup slack per unit
 # ----------------------------------------------------------------------------
 
-# An endpoint belongs to the chain of unit instances (u_, g_) at the head of
-# its path, at most three deep. Generate indices are folded, so the four
+# An endpoint pin belongs to the chain of unit instances (u_, g_) above its
+# cell, at most three deep. Generate indices are folded, so the four
 # paths share one row and so do the eight generators of a stage.
 proc endpoint_unit { name } {
-    set levels [lrange [split [string map {\\ {}} $name] /] 0 end-1]
+    set levels [lrange [split [string map {\\ {}} $name] /] 0 end-2]
     set units {}
     foreach level $levels {
         if { [llength $units] == 3 || ![regexp {^[ug]_} $level] } {
