@@ -96,6 +96,7 @@ formal:
 
 SYN_WORK    := $(CURDIR)/build/syn
 SYN_REPORTS := $(SYN_WORK)/reports/asap7/hld_dfe/base
+SYN_LOGS    := $(SYN_WORK)/logs/asap7/hld_dfe/base
 SYN_FLOW    := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
                WORK_HOME=$(SYN_WORK) HLD_SRC=$(SYN_WORK)/src
 
@@ -104,6 +105,10 @@ synth:
 	mkdir -p $(SYN_WORK)/src
 	cp -r rtl $(SYN_WORK)/src/
 	$(SYN_FLOW) synth
+	@test -f $(SYN_LOGS)/1_2_yosys.log || { echo "synth: no Yosys log"; exit 1; }
+	@if grep -q 'is used but has no driver' $(SYN_LOGS)/1_2_yosys.log; then \
+	    grep 'is used but has no driver' $(SYN_LOGS)/1_2_yosys.log; \
+	    echo "synth: the netlist has undriven nets"; exit 1; fi
 	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report_synth.tcl RUN_LOG_NAME_STEM=1_3_report
 	@echo "synth: cells and area of each module (um^2), the first row for the whole design"
 	@awk '/=== design hierarchy ===/ { on = 1 } on && /^$$/ { blank++ } \
