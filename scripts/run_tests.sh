@@ -15,6 +15,7 @@ RUN_TIMEOUT=${RUN_TIMEOUT:-600}
 WAVES_ARGS=${WAVES_ARGS:-build/waves}
 MODEL_ARGS=${MODEL_ARGS:-}
 KNOWN_LIST=dv/known_failing.txt
+LONG_RUNS=dv/tb/long_runs.txt
 LOG_DIR=${TEST_LOG_DIR:-build/test}
 RESULTS=$LOG_DIR/results.tsv
 CLOSING='^[A-Za-z0-9_./-]+: [0-9]+ passed, [0-9]+ failed$'
@@ -220,10 +221,15 @@ run_macros() {
 # Every test and seed runs in a process of its own, JOBS at a time. The
 # outputs are joined in list order into one runner output, with a FAIL line
 # for each process that timed out or ended without its closing line.
+#
+# The runs of LONG_RUNS start first, in its order, and the others follow in
+# list order. A linearization run takes about half the suite's time alone,
+# so started late it would set the end of the whole suite.
 run_top_parallel() {
     local build=$1 binary=$1/obj/hld_tb dir=$1/runs list entry name seed stem rc closing
     local passed=0 failed=0 missing points
-    local runs=()
+    local runs=() order=()
+    local -A listed=() started=()
 
     rm -rf "$dir"
     mkdir -p "$dir"
@@ -234,7 +240,29 @@ run_top_parallel() {
     fi
     mapfile -t runs <<< "$list"
 
+    # start order
     for entry in "${runs[@]}"; do
+        read -r name seed <<< "$entry"
+        listed["$name $seed"]=1
+    done
+    if [[ -f $LONG_RUNS ]]; then
+        while read -r name seed _; do
+            [[ -z $name || $name == '#'* ]] && continue
+            if [[ -z ${listed["$name $seed"]:-} ]]; then
+                echo "  $LONG_RUNS names $name seed $seed, which hld_tb --runs does not list" >&2
+                continue
+            fi
+            [[ -n ${started["$name $seed"]:-} ]] && continue
+            started["$name $seed"]=1
+            order+=("$name $seed")
+        done < "$LONG_RUNS"
+    fi
+    for entry in "${runs[@]}"; do
+        read -r name seed <<< "$entry"
+        [[ -n ${started["$name $seed"]:-} ]] || order+=("$name $seed")
+    done
+
+    for entry in "${order[@]}"; do
         read -r name seed <<< "$entry"
         while [[ $(jobs -rp | wc -l) -ge $JOBS ]]; do
             wait -n
@@ -247,6 +275,10 @@ run_top_parallel() {
         ) &
     done
     wait
+
+    # seconds of every run, longest first, to keep LONG_RUNS current
+    sed -n -E 's/^(PASS|FAIL) ([^ ]+) seed=([0-9]+) .* time=([0-9.]+)s$/\2 \3 \4/p' "$dir"/*.out |
+        sort -k3,3 -g -r > "$build/durations.txt"
 
     {
         for entry in "${runs[@]}"; do
