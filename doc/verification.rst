@@ -166,16 +166,20 @@ point before its closing line.
 
 ``make test`` builds the testbench with ``build.sh`` and runs each pair of
 ``--runs`` in a process of its own, ``JOBS`` processes at a time, each
-limited to ``RUN_TIMEOUT`` seconds (600 by default). The outputs are joined
-in list order into one ``hld_tb`` result, with the cover counts summed and
-the coverage result added. A process that times out or ends without its
-closing line counts as a failed run with a ``FAIL`` line of its own. The
-whole suite is planned for about ten minutes on eight processes, of which
-the refresh test takes about three. A test that needs the model fails when the
-model is not built in. Every run has a cycle watchdog, and every
-transaction and drain has its own, and an expired watchdog fails the run.
-Setting ``HLD_TB_TRACE`` prints the AXI4-Lite and stream handshakes of
-every clock on standard error.
+limited to ``RUN_TIMEOUT`` seconds (600 by default). The pairs listed in
+``dv/tb/long_runs.txt`` start first, longest first, and the others follow in
+list order. The seconds of every run are written to ``durations.txt`` in the
+build folder, from which that list is kept. The top-level runs start before
+the unit testbenches and the model self-tests, which run beside them. The
+outputs are joined in list order into one ``hld_tb`` result, with the cover
+counts summed and the coverage result added. A process that times out or
+ends without its closing line counts as a failed run with a ``FAIL`` line of
+its own. The whole suite is planned for about ten minutes on eight
+processes, of which the refresh test takes about three. A test that needs
+the model fails when the model is not built in. Every run has a cycle
+watchdog, and every transaction and drain has its own, and an expired
+watchdog fails the run. Setting ``HLD_TB_TRACE`` prints the AXI4-Lite and
+stream handshakes of every clock on standard error.
 
 A run whose standard output or error holds an assertion message
 (``%Error``, ``%Fatal`` or ``Assertion failed``) fails, even when its own

@@ -347,18 +347,46 @@ if [[ ${#runners[@]} -eq 0 ]]; then
     runners+=(model_selftest engine_selftest hld_tb hld_tb_macros)
 fi
 
-for runner in "${runners[@]}"; do
-    read -r -a words <<< "$runner"
+run_runner() {
+    local words
+    read -r -a words <<< "$1"
     case "${words[0]}" in
         unit/*)          run_unit "${words[0]#unit/}" ;;
         model_selftest)  run_model model_selftest ;;
         engine_selftest) run_model engine_selftest ;;
         hld_tb)          run_top "${words[@]:1}" ;;
         hld_tb_macros)   run_macros ;;
-        *)               echo "  unknown runner $runner" >&2
-                         record "$runner" 0 1 "unknown" "$runner" ;;
+        *)               echo "  unknown runner $1" >&2
+                         record "$1" 0 1 "unknown" "$1" ;;
     esac
+}
+
+# The whole top-level suite starts first, in the background, because its
+# longest runs set the end of the suite. The other runners follow one after
+# the other beside it. The waves are generated before, since both read them.
+top=""
+others=()
+for runner in "${runners[@]}"; do
+    if [[ -z $top && ( $runner == hld_tb || $runner == "hld_tb --all" ) ]]; then
+        top=$runner
+    else
+        others+=("$runner")
+    fi
 done
+top_pid=""
+if [[ -n $top && ${#others[@]} -gt 0 ]]; then
+    run_waves
+    run_runner "$top" &
+    top_pid=$!
+    runners=("${others[@]}")
+fi
+for runner in "${runners[@]}"; do
+    run_runner "$runner"
+done
+if [[ -n $top_pid ]] && { ! wait "$top_pid" || ! cut -f1 "$RESULTS" | grep -qx hld_tb; }; then
+    echo "  the top-level runner ended without its result" >&2
+    record hld_tb 0 1 "no-result" hld_tb
+fi
 
 # ----------------------------------------------------------------------------
 # Known failures and total
