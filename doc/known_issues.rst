@@ -111,14 +111,8 @@ them without failing.
 |                                    |                | generator into one of about 2^31         |
 |                                    |                | iterations, so every run of it ends on   |
 |                                    |                | the wall-clock limit, which is no kill.  |
-|                                    |                | The crest stage's mutants stay out of CI |
-+------------------------------------+----------------+------------------------------------------+
-| Mutant equivalence proofs not in   | Weakness       | The proofs of m11, m14, m15 and m38      |
-| CI                                 |                | (``dv/mutants/proofs``) are run by hand, |
-|                                    |                | not by ``make mutants``, and must be     |
-|                                    |                | rerun when the crest stage or the        |
-|                                    |                | alignment unit changes. They pass on     |
-|                                    |                | this release                             |
+|                                    |                | The row is left out of CI, and the other |
+|                                    |                | crest stage rows run there               |
 +------------------------------------+----------------+------------------------------------------+
 | Formal abstractions                | Weakness       | The crest reduction proof uses 5-bit     |
 |                                    |                | samples and held thresholds. The         |

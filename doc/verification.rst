@@ -1256,12 +1256,13 @@ of the table and the flow.
 
 ``make mutants`` runs every row, ``JOBS`` at a time, and
 ``MUTANT_UNITS`` limits it to some units. Continuous integration runs the
-units of ``dv/mutants/ci_units.txt``, which lists every unit except the
-crest reduction stage (``cfr``), because m28 has no result. A survivor is
+units of ``dv/mutants/ci_units.txt``, which lists every unit, without the
+rows of ``dv/mutants/ci_skip.txt`` (m28, which has no result). A survivor is
 accepted only with an equivalence proof, kept in ``dv/mutants/proofs``, or
 as one of at most two waivers, each with its reason in
-``dv/mutants/waivers.tsv``. The survivors and their disposition are given
-in the table below.
+``dv/mutants/waivers.tsv``. ``make mutants`` runs the proof of every
+selected row that its waiver names, and fails unless each proof passes.
+The survivors and their disposition are given in the table below.
 
 +-------+----------+------------------------------------------------------+
 | Row   | Kind     | Reason and proof                                     |
@@ -1388,3 +1389,10 @@ continuous integration (28 rows, every unit except ``cfr``) then ran with
 machine at a load average near 14, and passed with 26 rows killed, m09
 waived and m38 proved. Rows m10, m17 and m29 took 94 s, 92 s and 81 s. No
 full run on 4 jobs was made with this build.
+
+With the crest stage in continuous integration and the equivalence proofs
+run by the target, ``make mutants`` as ``.ci/run`` calls it (35 rows, m28
+left out), run by itself with ``JOBS=2``, took 795 s on the same machine at a
+load average between 4 and 8. It passed with 29 rows killed, m11, m14, m15
+and m38 proved and m09 and m25 waived. The proofs took 11 s
+(``cfr_stage.sby sums``), 42 s (``product``) and 5 s (``align_log.sby``).

@@ -14,6 +14,7 @@ ROWS=${MUTANT_ROWS:-}
 # rows left out of a run, each named with its reason in dv/mutants/ci_skip.txt
 SKIP=${MUTANT_SKIP:-}
 JOBS=${JOBS:-2}
+PROOF_TIMEOUT=${PROOF_TIMEOUT:-600}
 WORK=build/mutants
 RESULTS=$WORK/results
 SUMMARY=$WORK/summary.tsv
@@ -116,6 +117,17 @@ mutant() {
     prune "$dir"
 }
 
+# proof <sby file> [task]: an equivalence proof of dv/mutants/proofs, run
+# in a copy of the committed tree like the mutants
+proof() {
+    local file=$1 task=${2:-} name=${1%.sby}${2:+_$2} start=$SECONDS result
+    (cd "$PROOF_TREE/dv/mutants/proofs" &&
+        timeout "$PROOF_TIMEOUT" sby -f -d "$ROOT/$WORK/proofs/$name" "$file" $task) \
+        > "$WORK/proofs/$name.out" 2>&1
+    result=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$WORK/proofs/$name/logfile.txt" 2> /dev/null | tail -n 1)
+    printf '%s\t%s\n' "${result:-NONE}" $((SECONDS - start)) > "$RESULTS/proof-$name"
+}
+
 # ----------------------------------------------------------------------------
 # Rows
 # ----------------------------------------------------------------------------
@@ -145,6 +157,36 @@ if [[ ${#ids[@]} -eq 0 ]]; then
 fi
 
 # ----------------------------------------------------------------------------
+# Waivers and their proofs
+# ----------------------------------------------------------------------------
+
+# The reason of an equivalent row names its proof as "Command: sby -f
+# FILE.sby [TASK].", and that proof runs with the rows it covers.
+declare -A waiver=() seen_proof=()
+waived=0
+proofs=()
+if [[ -f $WAIVERS ]]; then
+    while IFS=$'\t' read -r id kind reason; do
+        [[ -z $id || $id == '#'* || $id == id ]] && continue
+        if [[ $kind != equivalent && $kind != waived ]] || [[ -z $reason ]]; then
+            echo "mutants: waiver of $id needs the kind equivalent or waived and a reason" >&2
+            exit 1
+        fi
+        waiver[$id]=$kind
+        [[ $kind == waived ]] && waived=$((waived + 1))
+        [[ $kind == equivalent && -n ${unit_of[$id]:-} ]] || continue
+        command=$(sed -n -E 's/.*Command: sby -f ([A-Za-z0-9_]+\.sby)( [A-Za-z0-9_]+)?\..*/\1\2/p' <<< "$reason")
+        if [[ -z $command ]]; then
+            echo "mutants: equivalent row $id names no proof command" >&2
+            exit 1
+        fi
+        [[ -n ${seen_proof[$command]:-} ]] && continue
+        seen_proof[$command]=1
+        proofs+=("$command")
+    done < "$WAIVERS"
+fi
+
+# ----------------------------------------------------------------------------
 # Baselines and mutants
 # ----------------------------------------------------------------------------
 
@@ -170,6 +212,17 @@ for test in "${tests[@]}"; do
     fi
 done
 
+rm -rf "$WORK/proofs"
+if [[ ${#proofs[@]} -gt 0 ]]; then
+    mkdir -p "$WORK/proofs"
+    PROOF_TREE=$WORK/proofs/tree
+    copy_tree "$PROOF_TREE"
+fi
+for command in "${proofs[@]}"; do
+    wait_slot
+    # shellcheck disable=SC2086
+    proof $command &
+done
 for test in "${tests[@]}"; do
     [[ $test == "$first" ]] && continue
     wait_slot
@@ -205,25 +258,16 @@ for id in "${ids[@]}"; do
     printf '%-5s %-8s %-8s %-40s %-12s %s\n' "$id" "${unit_of[$id]}" "${class_of[$id]}" "$test" \
         "$result" "${seconds:+$seconds s}"
 done
-echo "mutants: ${#ids[@]} rows on $JOBS jobs in $((SECONDS - started)) s"
+for command in "${proofs[@]}"; do
+    read -r file task <<< "$command"
+    read -r result seconds < "$RESULTS/proof-${file%.sby}${task:+_$task}" || result=""
+    printf 'proof %-26s %-12s %s\n' "$command" "${result:-no result}" "${seconds:+$seconds s}"
+done
+echo "mutants: ${#ids[@]} rows and ${#proofs[@]} proofs on $JOBS jobs in $((SECONDS - started)) s"
 
 # ----------------------------------------------------------------------------
-# Waivers and verdict
+# Verdict
 # ----------------------------------------------------------------------------
-
-declare -A waiver=()
-waived=0
-if [[ -f $WAIVERS ]]; then
-    while IFS=$'\t' read -r id kind reason; do
-        [[ -z $id || $id == '#'* || $id == id ]] && continue
-        if [[ $kind != equivalent && $kind != waived ]] || [[ -z $reason ]]; then
-            echo "mutants: waiver of $id needs the kind equivalent or waived and a reason" >&2
-            exit 1
-        fi
-        waiver[$id]=$kind
-        [[ $kind == waived ]] && waived=$((waived + 1))
-    done < "$WAIVERS"
-fi
 
 status=0
 unwaived=0
@@ -247,6 +291,16 @@ while IFS=$'\t' read -r id unit class test result line seconds; do
             status=1 ;;
     esac
 done < <(tail -n +2 "$SUMMARY")
+
+# a proof that did not pass leaves its rows unproved
+for command in "${proofs[@]}"; do
+    read -r file task <<< "$command"
+    read -r result seconds < "$RESULTS/proof-${file%.sby}${task:+_$task}" || result=""
+    if [[ $result != PASS ]]; then
+        echo "proof $command did not pass (${result:-no result}), see $WORK/proofs"
+        status=1
+    fi
+done
 
 if [[ $unwaived -gt 0 ]]; then
     status=1

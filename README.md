@@ -82,7 +82,7 @@ Boost headers when missing, and runs `make lint elab`, then `make coverage`
 | `make coverage` | `make test` built with line, branch and user coverage, then a report per unit that fails below 90 % of lines or branches or on a missed cover point |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs of the stream slices, the AXI4-Lite slave, the pulse pool, the predistortion banks, the scheduler and the event counter |
-| `make mutants` | Runs the mutant table of `dv/mutants/` against the tests named in it, `JOBS` rows at a time |
+| `make mutants` | Runs the mutant table of `dv/mutants/` against the tests named in it, `JOBS` rows at a time, and the equivalence proofs named in its waivers |
 | `make synth` | OpenROAD flow synthesis on ASAP7 with the RAM macros, `HLD_TOP` selects a unit |
 
 Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys with
