@@ -96,7 +96,18 @@ them without failing.
 |                                    |                | with a synthesis run, the coverage suite |
 |                                    |                | took 30 minutes and the whole of         |
 |                                    |                | ``.ci/run`` 39, against an aim of half   |
-|                                    |                | an hour                                  |
+|                                    |                | an hour. These figures are of the stages |
+|                                    |                | run one after the other. They now run    |
+|                                    |                | side by side, with the longest top-level |
+|                                    |                | runs started first, and this has not     |
+|                                    |                | been timed as a whole. The top-level     |
+|                                    |                | runs of the coverage build add up to     |
+|                                    |                | 6,953 s, of which                        |
+|                                    |                | ``eng_linearization_32`` takes 892 s     |
+|                                    |                | (``scripts/run_tests.sh hld_tb`` with    |
+|                                    |                | ``HLD_COVERAGE=1`` and ``JOBS=2``), so   |
+|                                    |                | on 8 cores they cannot end in less than  |
+|                                    |                | about 15 minutes                         |
 +------------------------------------+----------------+------------------------------------------+
 | Mutants m09 and m25 waived         | Weakness       | Neither can be killed by a test. m09     |
 |                                    |                | changes a reset value that only empty    |

@@ -70,10 +70,12 @@ release apart from named widths.
 
 The test command is `make test`. CI runs `.ci/run`, which checks the
 preinstalled tools, installs the Python packages (numpy, scipy, py3gpp) and
-Boost headers when missing, and runs `make lint elab`, then `make coverage`
-(which runs `make test` once with coverage counters and fails wherever
-`make test` fails), `make formal` and the mutants of the units listed in
-`dv/mutants/ci_units.txt`.
+Boost headers when missing, and then runs four stages side by side, each
+with its log in `build/ci`: `make lint elab`, `make coverage` (which runs
+`make test` once with coverage counters and fails wherever `make test`
+fails), `make formal` and the mutants of the units listed in
+`dv/mutants/ci_units.txt` with their equivalence proofs. CI fails when any
+stage fails.
 
 | Target | What it does |
 |---|---|
