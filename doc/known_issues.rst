@@ -95,19 +95,18 @@ them without failing.
 |                                    |                | mutants. On the 8-core machine, shared   |
 |                                    |                | with a synthesis run, the coverage suite |
 |                                    |                | took 30 minutes and the whole of         |
-|                                    |                | ``.ci/run`` 39, against an aim of half   |
-|                                    |                | an hour. These figures are of the stages |
-|                                    |                | run one after the other. They now run    |
-|                                    |                | side by side, with the longest top-level |
-|                                    |                | runs started first, and this has not     |
-|                                    |                | been timed as a whole. The top-level     |
-|                                    |                | runs of the coverage build add up to     |
-|                                    |                | 6,953 s, of which                        |
-|                                    |                | ``eng_linearization_32`` takes 892 s     |
-|                                    |                | (``scripts/run_tests.sh hld_tb`` with    |
-|                                    |                | ``HLD_COVERAGE=1`` and ``JOBS=2``), so   |
-|                                    |                | on 8 cores they cannot end in less than  |
-|                                    |                | about 15 minutes                         |
+|                                    |                | ``.ci/run`` 39, with the stages one      |
+|                                    |                | after the other, against an aim of half  |
+|                                    |                | an hour. The stages now run side by      |
+|                                    |                | side, and the longest top-level runs     |
+|                                    |                | start first. ``make coverage`` with      |
+|                                    |                | ``JOBS=8`` then took 1,198 s (20         |
+|                                    |                | minutes) on the same machine, shared     |
+|                                    |                | with a synthesis for part of the time,   |
+|                                    |                | and used 130 processor-minutes, of which |
+|                                    |                | ``eng_linearization_32`` ran for 930 s.  |
+|                                    |                | The whole of ``.ci/run`` has not been    |
+|                                    |                | timed since                              |
 +------------------------------------+----------------+------------------------------------------+
 | Mutants m09 and m25 waived         | Weakness       | Neither can be killed by a test. m09     |
 |                                    |                | changes a reset value that only empty    |

@@ -811,8 +811,10 @@ reaches. A point that is merely hard to reach gets a test.
 
 The figures below were measured by ``make coverage`` as ``.ci/run`` calls
 it, with ``JOBS=8`` on an 8-core machine that was also running a synthesis
-and a mutant run. The suite took 1,920 s, every test passed except those of
-the known-failing list, and all 58 cover points were reached. The figures
+for part of the time. The suite took 1,198 s, every test passed except those
+of the known-failing list, and all 58 cover points were reached. An earlier
+run of the same suite, before the long runs were started first, took 1,920 s
+on the same machine beside a synthesis and a mutant run. The figures
 per unit folder are given in the table below, and those per file in
 ``build/coverage/report.txt``.
 
