@@ -94,8 +94,18 @@ them without failing.
 |                                    |                | mutants. On the 8-core machine, shared   |
 |                                    |                | with a synthesis run, the coverage suite |
 |                                    |                | took 30 minutes and the whole of         |
-|                                    |                | ``.ci/run`` 39, against an aim of half   |
-|                                    |                | an hour                                  |
+|                                    |                | ``.ci/run`` 39, with the stages one      |
+|                                    |                | after the other, against an aim of half  |
+|                                    |                | an hour. The stages now run side by      |
+|                                    |                | side, and the longest top-level runs     |
+|                                    |                | start first. ``make coverage`` with      |
+|                                    |                | ``JOBS=8`` then took 1,198 s (20         |
+|                                    |                | minutes) on the same machine, shared     |
+|                                    |                | with a synthesis for part of the time,   |
+|                                    |                | and used 130 processor-minutes, of which |
+|                                    |                | ``eng_linearization_32`` ran for 930 s.  |
+|                                    |                | The whole of ``.ci/run`` has not been    |
+|                                    |                | timed since                              |
 +------------------------------------+----------------+------------------------------------------+
 | Mutants m09 and m25 waived         | Weakness       | Neither can be killed by a test. m09     |
 |                                    |                | changes a reset value that only empty    |
@@ -110,14 +120,8 @@ them without failing.
 |                                    |                | generator into one of about 2^31         |
 |                                    |                | iterations, so every run of it ends on   |
 |                                    |                | the wall-clock limit, which is no kill.  |
-|                                    |                | The crest stage's mutants stay out of CI |
-+------------------------------------+----------------+------------------------------------------+
-| Mutant equivalence proofs not in   | Weakness       | The proofs of m11, m14, m15 and m38      |
-| CI                                 |                | (``dv/mutants/proofs``) are run by hand, |
-|                                    |                | not by ``make mutants``, and must be     |
-|                                    |                | rerun when the crest stage or the        |
-|                                    |                | alignment unit changes. They pass on     |
-|                                    |                | this release                             |
+|                                    |                | The row is left out of CI, and the other |
+|                                    |                | crest stage rows run there               |
 +------------------------------------+----------------+------------------------------------------+
 | Formal abstractions                | Weakness       | The crest reduction proof uses 5-bit     |
 |                                    |                | samples and held thresholds. The         |

@@ -166,16 +166,20 @@ point before its closing line.
 
 ``make test`` builds the testbench with ``build.sh`` and runs each pair of
 ``--runs`` in a process of its own, ``JOBS`` processes at a time, each
-limited to ``RUN_TIMEOUT`` seconds (600 by default). The outputs are joined
-in list order into one ``hld_tb`` result, with the cover counts summed and
-the coverage result added. A process that times out or ends without its
-closing line counts as a failed run with a ``FAIL`` line of its own. The
-whole suite is planned for about ten minutes on eight processes, of which
-the refresh test takes about three. A test that needs the model fails when the
-model is not built in. Every run has a cycle watchdog, and every
-transaction and drain has its own, and an expired watchdog fails the run.
-Setting ``HLD_TB_TRACE`` prints the AXI4-Lite and stream handshakes of
-every clock on standard error.
+limited to ``RUN_TIMEOUT`` seconds (600 by default). The pairs listed in
+``dv/tb/long_runs.txt`` start first, longest first, and the others follow in
+list order. The seconds of every run are written to ``durations.txt`` in the
+build folder, from which that list is kept. The top-level runs start before
+the unit testbenches and the model self-tests, which run beside them. The
+outputs are joined in list order into one ``hld_tb`` result, with the cover
+counts summed and the coverage result added. A process that times out or
+ends without its closing line counts as a failed run with a ``FAIL`` line of
+its own. The whole suite is planned for about ten minutes on eight
+processes, of which the refresh test takes about three. A test that needs
+the model fails when the model is not built in. Every run has a cycle
+watchdog, and every transaction and drain has its own, and an expired
+watchdog fails the run. Setting ``HLD_TB_TRACE`` prints the AXI4-Lite and
+stream handshakes of every clock on standard error.
 
 A run whose standard output or error holds an assertion message
 (``%Error``, ``%Fatal`` or ``Assertion failed``) fails, even when its own
@@ -845,8 +849,10 @@ reaches. A point that is merely hard to reach gets a test.
 
 The figures below were measured by ``make coverage`` as ``.ci/run`` calls
 it, with ``JOBS=8`` on an 8-core machine that was also running a synthesis
-and a mutant run. The suite took 1,920 s, every test passed except those of
-the known-failing list, and all 58 cover points were reached. The figures
+for part of the time. The suite took 1,198 s, every test passed except those
+of the known-failing list, and all 58 cover points were reached. An earlier
+run of the same suite, before the long runs were started first, took 1,920 s
+on the same machine beside a synthesis and a mutant run. The figures
 per unit folder are given in the table below, and those per file in
 ``build/coverage/report.txt``.
 
@@ -1389,12 +1395,13 @@ of the table and the flow.
 
 ``make mutants`` runs every row, ``JOBS`` at a time, and
 ``MUTANT_UNITS`` limits it to some units. Continuous integration runs the
-units of ``dv/mutants/ci_units.txt``, which lists every unit except the
-crest reduction stage (``cfr``), because m28 has no result. A survivor is
+units of ``dv/mutants/ci_units.txt``, which lists every unit, without the
+rows of ``dv/mutants/ci_skip.txt`` (m28, which has no result). A survivor is
 accepted only with an equivalence proof, kept in ``dv/mutants/proofs``, or
 as one of at most two waivers, each with its reason in
-``dv/mutants/waivers.tsv``. The survivors and their disposition are given
-in the table below.
+``dv/mutants/waivers.tsv``. ``make mutants`` runs the proof of every
+selected row that its waiver names, and fails unless each proof passes.
+The survivors and their disposition are given in the table below.
 
 +-------+----------+------------------------------------------------------+
 | Row   | Kind     | Reason and proof                                     |
@@ -1521,3 +1528,10 @@ continuous integration (28 rows, every unit except ``cfr``) then ran with
 machine at a load average near 14, and passed with 26 rows killed, m09
 waived and m38 proved. Rows m10, m17 and m29 took 94 s, 92 s and 81 s. No
 full run on 4 jobs was made with this build.
+
+With the crest stage in continuous integration and the equivalence proofs
+run by the target, ``make mutants`` as ``.ci/run`` calls it (35 rows, m28
+left out), run by itself with ``JOBS=2``, took 795 s on the same machine at a
+load average between 4 and 8. It passed with 29 rows killed, m11, m14, m15
+and m38 proved and m09 and m25 waived. The proofs took 11 s
+(``cfr_stage.sby sums``), 42 s (``product``) and 5 s (``align_log.sby``).
