@@ -174,8 +174,8 @@ the unit testbenches and the model self-tests, which run beside them. The
 outputs are joined in list order into one ``hld_tb`` result, with the cover
 counts summed and the coverage result added. A process that times out or
 ends without its closing line counts as a failed run with a ``FAIL`` line of
-its own. The whole suite is planned for about ten minutes on eight
-processes, of which the refresh test takes about three. A test that needs
+its own. On eight processes the coverage build of the whole suite takes
+about 20 minutes, most of it in the three linearization tests. A test that needs
 the model fails when the model is not built in. Every run has a cycle
 watchdog, and every transaction and drain has its own, and an expired
 watchdog fails the run. Setting ``HLD_TB_TRACE`` prints the AXI4-Lite and
@@ -1523,7 +1523,8 @@ because their faults sit in the large Verilator output files of the root
 or of every transmit path.
 
 The mutant builds now compile the model without optimisation. The units of
-continuous integration (28 rows, every unit except ``cfr``) then ran with
+continuous integration at that time (28 rows, every unit except ``cfr``) ran
+with
 ``make mutants MUTANT_UNITS="..." JOBS=2`` in 542 s (9 minutes) on the same
 machine at a load average near 14, and passed with 26 rows killed, m09
 waived and m38 proved. Rows m10, m17 and m29 took 94 s, 92 s and 81 s. No
