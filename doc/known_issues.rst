@@ -89,23 +89,16 @@ them without failing.
 |                                    |                | The engine of this release has not been  |
 |                                    |                | synthesized, and no layout was run       |
 +------------------------------------+----------------+------------------------------------------+
-| CI run time                        | Weakness       | ``.ci/run`` runs the coverage build of   |
-|                                    |                | the whole suite, the proofs and the      |
-|                                    |                | mutants. On the 8-core machine, shared   |
-|                                    |                | with a synthesis run, the coverage suite |
-|                                    |                | took 30 minutes and the whole of         |
-|                                    |                | ``.ci/run`` 39, with the stages one      |
-|                                    |                | after the other, against an aim of half  |
-|                                    |                | an hour. The stages now run side by      |
-|                                    |                | side, and the longest top-level runs     |
-|                                    |                | start first. ``make coverage`` with      |
-|                                    |                | ``JOBS=8`` then took 1,198 s (20         |
-|                                    |                | minutes) on the same machine, shared     |
-|                                    |                | with a synthesis for part of the time,   |
-|                                    |                | and used 130 processor-minutes, of which |
-|                                    |                | ``eng_linearization_32`` ran for 930 s.  |
-|                                    |                | The whole of ``.ci/run`` has not been    |
-|                                    |                | timed since                              |
+| CI run time                        | Weakness       | ``.ci/run`` took 26 minutes 43 seconds   |
+|                                    |                | on the 8-core machine from a clean clone |
+|                                    |                | with an empty HOME, with its four stages |
+|                                    |                | side by side and a synthesis run on the  |
+|                                    |                | same machine. The coverage stage took    |
+|                                    |                | 1,598 s. This meets the half-hour aim    |
+|                                    |                | only on eight cores. On four cores the   |
+|                                    |                | stages are bound by processor time and   |
+|                                    |                | are expected to take 40 to 45 minutes,   |
+|                                    |                | which has not been measured              |
 +------------------------------------+----------------+------------------------------------------+
 | Mutants m09 and m25 waived         | Weakness       | Neither can be killed by a test. m09     |
 |                                    |                | changes a reset value that only empty    |
