@@ -72,22 +72,14 @@ them without failing.
 |                                    |                | ``eng_linearization_32`` can reach the   |
 |                                    |                | run limit of the coverage build          |
 +------------------------------------+----------------+------------------------------------------+
-| Whole-design synthesis             | Not finished   | A ``make synth`` of ``hld_dfe_top`` was  |
-|                                    |                | started from the transmit paths,         |
-|                                    |                | register file and top of this release,   |
-|                                    |                | with the adaptation engine of the        |
-|                                    |                | previous one. After about 3 hours it was |
-|                                    |                | still in the ABC mapping, module by      |
-|                                    |                | module with the four paths uniquified    |
-|                                    |                | (62 modules done, most of them pulse     |
-|                                    |                | generators), and did not finish. The     |
-|                                    |                | unit figures of ``doc/synthesis.rst``    |
-|                                    |                | (``hld_tx_path`` 504,666 cells with 1.1  |
-|                                    |                | ps of setup slack, no failing path)      |
-|                                    |                | stand for the transmit path, whose RTL   |
-|                                    |                | is unchanged apart from named widths.    |
-|                                    |                | The engine of this release has not been  |
-|                                    |                | synthesized, and no layout was run       |
+| Layout and gate-level checks       | Not run        | ``make synth`` synthesizes and times the |
+|                                    |                | whole design before placement (no        |
+|                                    |                | failing setup path, 872.1 ps of slack at |
+|                                    |                | the WC corner). Floorplan, placement,    |
+|                                    |                | clock tree, routing, the BC corner, hold |
+|                                    |                | repair and simulation of the netlist     |
+|                                    |                | have not been run, so there is no        |
+|                                    |                | ``make pnr``                             |
 +------------------------------------+----------------+------------------------------------------+
 | CI run time                        | Weakness       | ``.ci/run`` took 26 minutes 43 seconds   |
 |                                    |                | on the 8-core machine from a clean clone |
@@ -153,7 +145,7 @@ them without failing.
 |                                    |                | trace. ``eng_isolation`` and             |
 |                                    |                | ``eng_late_swap`` keep the default       |
 +------------------------------------+----------------+------------------------------------------+
-| Area of the pulse generators       | Weakness       | One transmit path is 504,666 cells, 37 % |
+| Area of the pulse generators       | Weakness       | One transmit path is 502,425 cells, 41 % |
 |                                    |                | of it in the 16 pulse generators         |
 +------------------------------------+----------------+------------------------------------------+
 | PAPR at the 0.01 % point           | Weakness       | The measured point rests on about 20     |

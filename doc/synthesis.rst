@@ -13,8 +13,11 @@ The design is synthesized by the synthesis step of the OpenROAD flow on the
 ASAP7 PDK (RVT cells), with the settings of ``syn/config.mk`` and the
 constraints of ``syn/constraints.sdc``. Yosys reads the RTL through its
 slang front end with ``HLD_ASAP7_MACROS`` defined, so every predistortion
-table copy is placed in a ``fakeregfile_128x64`` macro. Every unit is kept
-as its own module.
+table copy is placed in a ``fakeregfile_128x64`` macro and every engine
+buffer in a ``fakeram7_2048x39`` macro. Every unit is kept as its own module,
+and instances with the same parameters share one module, so each unit is
+mapped once (one transmit path module for the four paths, one generator
+module for the sixteen pulse generators of a path).
 
 The main settings are given in the table below.
 
@@ -34,201 +37,169 @@ The main settings are given in the table below.
 |                        | sine table, which Yosys reads as a ROM            |
 +------------------------+---------------------------------------------------+
 
-The full design was not synthesized in one run. One transmit path
-(``hld_tx_path``) took 36 minutes and at most 2.2 GB of memory, most of it
-in the technology mapping of the 16 pulse generators and the 16 complex
-multipliers of the path, so a run of ``hld_dfe_top`` with its four paths
-is expected to take well over two hours. The transmit path and the register
-file were therefore synthesized as units with the same configuration and
-constraints, selected by ``HLD_TOP``:
-
-.. code-block:: text
-
-   make synth HLD_TOP=hld_tx_path
-   make synth HLD_TOP=hld_regfile
+The whole design (``hld_dfe_top``) is synthesized in one run by
+``make synth``. On the 8-core machine the Yosys step took 79 minutes and
+2.3 GB of memory, and the timing report on the flattened netlist took 10
+minutes and 11 GB. ``make synth`` fails when the Yosys log reports an
+undriven net. ``HLD_TOP`` still selects a unit for a shorter run.
 
 Timing is checked by OpenSTA on the synthesized netlist. The paths from
 ``rst_n`` are left out, because the reset nets are not yet buffered before
-placement. In a unit run of ``hld_tx_path`` the path reset is an input port
-that is given the 40 % input budget, while at the top level it comes
-straight from a register of the register file. The worst slack of each unit
-is therefore given twice, first with only ``rst_n`` left out and then with
-the path reset left out as well.
+placement.
 
 2. Cells and area
 =================
 
-The cells and area of each unit are given in the table below. A unit's
-figure includes its submodules and, for the actuator, its 16 table macros
-(275.2 um^2 each).
+The cells and area of the whole design and of its units are given in the
+table below, measured by ``make synth``. A unit's figure includes its
+submodules and macros (275.2 um^2 for each table macro, 3,370 um^2 for each
+engine buffer macro). The design totals 2,812,786 cells and
+388,571.9 um^2.
 
-+------------------------------+-----------+-----------+-----------------------------------+
-| Unit                         | Cells     | Area      | Measured by                       |
-|                              |           | (um^2)    |                                   |
-+==============================+===========+===========+===================================+
-| CFR stage 1 (``u_cfr1``)     | 142,831   | 17,416.6  | ``make synth HLD_TOP=hld_tx_path``|
-+------------------------------+-----------+-----------+-----------------------------------+
-| CFR stage 2 (``u_cfr2``)     | 143,084   | 17,464.4  | ``make synth HLD_TOP=hld_tx_path``|
-+------------------------------+-----------+-----------+-----------------------------------+
-| Pulse builder                | 31,106    | 4,356.5   | ``make synth HLD_TOP=hld_tx_path``|
-+------------------------------+-----------+-----------+-----------------------------------+
-| Half-band interpolator       | 18,319    | 2,317.4   | ``make synth HLD_TOP=hld_tx_path``|
-+------------------------------+-----------+-----------+-----------------------------------+
-| DPD actuator                 | 167,773   | 25,274.0  | ``make synth HLD_TOP=hld_tx_path``|
-+------------------------------+-----------+-----------+-----------------------------------+
-| Input and output slices      | 800       | 131.2     | ``make synth HLD_TOP=hld_tx_path``|
-+------------------------------+-----------+-----------+-----------------------------------+
-| Path glue                    | 753       | 117.4     | ``make synth HLD_TOP=hld_tx_path``|
-+------------------------------+-----------+-----------+-----------------------------------+
-| Transmit path, total         | 504,666   | 67,077.5  | ``make synth HLD_TOP=hld_tx_path``|
-+------------------------------+-----------+-----------+-----------------------------------+
-| Register file                | 33,350    | 4,349.2   | ``make synth HLD_TOP=hld_regfile``|
-+------------------------------+-----------+-----------+-----------------------------------+
++--------------------------------------------+-----------+-----------+
+| Unit                                       | Cells     | Area      |
+|                                            |           | (um^2)    |
++============================================+===========+===========+
+| Whole design (``hld_dfe_top``)             | 2,812,786 | 388,571.9 |
++--------------------------------------------+-----------+-----------+
+| Four transmit paths                        | 2,009,700 | 267,186.7 |
++--------------------------------------------+-----------+-----------+
+| One transmit path (``hld_tx_path``)        | 502,425   | 66,796.7  |
++--------------------------------------------+-----------+-----------+
+| CFR stage, each of two                     | 142,158   | 17,326.6  |
++--------------------------------------------+-----------+-----------+
+| Pulse generator, each of 8 per stage       | 12,957    | 1,552.1   |
++--------------------------------------------+-----------+-----------+
+| CORDIC, one per stage                      | 15,455    | 1,830.0   |
++--------------------------------------------+-----------+-----------+
+| Pulse builder                              | 31,070    | 4,355.1   |
++--------------------------------------------+-----------+-----------+
+| Half-band interpolator                     | 17,783    | 2,250.0   |
++--------------------------------------------+-----------+-----------+
+| DPD actuator, with 16 table macros         | 167,703   | 25,289.8  |
++--------------------------------------------+-----------+-----------+
+| Complex multiplier, each of 16             | 8,593     | 1,050.0   |
++--------------------------------------------+-----------+-----------+
+| Input and output slices                    | 800       | 131.2     |
++--------------------------------------------+-----------+-----------+
+| Adaptation engine (``hld_engine``), with   | 768,903   | 116,999.3 |
+| five buffer macros                         |           |           |
++--------------------------------------------+-----------+-----------+
+| Alignment                                  | 223,029   | 27,704.7  |
++--------------------------------------------+-----------+-----------+
+| Lag correlator of the alignment            | 135,758   | 16,800.0  |
++--------------------------------------------+-----------+-----------+
+| Capture                                    | 18,092    | 2,250.2   |
++--------------------------------------------+-----------+-----------+
+| Correlation accumulator, with the          | 371,477   | 47,387.9  |
+| normal-equation macro                      |           |           |
++--------------------------------------------+-----------+-----------+
+| Basis generators (32)                      | 152,096   | 17,121.3  |
++--------------------------------------------+-----------+-----------+
+| Multiply-accumulators (16)                 | 167,152   | 20,320.0  |
++--------------------------------------------+-----------+-----------+
+| Solver                                     | 107,695   | 16,507.5  |
++--------------------------------------------+-----------+-----------+
+| Scheduler and coefficient store            | 38,144    | 8,409.2   |
++--------------------------------------------+-----------+-----------+
+| Engine registers                           | 8,937     | 1,121.5   |
++--------------------------------------------+-----------+-----------+
+| Four capture buffer macros                 | 160       | 13,480.0  |
++--------------------------------------------+-----------+-----------+
+| Register file (``hld_regfile``)            | 33,695    | 4,337.5   |
++--------------------------------------------+-----------+-----------+
 
-Four paths and the register file add up to 2,052,014 cells and
-272,659 um^2. This sum is not a synthesized figure, because the top-level
-glue was not synthesized and no optimization across the unit boundaries
-took place.
-
-The largest parts of a path are listed in the table below.
-
-+---------------------------------------+-----------+-----------+------------+
-| Part                                  | Cells     | Area      | Share of   |
-|                                       |           | (um^2)    | path area  |
-+=======================================+===========+===========+============+
-| 16 pulse generators (8 per stage)     | 207,980   | 24,959.3  | 37 %       |
-+---------------------------------------+-----------+-----------+------------+
-| 8 actuator terms of 2 lanes (16       | 139,392   | 21,521.6  | 32 %       |
-| complex multipliers, 16 table macros) |           |           |            |
-+---------------------------------------+-----------+-----------+------------+
-| 2 CORDICs                             | 32,161    | 3,790.5   | 6 %        |
-+---------------------------------------+-----------+-----------+------------+
-
-A generator costs 13,002 cells and 1,560 um^2. Most of it is taken by its
-four 20 x 18 bit real products. The select of one 36-bit entry from the 96
-entries of the two pulse banks is the smaller part. Forming the complex
-product with three multipliers and pre-adders instead of four multipliers
-would remove about a quarter of the product area. It changes the
-arithmetic of every generator and has not been made.
+The 16 pulse generators take 41 % of a transmit path's cells and the 16
+complex multipliers of the actuator 27 %. A generator's area is mostly its
+four 20 x 18 bit real products. Forming the complex product with three
+multipliers and pre-adders instead of four would remove about a quarter of
+the product area. It changes the rounding of every generator and has not
+been made.
 
 3. Timing
 =========
 
-No setup path fails. The worst setup slack of each unit at the WC corner is
-given in the table below, measured by ``make synth HLD_TOP=hld_tx_path``
-and ``make synth HLD_TOP=hld_regfile`` (report
-``synth_unit_slack.rpt``).
+No setup path fails at the WC corner before placement. The worst setup
+slack of the whole design is 872.1 ps, and the total negative slack is 0.
+The worst setup slack of each unit is given in the table below, measured
+by ``make synth`` (report ``synth_unit_slack.rpt``). Each row holds the
+endpoints inside the unit and not inside a unit listed below it, and the
+four paths share their rows.
 
-+----------------------------------+-----------------+-----------------+
-| Unit (endpoints inside it)       | Slack without   | Slack without   |
-|                                  | ``rst_n`` (ps)  | both resets (ps)|
-+==================================+=================+=================+
-| CFR stage, own logic             | 938.1           | 1197.3          |
-+----------------------------------+-----------------+-----------------+
-| CFR stage, pulse generators      | 846.2           | 1242.8          |
-+----------------------------------+-----------------+-----------------+
-| CFR stage, CORDIC                | 1029.3          | 1199.2          |
-+----------------------------------+-----------------+-----------------+
-| Pulse builder, own logic         | 1082.4          | 1082.4          |
-+----------------------------------+-----------------+-----------------+
-| Pulse builder, tap pipeline      | 1249.2          | 1249.2          |
-+----------------------------------+-----------------+-----------------+
-| Pulse builder, dividers          | 1258.5          | 1563.1          |
-+----------------------------------+-----------------+-----------------+
-| Half-band interpolator           | 1007.9          | 1530.4          |
-+----------------------------------+-----------------+-----------------+
-| DPD actuator, own logic          | 281.7           | 531.5           |
-+----------------------------------+-----------------+-----------------+
-| DPD actuator, magnitude root     | 1.1             | 917.7           |
-+----------------------------------+-----------------+-----------------+
-| DPD actuator, term sums          | 63.9            | 980.4           |
-+----------------------------------+-----------------+-----------------+
-| DPD actuator, complex multipliers| 64.6            | 981.2           |
-+----------------------------------+-----------------+-----------------+
-| DPD actuator, table read         | 222.6           | 1139.1          |
-+----------------------------------+-----------------+-----------------+
-| Input and output slices          | 1087.6          | 1367.0          |
-+----------------------------------+-----------------+-----------------+
-| Path outputs                     | 88.6            | 986.2           |
-+----------------------------------+-----------------+-----------------+
-| Register file, registers         | 1116.8          | 1116.8          |
-+----------------------------------+-----------------+-----------------+
-| Register file outputs            | 264.7           | 264.7           |
-+----------------------------------+-----------------+-----------------+
++---------------------------------------------+-----------------+
+| Unit (endpoints inside it)                  | Worst slack (ps)|
++=============================================+=================+
+| Top-level outputs                           | 1401.4          |
++---------------------------------------------+-----------------+
+| CFR stage, own logic                        | 1351.3          |
++---------------------------------------------+-----------------+
+| CFR stage, pulse generators                 | 1249.5          |
++---------------------------------------------+-----------------+
+| CFR stage, CORDIC                           | 1255.8          |
++---------------------------------------------+-----------------+
+| Pulse builder, own logic                    | 1660.2          |
++---------------------------------------------+-----------------+
+| Pulse builder, tap pipeline                 | 1297.2          |
++---------------------------------------------+-----------------+
+| Pulse builder, dividers                     | 1985.4          |
++---------------------------------------------+-----------------+
+| Half-band interpolator                      | 1390.8          |
++---------------------------------------------+-----------------+
+| DPD actuator, own logic                     | 1280.5          |
++---------------------------------------------+-----------------+
+| DPD actuator, magnitude root                | 951.2           |
++---------------------------------------------+-----------------+
+| DPD actuator, term sums                     | 1013.9          |
++---------------------------------------------+-----------------+
+| DPD actuator, complex multipliers           | 1014.8          |
++---------------------------------------------+-----------------+
+| DPD actuator, table macros                  | 1172.6          |
++---------------------------------------------+-----------------+
+| Input and output slices                     | 1366.9          |
++---------------------------------------------+-----------------+
+| Transmit path, own logic                    | 2165.9          |
++---------------------------------------------+-----------------+
+| Engine, own logic and capture buffer macros | 2111.3          |
++---------------------------------------------+-----------------+
+| Alignment, lag correlator                   | 966.4           |
++---------------------------------------------+-----------------+
+| Alignment, other parts                      | 1077.8          |
++---------------------------------------------+-----------------+
+| Capture                                     | 1214.0          |
++---------------------------------------------+-----------------+
+| Correlation accumulator                     | 1127.0          |
++---------------------------------------------+-----------------+
+| Solver, front end                           | 872.1           |
++---------------------------------------------+-----------------+
+| Solver, other parts                         | 1080.0          |
++---------------------------------------------+-----------------+
+| Scheduler and coefficient store             | 1618.8          |
++---------------------------------------------+-----------------+
+| Engine registers and counters               | 1943.8          |
++---------------------------------------------+-----------------+
+| Register file                               | 1474.7          |
++---------------------------------------------+-----------------+
 
-Every path of the transmit path with less than 900 ps of slack runs
-through the path's advance enable, except the boundary counter of the
-actuator (531.5 ps), whose period decrement and compare start at the
-``boundary_period`` port with its 1085 ps input budget. The enable is
-decoded from the output slice count and the path reset and loads every
-register of the path, about 24,000 flip-flops. Before placement its buffer
-trees are the ones Yosys builds inside each module, with transition times
-up to 1.26 ns. The smallest slack, 1.1 ps, starts at the path reset port
-with its 1085 ps input budget. At the top level the path reset leaves a
-register, so that budget is not spent. The worst register-to-register path
-that carries data alone (a generator product into the pair sum of a CFR
-stage) has 1197.3 ps of slack.
+The worst path of the design runs from the shift amount register to the
+exponent register of the solver's front end. In the transmit path the
+smallest slack (951.2 ps, actuator magnitude root) starts at the count of
+the output slice, which decodes the advance enable that loads every
+register of the path. Before placement its buffer trees are the ones Yosys
+builds inside each module, so the report also lists slews up to 1.26 ns
+and load capacitances over the limit on that enable in each actuator.
+These are left to the buffering of placement. The worst path of each unit
+is written to ``synth_unit_paths.rpt``.
 
-The register file outputs (264.7 ps) are checked against the 1085 ps output
-budget, which stands in for the logic of the path inputs they drive at the
-top level.
+Before clock tree synthesis no hold check fails. The smallest hold slack is
+13.1 ps, at the write data pins of the normal-equation macro.
 
-Before clock tree synthesis the hold check fails by 10 ps at the write
-pins of the table macros, which are driven straight from the input ports in
-a unit run (40 ps minimum input delay against a 50 ps macro hold time).
-
-4. Adaptation engine
-====================
-
-The figures of this section were measured on the previous release of the
-engine. The engine of the current release adds the held loop delay, the
-regularization centred on the applied vector and the new dispatch rules,
-and has not been synthesized yet.
-
-The engine was synthesized as a unit with the same configuration and
-constraints (``make synth HLD_TOP=hld_engine``). It had 757,624 cells and
-116,000 um^2, including its five ``fakeram7_2048x39`` macros (four capture
-buffers and the normal-equation memory). The largest parts are the 16 lag
-multipliers of the alignment (138,371 cells) and the 16 multiply-accumulators
-of the correlation accumulator with their 32 basis generators.
-
-No setup path fails at the WC corner before placement. The worst slack of
-each engine unit is given in the table below, from the same report as in
-section 3.
-
-+----------------------------------+-----------------+
-| Unit                             | Worst slack (ps)|
-+==================================+=================+
-| Engine outputs (40 % budget)     | 26.6            |
-+----------------------------------+-----------------+
-| Alignment                        | 948.8           |
-+----------------------------------+-----------------+
-| Capture                          | 1020.9          |
-+----------------------------------+-----------------+
-| Correlation accumulator          | 1087.5          |
-+----------------------------------+-----------------+
-| Scheduler and health monitor     | 908.3           |
-+----------------------------------+-----------------+
-| Engine registers                 | 953.0           |
-+----------------------------------+-----------------+
-| Solver                           | 828.5           |
-+----------------------------------+-----------------+
-
-The worst hold slack before clock tree synthesis is 13.0 ps at the write
-data pins of the normal-equation macro.
-
-5. What was not run
+4. What was not run
 ===================
 
 The following steps have not been run:
 
-* synthesis of ``hld_dfe_top`` as a whole to its end. One run, of the
-  transmit paths and register file of the current release with the
-  previous engine, was still in the ABC mapping of the uniquified
-  modules after about 3 hours;
-* synthesis of the current engine;
 * floorplan, placement, clock tree synthesis and routing, so no figure
   above includes wires, and the advance enable and reset trees are not yet
   buffered;
 * timing at the BC corner, and hold repair;
-* synthesis of the engine as part of the whole design.
+* simulation of the synthesized netlist.

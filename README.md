@@ -61,12 +61,12 @@ after six refreshes.
 | RTL line and branch coverage | at least 90 % each | 99.6 % of line points, 99.0 % of branch points, 58 of 58 cover points | `make coverage` |
 | Formal proofs | every proof passes | 19 of 19 tasks pass (k-induction or proof where the table of the verification plan says so, the scheduler bounded at 24 clocks) | `make formal` |
 | Mutants run in CI | every row killed, proved equivalent or waived (at most two) | 35 rows of 9 units: 29 killed, 4 proved equivalent by proofs that the target runs, 2 waived (m09, m25); m28 has no result and is left out (known issues) | `make mutants` as `.ci/run` calls it |
+| Worst setup slack, whole design, WC corner, 2,712 ps clock, before placement | no failing path | 872.1 ps, total negative slack 0 | `make synth` |
+| Cells and area, whole design | | 2,812,786 cells, 388,571.9 um^2 (four paths 2,009,700 cells, engine 768,903) | `make synth` |
 | CI run time | about half an hour | 26 min 43 s on 8 cores from a clean clone with an empty HOME, coverage stage 1,598 s, with a synthesis run on the same machine | `.ci/run` |
 
-The whole design has not been synthesized in one run, and no layout has
-been run (see the known issues). `doc/synthesis.rst` gives the unit figures
-of the transmit path and the register file, whose RTL is unchanged in this
-release apart from named widths.
+No layout has been run (see the known issues). `doc/synthesis.rst` gives
+the cells, area and worst slack of every unit.
 
 ## Use
 
@@ -87,7 +87,7 @@ stage fails.
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs of the stream slices, the AXI4-Lite slave, the pulse pool, the predistortion banks, the scheduler and the event counter |
 | `make mutants` | Runs the mutant table of `dv/mutants/` against the tests named in it, `JOBS` rows at a time, and the equivalence proofs named in its waivers |
-| `make synth` | OpenROAD flow synthesis on ASAP7 with the RAM macros, `HLD_TOP` selects a unit |
+| `make synth` | OpenROAD flow synthesis of the whole design on ASAP7 with the RAM macros, then cells, area and worst paths of each unit; `HLD_TOP` selects a unit |
 
 Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys with
 Yices and Icarus 13 are expected on PATH. All Python packages named by the
