@@ -79,7 +79,11 @@ them without failing.
 |                                    |                | clock tree, routing, the BC corner, hold |
 |                                    |                | repair and simulation of the netlist     |
 |                                    |                | have not been run, so there is no        |
-|                                    |                | ``make pnr``                             |
+|                                    |                | ``make pnr``. The shared modules come    |
+|                                    |                | from an option of the slang front end    |
+|                                    |                | that its authors call experimental, and  |
+|                                    |                | the netlist is neither simulated nor     |
+|                                    |                | checked for equivalence                  |
 +------------------------------------+----------------+------------------------------------------+
 | CI run time                        | Weakness       | ``.ci/run`` took 26 minutes 43 seconds   |
 |                                    |                | on the 8-core machine from a clean clone |
