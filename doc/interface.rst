@@ -847,9 +847,16 @@ keeps the timing of section 5.1.
 
 The last good vector of a path changes only in the dispatch slot of one of
 its jobs, between the end of the capture and the end of the slot, when the
-health monitor judges the capture. A read of that window in this interval
-can return the old or the new vector, so software reads it in another
-slot.
+health monitor judges the capture. A read of a word of that window in this
+interval returns the word of the old or of the new vector, and the words
+of one vector can therefore come from both.
+
+To read a whole vector, software reads every word of the window in two
+passes, one after the other, and repeats both passes until they agree. The
+vector changes at most once in a slot, so two passes that agree return the
+old or the new vector whole. This holds while the two passes together take
+less than ``ENG_SLOT_LEN`` clocks, which is the case for 64 words at any
+slot length that covers the work of section 5.6.
 
 6. Adaptation engine
 ====================
@@ -1226,20 +1233,33 @@ quarantine raises ``QUARANTINE`` and each counted miss raises
 -----------------------
 
 A ``MODE`` write takes effect at the first slot boundary at which the path
-has no job in capture or solve and no armed swap. The change is made in
-clock 1 of the slot and sees the path as step 1 of the boundary left it. A
-swap counts as armed there when it was armed in step 1 or is armed in
-clock 0 in the sense of section 6.2, which includes a swap whose beat falls
-in clock 0, whether the engine or software armed it. OFF runs no jobs. A
-job that is still pending when the effective mode becomes OFF is discarded
-without a miss or a completion, and ``JOB_STATUS`` keeps its value. In OFF
-and MONITOR software owns the inactive predistortion bank and the
+has no job in capture or solve, no armed swap and no swap request held by a
+capture. The change is made in clock 1 of the slot and sees the path as
+step 1 of the boundary left it. A swap counts as armed there when it was
+armed in step 1 or is armed in clock 0 or clock 1 in the sense of section
+6.2, whether the engine or software armed it. This includes a swap whose
+beat falls in clock 0 and a request that reaches the path in clock 0,
+either written in that clock or handed over by a capture. A request held
+by a capture counts until it is handed over, so a MONITOR capture that
+holds a software request delays a change to ADAPT until that swap has
+taken effect. OFF runs no jobs. A job that is still pending when the
+effective mode becomes OFF is discarded without a miss or a completion, and
+``JOB_STATUS`` keeps its value.
+
+In OFF and MONITOR software owns the inactive predistortion bank and the
 coefficient store. In ADAPT the engine owns them, and software writes to
-them and ``SWAP_REQ`` are refused with SLVERR. The first ADAPT job, and each later one
-until such a load has ended without a fault, converts and loads the
-starting vector in its solve slot instead of capturing, so in its dispatch
-slot nothing is captured and ``obs_path_sel`` keeps its value. A software swap that is still armed at that load holds the inactive
-bank, so the job ends with the overrun fault.
+them and ``SWAP_REQ`` are refused with SLVERR. A ``SWAP_REQ``, inactive bank
+or coefficient store write of the path performed in clock 1 of the slot in
+which its mode changes is judged by the new mode. A change to ADAPT
+therefore refuses it, and a change from ADAPT accepts it. With these rules
+the path never takes a set on air that was armed by an owner other than
+the owner of its effective mode.
+
+The first ADAPT job, and each later one until such a load has ended without
+a fault, converts and loads the starting vector in its solve slot instead
+of capturing, so in its dispatch slot nothing is captured and
+``obs_path_sel`` keeps its value. A software swap that is still armed at
+that load holds the inactive bank, so the job ends with the overrun fault.
 
 6.9 Recommended configuration
 -----------------------------
@@ -1376,6 +1396,22 @@ in the table below with its outcome.
 +-----------------------------------------------+------------------------------------------+
 | ``MODE`` write while a job or armed swap of   | Takes effect at the first slot boundary  |
 | the path is in progress                       | after both have ended                    |
++-----------------------------------------------+------------------------------------------+
+| ``SWAP_REQ`` reaching the path in clock 0 of  | The swap counts as armed. The change     |
+| the boundary of a pending ``MODE`` change     | waits for the first boundary after its   |
+|                                               | beat                                     |
++-----------------------------------------------+------------------------------------------+
+| Software request held by a capture at the     | The change waits for the first boundary  |
+| boundary of a pending ``MODE`` change         | after the handed-over swap has taken     |
+|                                               | effect                                   |
++-----------------------------------------------+------------------------------------------+
+| ``SWAP_REQ``, inactive bank or coefficient    | Judged by the new mode. A change to      |
+| store write in clock 1 of a ``MODE`` change   | ADAPT refuses it with SLVERR, a change   |
+|                                               | from ADAPT accepts it                    |
++-----------------------------------------------+------------------------------------------+
+| Last good window read while the health        | Each word is of the old or the new       |
+| monitor updates the vector                    | vector. Section 5.7 gives the read of a  |
+|                                               | whole vector                             |
 +-----------------------------------------------+------------------------------------------+
 | Coefficient store write in ADAPT              | SLVERR, nothing changes                  |
 +-----------------------------------------------+------------------------------------------+
