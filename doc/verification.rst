@@ -887,8 +887,8 @@ points missed are listed in the table below.
 |                                      |        | of 0                                 |
 +--------------------------------------+--------+--------------------------------------+
 | ``hld_eng_align.v``,                 | 3      | A flat correlation peak (zero        |
-| ``hld_eng_align_log.v``              |        | parabola denominator) and the        |
-|                                      |        | logarithm of zero                    |
+| ``hld_eng_align_seq.v``,             |        | parabola denominator) and the        |
+| ``hld_eng_align_log.v``              |        | logarithm of zero                    |
 +--------------------------------------+--------+--------------------------------------+
 | ``hld_fd_table.v``                   | 4      | Fractional delays never estimated    |
 +--------------------------------------+--------+--------------------------------------+

@@ -276,7 +276,7 @@ bind hld_eng_align hld_align_chk u_hld_align_chk (
     .buf_en          (buf_en),
     .buf_wr          (buf_wr),
     .buf_addr        (buf_addr),
-    .path            (path_reg),
+    .path            (job_path),
     .mode            (mode),
     .quarantine_clear(quarantine_clear),
     .update          (hold_update),

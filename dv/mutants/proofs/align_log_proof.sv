@@ -25,7 +25,7 @@ module align_log_proof (
 
 endmodule
 
-bind hld_eng_align align_log_proof u_align_log_proof (
+bind hld_eng_align_seq align_log_proof u_align_log_proof (
     .clk       (clk),
     .rst_n     (rst_n),
     .unit_clear(unit_clear),
