@@ -41,19 +41,126 @@ export HLD_TB_VFLAGS="--output-groups 0 -CFLAGS -O0"
 # Tree copies and runs
 # ----------------------------------------------------------------------------
 
-# copy_tree <dir>
+# copy_tree <dir> <test>
 # The copy is taken from the committed tree, so work in progress in the
-# checkout never leaks into a mutant run.
+# checkout never leaks into a mutant run. A project check also needs the
+# Makefile and the scripts it calls.
 copy_tree() {
+    local extra=()
+    [[ $2 == check/* ]] && extra=(Makefile scripts)
     rm -rf "$1"
     mkdir -p "$1"
-    git archive HEAD rtl dv sw | tar -x -C "$1"
+    git archive HEAD rtl dv sw "${extra[@]}" | tar -x -C "$1"
 }
 
 # run_test <dir> <test> [jobs]: prints the runner status of results.tsv
 run_test() {
     (cd "$1" && JOBS=${3:-1} bash "$ROOT/scripts/run_tests.sh" "$2") > "$1/run_tests.log" 2>&1
     cut -f4 "$1/build/test/results.tsv" 2> /dev/null | head -n 1
+}
+
+# ----------------------------------------------------------------------------
+# Project checks
+# ----------------------------------------------------------------------------
+
+# A row whose test is check/lint or check/elab runs that make target in the
+# copy, the command CI runs. The target must pass on the unmodified copy,
+# and it kills a mutant only with a finding of its own kind: a lint warning
+# on the mutated statement, or a latch, loop, undriven or multiply driven
+# net in the elaboration report. Anything else the target stops on is a
+# build error, a crash or a missing tool, and none of them is a kill.
+CHECKS="lint elab"
+CHECK_TIMEOUT=${CHECK_TIMEOUT:-600}
+
+# check_tools <check>: fails when a tool of the check is missing
+check_tools() {
+    case $1 in
+        lint) command -v verilator && command -v slang ;;
+        elab) command -v yosys && yosys -p 'help read_slang' ;;
+    esac > /dev/null 2>&1
+}
+
+# run_check <dir> <check>: prints the exit status of the make target
+run_check() {
+    if ! check_tools "$2"; then
+        echo "mutants: a tool of check/$2 is missing" > "$1/check.log"
+        echo no-tool
+        return
+    fi
+    (cd "$1" && timeout "$CHECK_TIMEOUT" make -k "$2") > "$1/check.log" 2>&1
+    echo $?
+}
+
+# span <file> <line>: first and last line of the statement on the line,
+# which is the begin-end block it opens when it opens one. Verilator places
+# a warning about a changed loop bound on the loop body.
+span() {
+    awk -v from="$2" '
+        { sub(/\/\/.*/, "") }
+        NR == from {
+            depth = gsub(/(^|[^A-Za-z0-9_$])begin([^A-Za-z0-9_$]|$)/, "&")
+            if (depth == 0) { print from, from; exit }
+            next
+        }
+        NR > from {
+            depth += gsub(/(^|[^A-Za-z0-9_$])begin([^A-Za-z0-9_$]|$)/, "&")
+            depth -= gsub(/(^|[^A-Za-z0-9_$])end([^A-Za-z0-9_$]|$)/, "&")
+            if (depth <= 0) { print from, NR; exit }
+        }
+        END { if (depth > 0) print from, NR }' "$1"
+}
+
+# lint_findings <log> <file> <first> <last>: warnings of Verilator and slang
+# placed between the two lines of the file
+lint_findings() {
+    sed -n -E \
+        -e 's/^%Warning-[A-Z0-9_]+: ([^:]+):([0-9]+):.*/\1 \2/p' \
+        -e 's/^([^ :]+):([0-9]+):[0-9]+: (warning|error): .*\[-W[a-z0-9-]+\]$/\1 \2/p' "$1" |
+        awk -v file="$2" -v first="$3" -v last="$4" '$1 == file && $2 >= first && $2 <= last' |
+        grep -c .
+}
+
+# judge_check <dir> <check> <file> <line>: the result of a check on a mutant
+judge_check() {
+    local dir=$1 check=$2 file=$3 line=$4 rc log first last findings
+    rc=$(run_check "$dir" "$check")
+    log=$dir/check.log
+    case $rc in
+        0)       echo survived; return ;;
+        124)     echo timeout; return ;;
+        no-tool) echo no-result; return ;;
+    esac
+    if [[ $rc -gt 128 ]] || grep -q -E 'Internal Error|Segmentation fault|core dumped|Aborted' "$log"; then
+        echo no-result
+        return
+    fi
+    case $check in
+        lint)
+            read -r first last <<< "$(span "$dir/$file" "$line")"
+            findings=$(lint_findings "$log" "$file" "$first" "$last")
+            if [[ $findings -gt 0 ]]; then
+                echo killed
+            elif grep -v 'Exiting due to' "$log" | grep -q -E '^%Error|: error: [^[]*$'; then
+                echo build-error
+            else
+                echo no-result
+            fi ;;
+        elab)
+            if [[ -f $dir/build/elab/check.log ]]; then
+                findings=$(( $(grep -c . "$dir/build/elab/latches.log" 2> /dev/null) +
+                    $(grep -c -E 'found logic loop|is used but has no driver|multiple conflicting drivers' \
+                        "$dir/build/elab/check.log") ))
+            else
+                findings=0
+            fi
+            if [[ $findings -gt 0 ]]; then
+                echo killed
+            elif grep -q '^ERROR' "$dir/build/elab/elab.log" 2> /dev/null; then
+                echo build-error
+            else
+                echo no-result
+            fi ;;
+    esac
 }
 
 # prune <dir>: objects and precompiled headers go once a copy has run, the
@@ -93,26 +200,35 @@ wait_slot() {
 
 # baseline <test> [jobs]
 baseline() {
-    local dir=$WORK/baseline-$(slug "$1") start=$SECONDS
-    copy_tree "$dir"
-    printf '%s\t%s\n' "$(run_test "$dir" "$1" "${2:-1}")" $((SECONDS - start)) \
-        > "$RESULTS/baseline-$(slug "$1")"
+    local dir=$WORK/baseline-$(slug "$1") start=$SECONDS status
+    copy_tree "$dir" "$1"
+    if [[ $1 == check/* ]]; then
+        status=$(run_check "$dir" "${1#check/}")
+        [[ $status == 0 ]] && status=ok
+    else
+        status=$(run_test "$dir" "$1" "${2:-1}")
+    fi
+    printf '%s\t%s\n' "$status" $((SECONDS - start)) > "$RESULTS/baseline-$(slug "$1")"
     prune "$dir"
 }
 
 # mutant <id> <file> <line> <new> <test>
 mutant() {
     local id=$1 file=$2 line=$3 new=$4 test=$5 dir=$WORK/$1 start=$SECONDS result
-    copy_tree "$dir"
+    copy_tree "$dir" "$test"
     NEW=$new awk -v n="$line" 'NR == n { print ENVIRON["NEW"]; next } { print }' \
         "$dir/$file" > "$dir/$file.mutant" && mv "$dir/$file.mutant" "$dir/$file"
-    case "$(run_test "$dir" "$test")" in
-        ok)                                result=survived ;;
-        build-error)                       result=build-error ;;
-        timeout)                           result=timeout ;;
-        failed | no-closing-line | exit-* | assertion) result=killed ;;
-        *)                                 result=no-result ;;
-    esac
+    if [[ $test == check/* ]]; then
+        result=$(judge_check "$dir" "${test#check/}" "$file" "$line")
+    else
+        case "$(run_test "$dir" "$test")" in
+            ok)                                result=survived ;;
+            build-error)                       result=build-error ;;
+            timeout)                           result=timeout ;;
+            failed | no-closing-line | exit-* | assertion) result=killed ;;
+            *)                                 result=no-result ;;
+        esac
+    fi
     printf '%s\t%s\n' "$result" $((SECONDS - start)) > "$RESULTS/$id"
     prune "$dir"
 }
@@ -141,6 +257,10 @@ while IFS=$'\t' read -r id unit file line class operator old new test; do
     if [[ " $SKIP " == *" $id "* ]]; then
         echo "mutants: $id skipped, see dv/mutants/ci_skip.txt"
         continue
+    fi
+    if [[ $test == check/* && " $CHECKS " != *" ${test#check/} "* ]]; then
+        echo "mutants: $id names $test, and the checks are ${CHECKS// /, }" >&2
+        exit 1
     fi
     ids+=("$id")
     unit_of[$id]=$unit
@@ -216,7 +336,7 @@ rm -rf "$WORK/proofs"
 if [[ ${#proofs[@]} -gt 0 ]]; then
     mkdir -p "$WORK/proofs"
     PROOF_TREE=$WORK/proofs/tree
-    copy_tree "$PROOF_TREE"
+    copy_tree "$PROOF_TREE" proofs
 fi
 for command in "${proofs[@]}"; do
     wait_slot
