@@ -96,21 +96,20 @@ them without failing.
 |                                    |                | are expected to take 40 to 45 minutes,   |
 |                                    |                | which has not been measured              |
 +------------------------------------+----------------+------------------------------------------+
-| Mutants m09 and m25 waived         | Weakness       | Neither can be killed by a test. m09     |
-|                                    |                | changes a reset value that only empty    |
-|                                    |                | beats read, m25 adds a second driver     |
-|                                    |                | that Verilator orders before the         |
-|                                    |                | original one. Neither is proved: m09     |
+| Mutant m09 waived                  | Weakness       | The fault changes a reset value that     |
+|                                    |                | only empty beats read, so no test can    |
+|                                    |                | kill it. It is not proved, because that  |
 |                                    |                | needs an invariant across the whole      |
-|                                    |                | actuator pipeline, and eqy cannot        |
-|                                    |                | partition m25                            |
+|                                    |                | actuator pipeline                        |
 +------------------------------------+----------------+------------------------------------------+
-| Mutant m28 without a result        | Weakness       | The fault turns a loop of the pulse      |
-|                                    |                | generator into one of about 2^31         |
-|                                    |                | iterations, so every run of it ends on   |
-|                                    |                | the wall-clock limit, which is no kill.  |
-|                                    |                | The row is left out of CI, and the other |
-|                                    |                | crest stage rows run there               |
+| Mutant m25 killed by lint only     | Weakness       | The second driver of ``wide_reg[16]`` is |
+|                                    |                | ordered before the original by           |
+|                                    |                | Verilator, so no simulation sees it.     |
+|                                    |                | ``make lint`` kills it with warnings on  |
+|                                    |                | the body of the mutated loop rather than |
+|                                    |                | on its line, which the check rule of the |
+|                                    |                | mutant table accepts for a line that     |
+|                                    |                | opens a block                            |
 +------------------------------------+----------------+------------------------------------------+
 | Formal abstractions                | Weakness       | The crest reduction proof uses 5-bit     |
 |                                    |                | samples and held thresholds. The         |

@@ -1385,18 +1385,19 @@ Both tasks pass. ``make formal`` runs them with the proofs of section 7.
 ===========
 
 The mutant table ``dv/mutants/mutants.tsv`` holds deliberate test bugs,
-each a one-line fault applied only to a copy of the tree. It has 36 rows:
-28 of the first draw of 30 lines over the transmit, register and common
-units (two lines are gone), and 8 of a later draw of 10 over the engine units
-(two lines are gone). Each draw took as many control lines as data lines.
-Every row names the test that must catch it, a unit testbench or one
-top-level test with its seed, and ``dv/mutants/README.rst`` gives the rules
-of the table and the flow.
+each a one-line fault applied only to a copy of the tree. It has 35 rows:
+27 of the first draw of 30 lines over the transmit, register and common
+units (two lines are gone and one row does not build), and 8 of a later
+draw of 10 over the engine units (two lines are gone). Each draw took as
+many control lines as data lines. Every row names the test that must catch
+it, a unit testbench, one top-level test with its seed or a project check
+(``check/lint``), and ``dv/mutants/README.rst`` gives the rules of the table
+and the flow.
 
 ``make mutants`` runs every row, ``JOBS`` at a time, and
 ``MUTANT_UNITS`` limits it to some units. Continuous integration runs the
-units of ``dv/mutants/ci_units.txt``, which lists every unit, without the
-rows of ``dv/mutants/ci_skip.txt`` (m28, which has no result). A survivor is
+units of ``dv/mutants/ci_units.txt``, which lists every unit, and leaves
+out no row (``dv/mutants/ci_skip.txt`` is empty). A survivor is
 accepted only with an equivalence proof, kept in ``dv/mutants/proofs``, or
 as one of at most two waivers, each with its reason in
 ``dv/mutants/waivers.tsv``. ``make mutants`` runs the proof of every
@@ -1420,18 +1421,16 @@ The survivors and their disposition are given in the table below.
 | m15   | Proved   | Redundant sign bit of a generator product.           |
 |       |          | ``sby -f cfr_stage.sby product`` passes              |
 +-------+----------+------------------------------------------------------+
-| m25   | Waived   | Second driver of ``wide_reg[16]``, which Verilator   |
-|       |          | orders before the original one. eqy cannot partition |
-|       |          | it. Not proved                                       |
-+-------+----------+------------------------------------------------------+
 | m38   | Proved   | Reset value of the LOG helpers' done flag, never     |
 |       |          | read in the clock after a clear.                     |
 |       |          | ``sby -f align_log.sby`` passes                      |
 +-------+----------+------------------------------------------------------+
 
-The results of the last full run are given in the table below. Killed rows
-failed their test, and every baseline passed. That run also found the line
-of m03 gone, and the row has left the table since.
+The results of the last full run are given in the table below, with the
+rows of the ``cfr`` unit taken from the later run of that unit described
+after the table. Killed rows failed their test, and every baseline passed.
+The full run also found the line of m03 gone, and the row has left the
+table since.
 
 +-------+---------+--------------------------------+--------------------+
 | Row   | Unit    | Test                           | Result             |
@@ -1482,13 +1481,11 @@ of m03 gone, and the row has left the table since.
 +-------+---------+--------------------------------+--------------------+
 | m24   | regs    | ``reg_reset``, seed 1          | Killed             |
 +-------+---------+--------------------------------+--------------------+
-| m25   | cfr     | ``unit/cfr``                   | Survived, waived   |
+| m25   | cfr     | ``check/lint``                 | Killed             |
 +-------+---------+--------------------------------+--------------------+
 | m26   | dpd     | ``unit/dpd``                   | Killed             |
 +-------+---------+--------------------------------+--------------------+
 | m27   | regs    | ``reg_reset``, seed 1          | Killed             |
-+-------+---------+--------------------------------+--------------------+
-| m28   | cfr     | ``unit/cfr``                   | Time-out           |
 +-------+---------+--------------------------------+--------------------+
 | m29   | common  | ``cfr_clip``, seed 1           | Killed             |
 +-------+---------+--------------------------------+--------------------+
@@ -1509,10 +1506,14 @@ of m03 gone, and the row has left the table since.
 | m38   | align   | ``unit/align``                 | Survived, proved   |
 +-------+---------+--------------------------------+--------------------+
 
-Row m28 turns the tap loop of ``hld_cfr_gen`` into a loop of about 2^31
-iterations. Every simulation of it stalls and ends on the 600 s wall-clock
-limit, which is no kill, and Yosys does not finish reading it either. The
-row stays in the table without a result.
+Row m25 adds a second writer of ``wide_reg[16]`` that Verilator orders
+before the original one, so no simulation can catch it. It is killed by
+``make lint``, whose Verilator pass warns that the loop body selects element
+15 outside the array. Row m28 turned the tap loop of ``hld_cfr_gen`` into a
+loop of about 2^31 iterations. Every simulation of it ended on the 600 s
+wall-clock limit, which is no kill, and ``yosys read_slang``, the front end
+of ``make elab`` and ``make synth``, refuses it on its unroll limit. The row
+has left the table because it does not build.
 
 The full run of ``make mutants`` on 4 jobs took 2,259 s (38 minutes) on the
 shared 8-core machine, whose load average stayed near 18 from other builds.

@@ -63,12 +63,9 @@ run_test() {
 # Project checks
 # ----------------------------------------------------------------------------
 
-# A row whose test is check/lint or check/elab runs that make target in the
-# copy, the command CI runs. The target must pass on the unmodified copy,
-# and it kills a mutant only with a finding of its own kind: a lint warning
-# on the mutated statement, or a latch, loop, undriven or multiply driven
-# net in the elaboration report. Anything else the target stops on is a
-# build error, a crash or a missing tool, and none of them is a kill.
+# A check kills only with a finding of its own kind, a lint warning on the
+# mutated statement or a net flagged by the elaboration check pass. A front
+# end error, a crash or a missing tool is never a kill.
 CHECKS="lint elab"
 CHECK_TIMEOUT=${CHECK_TIMEOUT:-600}
 
@@ -204,7 +201,11 @@ baseline() {
     copy_tree "$dir" "$1"
     if [[ $1 == check/* ]]; then
         status=$(run_check "$dir" "${1#check/}")
-        [[ $status == 0 ]] && status=ok
+        case $status in
+            0)        status=ok ;;
+            124)      status=timeout ;;
+            [0-9]*)   status=exit-$status ;;
+        esac
     else
         status=$(run_test "$dir" "$1" "${2:-1}")
     fi
