@@ -1537,3 +1537,35 @@ left out), run by itself with ``JOBS=2``, took 795 s on the same machine at a
 load average between 4 and 8. It passed with 29 rows killed, m11, m14, m15
 and m38 proved and m09 and m25 waived. The proofs took 11 s
 (``cfr_stage.sby sums``), 42 s (``product``) and 5 s (``align_log.sby``).
+
+With m25 on ``check/lint`` and m28 out of the table, ``make mutants
+MUTANT_UNITS=cfr JOBS=2`` ran the 7 rows of the crest stage in 362 s on the
+same machine at a load average near 17. It passed with m04, m20, m22 and
+m25 killed and m11, m14 and m15 proved. The seconds of each row are given
+in the table below.
+
++----------------------------+------------+---------+
+| Row, baseline or proof     | Result     | Seconds |
++============================+============+=========+
+| Baseline ``unit/cfr``      | Passed     | 39      |
++----------------------------+------------+---------+
+| Baseline ``check/lint``    | Passed     | 123     |
++----------------------------+------------+---------+
+| m04                        | Killed     | 34      |
++----------------------------+------------+---------+
+| m11                        | Proved     | 32      |
++----------------------------+------------+---------+
+| m14                        | Proved     | 26      |
++----------------------------+------------+---------+
+| m15                        | Proved     | 34      |
++----------------------------+------------+---------+
+| m20                        | Killed     | 37      |
++----------------------------+------------+---------+
+| m22                        | Killed     | 44      |
++----------------------------+------------+---------+
+| m25                        | Killed     | 83      |
++----------------------------+------------+---------+
+| ``cfr_stage.sby sums``     | PASS       | 52      |
++----------------------------+------------+---------+
+| ``cfr_stage.sby product``  | PASS       | 175     |
++----------------------------+------------+---------+
