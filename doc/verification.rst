@@ -1426,11 +1426,10 @@ The survivors and their disposition are given in the table below.
 |       |          | ``sby -f align_log.sby`` passes                      |
 +-------+----------+------------------------------------------------------+
 
-The results of the last full run are given in the table below, with the
-rows of the ``cfr`` unit taken from the later run of that unit described
-after the table. Killed rows failed their test, and every baseline passed.
-The full run also found the line of m03 gone, and the row has left the
-table since.
+The results of the last run of every row, ``make mutants`` as ``.ci/run``
+calls it, are given in the table below. Killed rows failed their test, and
+every baseline passed. An earlier run found the line of m03 gone, and the
+row has left the table since.
 
 +-------+---------+--------------------------------+--------------------+
 | Row   | Unit    | Test                           | Result             |
@@ -1569,3 +1568,10 @@ in the table below.
 +----------------------------+------------+---------+
 | ``cfr_stage.sby product``  | PASS       | 175     |
 +----------------------------+------------+---------+
+
+The whole set as ``.ci/run`` calls it (``make mutants JOBS=2`` over the
+units of ``dv/mutants/ci_units.txt``, 35 rows and none left out), run by
+itself, took 1,527 s at a load average near 20 from other builds. It passed
+with 30 rows killed, m11, m14, m15 and m38 proved and m09 waived. The
+proofs took 36 s (``cfr_stage.sby sums``), 135 s (``product``) and 15 s
+(``align_log.sby``).

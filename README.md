@@ -60,7 +60,7 @@ after six refreshes.
 | Solver against `numpy.linalg.lstsq` | agreement | extra fit error -100.0 dB (lambda 0) and -98.8 dB (lambda 200) | `hld_tb --test eng_lstsq` |
 | RTL line and branch coverage | at least 90 % each | 99.6 % of line points, 99.0 % of branch points, 58 of 58 cover points | `make coverage` |
 | Formal proofs | every proof passes | 19 of 19 tasks pass (k-induction or proof where the table of the verification plan says so, the scheduler bounded at 24 clocks) | `make formal` |
-| Mutants run in CI | every row killed, proved equivalent or waived (at most two) | 35 rows of 9 units: 29 killed, 4 proved equivalent by proofs that the target runs, 2 waived (m09, m25); m28 has no result and is left out (known issues) | `make mutants` as `.ci/run` calls it |
+| Mutants run in CI | every row killed, proved equivalent or waived (at most two) | 35 rows of 9 units: 30 killed (m25 by `make lint`), 4 proved equivalent by proofs that the target runs, 1 waived (m09); m28 left the table because synthesis refuses it | `make mutants` as `.ci/run` calls it |
 | Worst setup slack, whole design, WC corner, 2,712 ps clock, before placement | no failing path | 872.1 ps, total negative slack 0 | `make synth` |
 | Cells and area, whole design | | 2,812,786 cells, 388,571.9 um^2 (four paths 2,009,700 cells, engine 768,903) | `make synth` |
 | CI run time | about half an hour | 26 min 43 s on 8 cores from a clean clone with an empty HOME, coverage stage 1,598 s, with a synthesis run on the same machine | `.ci/run` |
