@@ -745,6 +745,100 @@ void test_swap_hold() {
   }
 }
 
+// ----------------------------------------------------------------------------
+// Mode change at the slot boundary
+// ----------------------------------------------------------------------------
+const uint32_t kLutEntry = 0x800;
+
+enum ModeWrite { kWriteSwap = 0, kWriteLut, kWriteStore };
+
+// Path 0 without releases and with a boundary on every beat. The change is written in slot 1 and is due
+// in clock 1 of slot 2, where the bench stops.
+void setup_mode_change(Bench& bench, uint32_t from, uint32_t to) {
+  bench.write(kSlotLen, 2000);
+  bench.write(path_reg(0, kJobPhase), 200);
+  bench.write(kCoefStore, 65536);
+  bench.path[0].reg_write(kCtrlBoundaryPeriod, 1);
+  bench.write(path_reg(0, kMode), from);
+  bench.run_to_slot(1);
+  bench.run(100);
+  bench.write(path_reg(0, kMode), to);
+  bench.run_to_slot(2);
+}
+
+bool mode_write(Bench& bench, ModeWrite kind) {
+  bool ok = false;
+  if (kind == kWriteSwap) ok = request_swap(bench);
+  if (kind == kWriteLut) ok = bench.path[0].reg_write(kLutEntry, 5);
+  if (kind == kWriteStore) ok = bench.engine->reg_write(kCoefStore, 40000);
+  bench.step();
+  return ok;
+}
+
+void test_mode_change() {
+  const char* const names[3] = {"SWAP_REQ", "inactive bank write", "coefficient store write"};
+
+  // A request of clock 0 is armed in clock 1 and holds the change back one slot. Writes of clock 1 and
+  // later are judged by ADAPT.
+  for (uint32_t from : {0u, 1u}) {
+    for (int kind = kWriteSwap; kind <= kWriteStore; kind++) {
+      for (uint32_t clock = 0; clock <= 2; clock++) {
+        Bench bench(0.25);
+        setup_mode_change(bench, from, 2);
+        bench.run(clock);
+        bool ok = mode_write(bench, (ModeWrite)kind);
+        std::string tag = fmt("change from %.0f to ADAPT, ", from) + names[kind] + fmt(" in clock %.0f", clock);
+        check(ok == (clock == 0), tag + (ok ? " accepted" : " refused"));
+        bench.run(20);
+        bool held_back = kind == kWriteSwap && clock == 0;
+        check(bench.engine->effective_mode(0) == (held_back ? (int)from : 2),
+              tag + fmt(": mode %.0f in slot 2", bench.engine->effective_mode(0)));
+        bench.run_to_slot(3);
+        bench.run(20);
+        check(bench.engine->effective_mode(0) == 2, tag + ": ADAPT in slot 3");
+      }
+    }
+  }
+
+  // Leaving ADAPT, the writes of clock 1 are judged by the new mode
+  for (int kind = kWriteSwap; kind <= kWriteStore; kind++) {
+    for (uint32_t clock = 0; clock <= 2; clock++) {
+      Bench bench(0.25);
+      setup_mode_change(bench, 2, 1);
+      bench.run(clock);
+      uint32_t before = swap_index(bench);
+      bool ok = mode_write(bench, (ModeWrite)kind);
+      std::string tag = std::string("change from ADAPT to MONITOR, ") + names[kind] + fmt(" in clock %.0f", clock);
+      check(ok == (clock >= 1), tag + (ok ? " accepted" : " refused"));
+      bench.run(20);
+      check(bench.engine->effective_mode(0) == 1, tag + ": MONITOR in slot 2");
+      if (kind == kWriteSwap) check((swap_index(bench) != before) == ok, tag + ": swap taken only when accepted");
+    }
+  }
+
+  // A request held by a MONITOR capture holds the change back until its swap has been taken. The
+  // capture never settles, so the hand-over is clock 2 of the next slot. The hold alone holds nothing.
+  for (bool request : {true, false}) {
+    Bench bench(0.25);
+    setup_swap(bench);
+    bench.write(kSlotLen, 2000);
+    bench.write(kSettle, 2048);
+    bench.run_to_slot(3);
+    bench.run(30);
+    if (request) check(request_swap(bench), "SWAP_REQ held by the capture");
+    bench.write(path_reg(0, kMode), 2);
+    bench.run_to_slot(4);
+    bench.run(20);
+    std::string tag = request ? "held request" : "hold without a request";
+    check(bench.engine->effective_mode(0) == (request ? 1 : 2),
+          tag + fmt(": mode %.0f in the slot of the hand-over", bench.engine->effective_mode(0)));
+    if (request) check(swap_index(bench) != 0 && !bench.path[0].swap_armed(), tag + ": swap taken after the hand-over");
+    bench.run_to_slot(5);
+    bench.run(20);
+    check(bench.engine->effective_mode(0) == 2, tag + ": ADAPT in the slot after the swap");
+  }
+}
+
 // ============================================================================
 // Closed loop
 // ============================================================================
@@ -1782,6 +1876,7 @@ int main(int argc, char** argv) {
   test_starting_vector_select();
   test_engine_reset_schedule();
   test_swap_hold();
+  test_mode_change();
   test_closed_loop(iterations);
   test_recommended(kHldPaMild, "recommended_mild");
   test_recommended(kHldPaHard, "recommended_hard");

@@ -611,7 +611,10 @@ void HldEngineModel::clear_runtime() {
     busy_at_release_[p] = false;
     busy_at_mode_[p] = false;
     armed_at_mode_[p] = false;
+    mode_due_[p] = -1;
+    if (paths_[p]) paths_[p]->set_engine_owned(mode_[p] == 2);
     health_[p] = Health();
+    good_moving_[p] = false;
     outcome_[p] = 0;
     min_slack_[p] = 127;
     last_nmse_[p] = 0;
@@ -628,9 +631,24 @@ void HldEngineModel::clear_runtime() {
   capture_ = Capture();
 }
 
+// A change decided in clock 0 is dropped when the engine reset starts in clock 1, and the writes of that
+// clock are judged by the mode in force
 void HldEngineModel::set_engine_reset(bool held) {
-  if (held) obs_sel_ = 0;
+  if (held) {
+    obs_sel_ = 0;
+    for (int p = 0; p < kHldEngPaths; p++) {
+      if (mode_due_[p] < 0) continue;
+      mode_due_[p] = -1;
+      if (paths_[p]) paths_[p]->set_engine_owned(mode_[p] == 2);
+    }
+  }
   engine_reset_ = held;
+}
+
+// Mode that judges a software write to the bank, the store or SWAP_REQ in the current clock
+int HldEngineModel::owner_mode(int path) const {
+  if (slot_clock_ == kModeClock && mode_due_[path] >= 0 && !engine_reset_) return mode_due_[path];
+  return mode_[path];
 }
 
 HldEngBasis HldEngineModel::make_basis() const {
@@ -747,11 +765,21 @@ bool HldEngineModel::reg_read(uint32_t addr, uint32_t* data) const {
   return true;
 }
 
+bool HldEngineModel::good_word_before(uint32_t addr, uint32_t* value) const {
+  addr &= 0xFFFC;
+  if (addr < 0xA800 || addr >= 0xAC00) return false;
+  int p = (int)((addr - 0xA800) >> 8);
+  if (!good_moving_[p]) return false;
+  const HldEngCoef& c = good_before_[p][(addr & 0xFF) >> 3];
+  *value = (uint32_t)((addr & 4) ? c.im : c.re);
+  return true;
+}
+
 bool HldEngineModel::reg_write(uint32_t addr, uint32_t data) {
   addr &= 0xFFFC;
   if (addr >= 0x8000) return false;
   if (addr >= 0x0400 && addr < 0x0800) {
-    if (mode_[(addr - 0x400) >> 8] == 2) return false;
+    if (owner_mode((int)((addr - 0x400) >> 8)) == 2) return false;
   } else if (addr >= 0x0200 && addr < 0x0300) {
     switch (addr & 0x3F) {
       case 0x10:
@@ -1096,6 +1124,8 @@ void HldEngineModel::analyse(int path) {
       job.roll_back = true;
       return;
     }
+    good_before_[path] = h.have_good ? h.good : std::vector<HldEngCoef>(kHldEngMaxBasis);
+    good_moving_[path] = true;
     h.good = h.candidate;
     h.good_bin = h.candidate_bin;
     h.applied = kAppliedGood;
@@ -1244,12 +1274,30 @@ void HldEngineModel::end_solve_slot(int path) {
 // ----------------------------------------------------------------------------
 // Slot boundary
 // ----------------------------------------------------------------------------
-void HldEngineModel::update_modes() {
+// End of clock 0. A swap armed in clock 0 or clock 1 and a request still held by a capture stop the change.
+// The path's armed state now is its state in clock 1, with the requests of clock 0 and a hand-over in
+// clock 0 included. The path judges the software writes of clock 1 by the new mode.
+void HldEngineModel::decide_modes() {
   for (int p = 0; p < kHldEngPaths; p++) {
+    mode_due_[p] = -1;
     int requested = mode_req_[p] == 3 ? 0 : (int)mode_req_[p];
     if (requested == mode_[p]) continue;
     if (busy_at_mode_[p] || armed_at_mode_[p]) continue;
-    if (mode_[p] == 2) health_[p] = Health();
+    if (paths_[p] && (paths_[p]->swap_armed() || paths_[p]->swap_held())) continue;
+    mode_due_[p] = requested;
+    if (paths_[p]) paths_[p]->set_engine_owned(requested == 2);
+  }
+}
+
+void HldEngineModel::update_modes() {
+  for (int p = 0; p < kHldEngPaths; p++) {
+    int requested = mode_due_[p];
+    mode_due_[p] = -1;
+    if (requested < 0) continue;
+    if (mode_[p] == 2) {
+      health_[p] = Health();
+      good_moving_[p] = false;
+    }
     held_[p].held = false;
     mode_[p] = requested;
     if (requested == 0) job_[p] = Job();
@@ -1273,6 +1321,7 @@ void HldEngineModel::boundary(int next_slot) {
   capture_path_ = -1;
   capture_start_clock_ = -1;
   released_ = false;
+  for (bool& moving : good_moving_) moving = false;
 
   // The release sees each path as it stands now, so a swap beat in clocks 0 to 2 completes after it
   for (int p = 0; p < kHldEngPaths; p++) {
@@ -1414,8 +1463,8 @@ void HldEngineModel::clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1
   for (const PendingWrite& write : pending_) apply_write(write);
   pending_.clear();
 
-  // The mode change in clock 1 counts a swap armed in clock 0, so a swap beat in clock 0 still blocks it
-  // and a SWAP_REQ performed in clock 0 does not. The tap shows the armed state at the start of the clock.
+  // The mode change in clock 1 counts a swap armed in clock 0, so a swap beat in clock 0 still blocks it.
+  // The tap shows the armed state at the start of the clock.
   if (slot_clock_ == 0)
     for (int p = 0; p < kHldEngPaths; p++) armed_at_mode_[p] = arm_next_[p] || (paths_[p] && paths_[p]->tap().swap_armed);
 
@@ -1441,6 +1490,7 @@ void HldEngineModel::clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1
     obs_sel_ = (uint32_t)capture_.path;
   }
   hand_over((int64_t)clock_);
+  if (slot_clock_ == 0) decide_modes();
 
   clock_++;
   slot_clock_++;

@@ -206,6 +206,9 @@ class HldEngineModel {
   bool quarantined(int path) const { return health_[path & 3].quarantined; }
   int effective_mode(int path) const { return mode_[path & 3]; }
   const HldEngHeldDelay& held_delay(int path) const { return held_[path & 3]; }
+  // Last good window word while the health monitor may still be writing it: the word of the vector before
+  // this slot's change, from the capture end to the slot end
+  bool good_word_before(uint32_t addr, uint32_t* value) const;
 
   const std::string& model_error() const { return error_; }
   // Slot clock of the first transmit clock of this slot's capture, or -1
@@ -334,7 +337,9 @@ class HldEngineModel {
   int64_t slot_start_clock() const { return (int64_t)clock_ - (int64_t)slot_clock_; }
   void model_fail(const std::string& what);
   void analyse(int path);
+  void decide_modes();
   void update_modes();
+  int owner_mode(int path) const;
   void publish_status(int path);
   void set_hold(int path, bool hold);
   int basis_count() const;
@@ -395,11 +400,15 @@ class HldEngineModel {
   // path state seen by the mode change: job after step 1, swap armed in clock 0
   bool busy_at_mode_[kHldEngPaths] = {};
   bool armed_at_mode_[kHldEngPaths] = {};
+  // mode taken in clock 1, decided at the end of clock 0, or -1
+  int mode_due_[kHldEngPaths] = {-1, -1, -1, -1};
   bool released_ = false;
   int capture_path_ = -1;
   int solve_path_ = -1;
   Capture capture_;
   Health health_[kHldEngPaths];
+  bool good_moving_[kHldEngPaths] = {};
+  std::vector<HldEngCoef> good_before_[kHldEngPaths];
   HldEngHeldDelay held_[kHldEngPaths];
   HldEngNormal normal_;
 
