@@ -51,21 +51,6 @@ them without failing.
 |                                    |                | 0.2 dB. The hard point was not measured  |
 |                                    |                | this way                                 |
 +------------------------------------+----------------+------------------------------------------+
-| Last good window read during the   | Weakness       | The engine model judges a capture, and   |
-| capture slot of its path           |                | updates the last good vector, in the     |
-|                                    |                | clock in which the capture ends. The RTL |
-|                                    |                | does so once its alignment has measured  |
-|                                    |                | the NMSE. A read of the window between   |
-|                                    |                | the two disagrees with the model, as     |
-|                                    |                | reads of path 1 in slot 29 of            |
-|                                    |                | ``eng_linearization`` did on at least 39 |
-|                                    |                | of its 48 words. Section 5.7 of the      |
-|                                    |                | specification allows either vector in    |
-|                                    |                | that interval, but the testbench         |
-|                                    |                | compares each read with the model        |
-|                                    |                | exactly, so a read there fails. No test  |
-|                                    |                | of the suite fails on it                 |
-+------------------------------------+----------------+------------------------------------------+
 | Linearization test run time        | Weakness       | Each linearization test needs about 30   |
 |                                    |                | slots of 131,000 clocks and runs for 8   |
 |                                    |                | to 15 minutes, so                        |

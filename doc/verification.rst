@@ -122,7 +122,10 @@ The checks made in every clock of every test are listed in the table below.
 | Read data                         | Path, global or engine reference. Engine      |
 |                                   | window data may be the value at the sampling  |
 |                                   | clock or at the clock in which ``rvalid``     |
-|                                   | rises                                         |
+|                                   | rises. A last good window word sampled from   |
+|                                   | the end of a capture of its path to the end   |
+|                                   | of that dispatch slot may also be the word of |
+|                                   | the vector before the health monitor's update |
 +-----------------------------------+-----------------------------------------------+
 | Engine status registers and       | Model value at the read or at the end of the  |
 | counters                          | slot, compared after the slot boundary        |
@@ -673,9 +676,43 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | overruns: a held request is handed over   |                  |        |
 |                             | in clock 2, after the mode change, and a  |                  |        |
 |                             | boundary beat in clock 1, 2 or 3 of that  |                  |        |
-|                             | slot takes it only in clock 3. The        |                  |        |
-|                             | model's predictions must differ between   |                  |        |
-|                             | clocks -1 and 0 and between 5 and 6       |                  |        |
+|                             | slot takes it only in clock 3. A request  |                  |        |
+|                             | of clock 0 and a held request hold the    |                  |        |
+|                             | change back until the slot after the swap |                  |        |
+|                             | beat, so no load meets an armed software  |                  |        |
+|                             | swap                                      |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_mode_write_edge``     | ``SWAP_REQ`` in clock 0, 1 or 2 of the    | 6.2, 6.8, 7      | 1      |
+|                             | slot in which OFF or MONITOR changes to   |                  |        |
+|                             | ADAPT and ADAPT changes to MONITOR, and   |                  |        |
+|                             | an inactive bank and a coefficient store  |                  |        |
+|                             | write in the same clocks of a change to   |                  |        |
+|                             | ADAPT, with a boundary on every beat.     |                  |        |
+|                             | Response, slot of the change and          |                  |        |
+|                             | ``JOB_STATUS`` checked against section    |                  |        |
+|                             | 6.8 as well as the model: clock 0 is      |                  |        |
+|                             | judged by the old mode and a request then |                  |        |
+|                             | holds the change back one slot, clocks 1  |                  |        |
+|                             | and 2 by the new mode                     |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_mode_held_edge``      | MONITOR to ADAPT pending while a MONITOR  | 6.2, 6.8, 7      | 1      |
+|                             | capture holds a ``SWAP_REQ``. The capture |                  |        |
+|                             | ends by a feedback loss placed so that    |                  |        |
+|                             | the hand-over falls in the last two       |                  |        |
+|                             | clocks of the slot or in clock 0, 1 or 2  |                  |        |
+|                             | of the next, or it overruns. The swap     |                  |        |
+|                             | beat follows the hand-over by one clock,  |                  |        |
+|                             | the change comes at the first boundary    |                  |        |
+|                             | after it, and no swap is taken in ADAPT   |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_window_read``         | Last good window of the dispatched path   | 5.7, 6.6, 7      | 1      |
+|                             | read through eight dispatch slots, by the |                  |        |
+|                             | two-pass method of section 5.7 and pass   |                  |        |
+|                             | by pass. Every agreeing pair is the whole |                  |        |
+|                             | old or new vector of the model, every     |                  |        |
+|                             | word is of one of them, and at least one  |                  |        |
+|                             | single pass mixes both, which the method  |                  |        |
+|                             | would not return                          |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_no_signal``           | Zero-valued traffic: no-signal outcomes,  | 6.2, DR-14       | 1      |
 |                             | no fault, commits when traffic returns    |                  |        |

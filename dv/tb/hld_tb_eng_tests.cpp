@@ -1118,7 +1118,16 @@ void test_eng_write_block(HldEnv& env) {
 // swap waits. A BOUNDARY_PERIOD write of offset + 1 performed in clock w then
 // places the swap beat in clock w + 1 + offset, on a path that advances in
 // every clock.
-enum EdgeSwapKind { kEdgeNoSwap, kEdgeEngine, kEdgeSoftware, kEdgeRequest, kEdgeStoppedRequest };
+enum EdgeSwapKind {
+  kEdgeNoSwap,
+  kEdgeEngine,
+  kEdgeSoftware,
+  kEdgeRequest,
+  kEdgeStoppedRequest,
+  kEdgeLutWrite,
+  kEdgeStoreWrite,
+  kEdgeHeld
+};
 
 struct EdgePath {
   const char* name;
@@ -1139,6 +1148,13 @@ struct EdgePath {
   int blind_slot = -1;
   // the beat may come before the swap is armed, and a later boundary takes it
   bool beat_ahead = false;
+  // observed beats of the blind slot let through from seen_from up to seen_until plus the clock of the
+  // run, port clocks from the slot start, none when seen_from is negative
+  int64_t seen_from = -1;
+  int64_t seen_until = -1;
+  // identity tables written to the inactive bank in the engine reset, so a
+  // software swap keeps the observed signal
+  bool identity = false;
 };
 
 struct EdgePlan {
@@ -1226,8 +1242,28 @@ struct EdgeAction {
   bool operator<(const EdgeAction& other) const { return clock < other.clock; }
 };
 
-// clock: slot clock of the swap beat, or added to the SWAP_REQ clock of a request case
-void edge_run(Eng& e, const EdgePlan& plan, int64_t clock, const IndexClock* base, EdgeTrace* trace = nullptr) {
+bool edge_timed(const EdgePath& c) {
+  return c.swap == kEdgeRequest || c.swap == kEdgeStoppedRequest || c.swap == kEdgeLutWrite || c.swap == kEdgeStoreWrite;
+}
+
+uint32_t edge_timed_address(const EdgePath& c, int p) {
+  if (c.swap == kEdgeLutWrite) return HLD_DPD_LUT(p, 0, 5);
+  if (c.swap == kEdgeStoreWrite) return HLD_COEF_STORE(p, 0);
+  return HLD_SWAP_REQ(p);
+}
+
+uint32_t edge_timed_data(const EdgePath& c) {
+  if (c.swap == kEdgeLutWrite) return 0x1234;
+  if (c.swap == kEdgeStoreWrite) return 40000;
+  return 1;
+}
+
+using EdgeResponses = std::array<uint32_t, kPaths>;
+
+// clock: slot clock of the swap beat, or added to the clock of a timed write. Without responses every
+// timed write must be accepted, with them its response is returned for the test to judge.
+void edge_run(Eng& e, const EdgePlan& plan, int64_t clock, const IndexClock* base, EdgeTrace* trace = nullptr,
+              EdgeResponses* responses = nullptr) {
   HldEnv& env = e.env;
   const std::string tag = std::string(plan.name) + ", clock " + num(clock) + ", ";
 
@@ -1244,6 +1280,7 @@ void edge_run(Eng& e, const EdgePlan& plan, int64_t clock, const IndexClock* bas
     env.wr_ok(HLD_JOB_DEADLINE(p), c.deadline);
     env.wr_ok(HLD_JOB_PHASE(p), c.phase);
     env.wr_ok(HLD_MODE(p), c.mode);
+    if (c.identity) load_identity(env, p);
   }
   auto release = env.post_write(HLD_CTRL, 0);
   env.wait(release);
@@ -1252,11 +1289,16 @@ void edge_run(Eng& e, const EdgePlan& plan, int64_t clock, const IndexClock* bas
 
   // observed beats withheld at the port through the blind slots, ahead of the cable
   Eng* ep = &e;
-  env.obs.on_clock = [ep, &env, &plan](int64_t now, uint32_t, int64_t) {
+  env.obs.on_clock = [ep, &env, &plan, clock](int64_t now, uint32_t, int64_t) {
     int64_t port = now + env.obs.cable_delay;
     int slot = port < ep->slot0 ? -1 : int((port - ep->slot0) / int64_t(ep->cfg.slot_len));
+    int64_t offset = port - ep->slot_start(slot);
     bool blind = false;
-    for (const EdgePath& c : plan.path) blind = blind || (c.blind_slot >= 0 && c.blind_slot == slot);
+    for (const EdgePath& c : plan.path) {
+      if (c.blind_slot < 0 || c.blind_slot != slot) continue;
+      bool seen = c.seen_from >= 0 && offset >= c.seen_from && offset < c.seen_until + clock;
+      blind = blind || !seen;
+    }
     env.obs.valid = blind ? 0.0 : 1.0;
   };
 
@@ -1270,8 +1312,7 @@ void edge_run(Eng& e, const EdgePlan& plan, int64_t clock, const IndexClock* bas
     if (edge_stopped(c))
       actions.push_back({e.slot_start(edge_beat_slot(c)) + edge_beat_clock(c, clock) - 1 - int64_t(edge_offset(p)),
                          kEdgeBoundary, p});
-    if (c.swap == kEdgeRequest || c.swap == kEdgeStoppedRequest)
-      actions.push_back({e.slot_start(c.beat_slot) + c.base_clock + clock, kEdgeTimedRequest, p});
+    if (edge_timed(c)) actions.push_back({e.slot_start(c.beat_slot) + c.base_clock + clock, kEdgeTimedRequest, p});
   }
   std::stable_sort(actions.begin(), actions.end());
 
@@ -1317,7 +1358,7 @@ void edge_run(Eng& e, const EdgePlan& plan, int64_t clock, const IndexClock* bas
     } else if (a.kind == kEdgeWrites) {
       const EdgePath& c = plan.path[a.index];
       run_to(e, c.write_slot, kEdgeWriteClock);
-      if (c.swap == kEdgeSoftware) env.wr_ok(HLD_SWAP_REQ(a.index), 1);
+      if (c.swap == kEdgeSoftware || c.swap == kEdgeHeld) env.wr_ok(HLD_SWAP_REQ(a.index), 1);
       if (c.new_mode != c.mode) {
         env.wr_ok(HLD_MODE(a.index), c.new_mode);
         // the case needs the change still pending at the next boundary
@@ -1327,12 +1368,16 @@ void edge_run(Eng& e, const EdgePlan& plan, int64_t clock, const IndexClock* bas
       }
     } else {
       int p = a.index;
-      uint32_t addr = a.kind == kEdgeBoundary ? HLD_BOUNDARY_PERIOD(p) : HLD_SWAP_REQ(p);
-      uint32_t data = a.kind == kEdgeBoundary ? edge_offset(p) + 1 : 1;
+      const EdgePath& c = plan.path[p];
+      bool timed = a.kind == kEdgeTimedRequest;
+      uint32_t addr = timed ? edge_timed_address(c, p) : HLD_BOUNDARY_PERIOD(p);
+      uint32_t data = timed ? edge_timed_data(c) : edge_offset(p) + 1;
       if (a.clock - 20 > env.now()) env.run(a.clock - 20 - env.now());
       auto op = env.post_write(addr, data, a.clock - 1, true);
       env.wait(op);
-      env.check(op->perform == a.clock && op->resp == HLD_RESP_OKAY,
+      bool judged = timed && responses;
+      if (judged) (*responses)[size_t(p)] = op->resp;
+      env.check(op->perform == a.clock && (judged || op->resp == HLD_RESP_OKAY),
                 tag + path_name(p) + ": write to " + hld_hex(addr) + " performed " + num(op->perform - a.clock) +
                     " clocks from its aim, response " + num(op->resp));
     }
@@ -1411,6 +1456,19 @@ bool outcome_then(const std::vector<EdgeSweep>& list, int first, int then) {
   return false;
 }
 
+// First slot whose sweep shows the mode, with every software swap beat before
+// that slot, or -1. Sweep k is taken in slot k + 1.
+int mode_after_swap(const std::vector<EdgeSweep>& list, uint32_t mode, uint32_t slot_len) {
+  for (size_t k = 0; k < list.size(); k++) {
+    if (((list[k].path_status >> HLD_PATH_STATUS_MODE_SHIFT) & 3) != mode) continue;
+    int64_t start = int64_t(k + 1) * slot_len;
+    for (size_t j = k; j < list.size(); j++)
+      if (list[j].swap_clock >= start || list[j].swap_clock != list[k].swap_clock) return -1;
+    return int(k + 1);
+  }
+  return -1;
+}
+
 void test_eng_mode_swap_held(HldEnv& env) {
   if (!engine_ready(env)) return;
   Eng e(env);
@@ -1477,12 +1535,15 @@ void test_eng_mode_swap_held(HldEnv& env) {
     held_path[k] = relative(held_trace[k][2]);
     env.note("held, SWAP_REQ in clock " + num(kSelectClock + k - 1) + ", path 2 predicted " + sweep_text(held_path[k]));
   }
-  env.check(!(load_path[0] == load_path[1]), "path 0: the model predicts the same for SWAP_REQ in clocks -1 and 0 of slot 2");
-  env.check(outcome_then(load_path[1], 9, 1),
-            "path 0: the model predicts no overrun for the load with the software swap armed, or no commit after it");
-  env.check(!(held_path[0] == held_path[1]),
-            "path 2: the model predicts the same for SWAP_REQ in clocks 5 and 6 of the capture slot");
-  env.check(held_path[1] == held_path[2], "path 2: the model predicts differently for requests held in clocks 6 and 7");
+  // A request of clock 0 holds the change back like one of the clock before, so no load meets an armed
+  // software swap. A held request holds it back like one armed in clock 5.
+  env.check(load_path[0] == load_path[1], "path 0: the model predicts differently for SWAP_REQ in clocks -1 and 0 of slot 2");
+  for (int k = 0; k < 2; k++)
+    env.check(!outcome_then(load_path[k], 9, 9), "path 0: the model predicts an overrun of the starting-vector load");
+  for (int k = 0; k < 3; k++)
+    env.check(mode_after_swap(held_path[k], HLD_MODE_OFF, e.cfg.slot_len) == 5,
+              "path 2: the model changes the mode before the slot after the swap beat, request in clock " +
+                  num(kSelectClock + k - 1));
   for (int k = 0; k < 3; k++) {
     int64_t aim = 3 * int64_t(e.cfg.slot_len) + 2 + k - 1;
     int64_t swap = hand_trace[k][2].back().swap_clock;
@@ -1492,6 +1553,266 @@ void test_eng_mode_swap_held(HldEnv& env) {
                                              num(k + 1));
   }
   check_switch_times(e);
+  stop_traffic(env);
+}
+
+// ============================================================================
+// Software writes in the clock of a mode change
+// ============================================================================
+// First slot whose sweep shows the mode, or -1. Sweep k is taken in slot k + 1.
+int mode_slot(const std::vector<EdgeSweep>& list, uint32_t mode) {
+  for (size_t k = 0; k < list.size(); k++)
+    if (((list[k].path_status >> HLD_PATH_STATUS_MODE_SHIFT) & 3) == mode) return int(k + 1);
+  return -1;
+}
+
+std::string response_name(uint32_t resp) { return resp == HLD_RESP_OKAY ? "OKAY" : resp == HLD_RESP_SLVERR ? "SLVERR" : num(resp); }
+
+// Expected outcome of a write in one clock of the change, from the specification
+struct WriteExpect {
+  bool accepted[3];
+  int mode_slot[3];
+};
+
+void test_eng_mode_write_edge(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  Eng e(env);
+  e.cfg.gmp = false;
+  e.cfg.num_basis = 1;
+  start(e);
+  IndexClock base[kPaths];
+  index_clocks(env, base);
+
+  // Every beat is a boundary, so a request of clock 0 is taken in clock 1.
+  // Each path changes mode in its own slot and writes in clock 0, 1 or 2 of
+  // it. The ADAPT paths release their starting-vector job after the change.
+  const EdgePlan requests = {
+      "writes in the clock of the change",
+      7,
+      {{"OFF to ADAPT in slot 2, SWAP_REQ", HLD_MODE_OFF, 3, 8, 4, HLD_MODE_ADAPT, 1, kEdgeRequest, 2},
+       {"MONITOR to ADAPT in slot 3, SWAP_REQ", HLD_MODE_MONITOR, 4, 8, 4, HLD_MODE_ADAPT, 2, kEdgeRequest, 3},
+       {"ADAPT to MONITOR in slot 4, SWAP_REQ", HLD_MODE_ADAPT, 40, 8, 4, HLD_MODE_MONITOR, 3, kEdgeRequest, 4},
+       {"OFF to ADAPT in slot 5, inactive bank write", HLD_MODE_OFF, 6, 8, 4, HLD_MODE_ADAPT, 4, kEdgeLutWrite, 5}}};
+  const WriteExpect request_expect[kPaths] = {
+      {{true, false, false}, {3, 2, 2}},
+      {{true, false, false}, {4, 3, 3}},
+      {{false, true, true}, {4, 4, 4}},
+      {{true, false, false}, {5, 5, 5}}};
+
+  // The store write changes the starting vector that the job of slot 3 loads
+  const EdgePlan store = {
+      "coefficient store write in the clock of the change",
+      5,
+      {kEdgeIdle,
+       kEdgeIdle,
+       kEdgeIdle,
+       {"OFF to ADAPT in slot 2, coefficient store write", HLD_MODE_OFF, 3, 8, 4, HLD_MODE_ADAPT, 1, kEdgeStoreWrite, 2}}};
+  const WriteExpect store_expect = {{true, false, false}, {2, 2, 2}};
+
+  for (int64_t clock = 0; clock <= 2; clock++) {
+    for (const EdgePlan* plan : {&requests, &store}) {
+      EdgeTrace trace;
+      EdgeResponses responses{};
+      edge_run(e, *plan, clock, base, &trace, &responses);
+      for (int p = 0; p < kPaths; p++) {
+        const EdgePath& c = plan->path[p];
+        if (c.swap == kEdgeNoSwap) continue;
+        const WriteExpect& expect = plan == &store ? store_expect : request_expect[p];
+        std::string tag = std::string(plan->name) + ", clock " + num(clock) + ", " + path_name(p) + " " + c.name;
+        uint32_t wanted = expect.accepted[clock] ? HLD_RESP_OKAY : HLD_RESP_SLVERR;
+        env.check(responses[size_t(p)] == wanted,
+                  tag + ": write answered " + response_name(responses[size_t(p)]) + ", " + response_name(wanted) + " expected");
+        int slot = mode_slot(trace[size_t(p)], c.new_mode);
+        env.check(slot == expect.mode_slot[clock], tag + ": the model changes the mode in slot " + num(slot) + ", " +
+                                                       num(expect.mode_slot[clock]) + " expected");
+        // the starting-vector job commits in the slot after its load
+        if (c.new_mode == HLD_MODE_ADAPT && int(c.phase) + 2 <= plan->last_slot)
+          env.check((trace[size_t(p)].back().job_status & 0xF) == kHldOutCommitted,
+                    tag + ": JOB_STATUS " + hld_hex(trace[size_t(p)].back().job_status) + " after the starting vector");
+      }
+    }
+  }
+  check_switch_times(e);
+  stop_traffic(env);
+}
+
+// ============================================================================
+// Mode change meeting the hand-over of a held request
+// ============================================================================
+// The MONITOR capture of path 2 in slot 2 holds a SWAP_REQ with ADAPT
+// pending. Observed beats are let through from seen_from only, so the
+// capture settles and starts late, and they stop at e = seen_until + clock,
+// which ends it with a feedback-loss fault. The hand-over at e + 7 falls in
+// clock slot_len + clock of slot 2, from the clock before its last up to
+// clock 2 of slot 3. Without observed beats the capture overruns and the
+// hand-over is clock 2 of slot 3. Every beat is a boundary, so the swap beat
+// follows the hand-over at once.
+void test_eng_mode_held_edge(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  Eng e(env);
+  e.cfg.gmp = false;
+  e.cfg.num_basis = 1;
+  start(e);
+  IndexClock base[kPaths];
+  index_clocks(env, base);
+
+  const int64_t slot_len = e.cfg.slot_len;
+  const int64_t hand_over = HldEngineModel::kHandOverDelay;
+  EdgePath held = {"MONITOR to ADAPT, SWAP_REQ held by the capture of slot 2", HLD_MODE_MONITOR, 2, 8, 4, HLD_MODE_ADAPT,
+                   2, kEdgeHeld, -1, -1, 0, 2};
+  held.seen_until = slot_len - hand_over;
+  held.seen_from = held.seen_until - 1000;
+  held.identity = true;
+  EdgePath overrun = held;
+  overrun.name = "MONITOR to ADAPT, SWAP_REQ held by the capture of slot 2, no observed beat";
+  overrun.seen_from = overrun.seen_until = -1;
+
+  const EdgePlan ends = {"capture end", 5, {kEdgeIdle, kEdgeIdle, held, kEdgeIdle}};
+  const EdgePlan aborted = {"overrun", 5, {kEdgeIdle, kEdgeIdle, overrun, kEdgeIdle}};
+
+  struct HeldCase {
+    const EdgePlan* plan;
+    int64_t clock;
+    int64_t hand_over;
+    int outcome;
+    int mode_slot;
+  };
+  const HeldCase cases[] = {{&ends, -2, 2 * slot_len + slot_len - 2, kHldOutFeedback, 3},
+                            {&ends, -1, 2 * slot_len + slot_len - 1, kHldOutFeedback, 4},
+                            {&ends, 0, 3 * slot_len, kHldOutFeedback, 4},
+                            {&ends, 1, 3 * slot_len + 1, kHldOutFeedback, 4},
+                            {&ends, 2, 3 * slot_len + 2, kHldOutFeedback, 4},
+                            {&aborted, 0, 3 * slot_len + HldEngineModel::kAbortHandOver, kHldOutOverrun, 4}};
+
+  for (const HeldCase& k : cases) {
+    EdgeTrace trace;
+    edge_run(e, *k.plan, k.clock, base, &trace);
+    const std::vector<EdgeSweep>& list = trace[2];
+    std::string tag = std::string(k.plan->name) + ", clock " + num(k.clock) + ", path 2: ";
+    env.note(tag + "model " + sweep_text(relative(list)));
+
+    // the swap beat places the hand-over
+    int64_t swap = list.back().swap_clock;
+    env.check(swap == k.hand_over + 1, tag + "swap beat in clock " + num(swap - 2 * slot_len) + " from slot 2, " +
+                                          num(k.hand_over + 1 - 2 * slot_len) + " intended");
+    int slot = mode_after_swap(list, HLD_MODE_ADAPT, e.cfg.slot_len);
+    env.check(slot == k.mode_slot, tag + "the model changes to ADAPT in slot " + num(slot) + " or after a swap beat, slot " +
+                                       num(k.mode_slot) + " with no later swap expected");
+    int outcome = -1;
+    for (const EdgeSweep& w : list)
+      if (int(w.job_status & 0xF) != kHldOutNone) outcome = int(w.job_status & 0xF);
+    env.check(outcome == k.outcome, tag + "JOB_STATUS outcome " + num(outcome) + ", " + num(k.outcome) + " expected");
+  }
+  check_switch_times(e);
+  stop_traffic(env);
+}
+
+// ============================================================================
+// Last good window read across its update
+// ============================================================================
+struct WindowWord {
+  uint32_t seen = 0;
+  uint32_t model = 0;
+};
+
+using WindowPass = std::vector<WindowWord>;
+
+uint32_t field24(uint32_t value) { return value & 0xFFFFFFu; }
+
+WindowPass window_pass(HldEnv& env, int p, int words) {
+  WindowPass pass;
+  for (int k = 0; k < words; k++) {
+    auto op = env.post_read(HLD_GOOD_WINDOW(p, 0) + 4u * uint32_t(k));
+    bool done = env.wait(op) && op->state == HldAxiOp::DONE;
+    env.check(done && op->resp == HLD_RESP_OKAY, "read of " + hld_hex(op->addr) + " answered " + num(done ? op->resp : 0xFF));
+    pass.push_back(WindowWord{field24(op->rdata), field24(op->exp_data)});
+  }
+  return pass;
+}
+
+bool same_seen(const WindowPass& a, const WindowPass& b) {
+  for (size_t k = 0; k < a.size(); k++)
+    if (a[k].seen != b[k].seen) return false;
+  return true;
+}
+
+bool is_vector(const WindowPass& pass, const std::vector<uint32_t>& vector) {
+  for (size_t k = 0; k < pass.size(); k++)
+    if (pass[k].seen != vector[k]) return false;
+  return true;
+}
+
+// Every word is of one of the two vectors, and words of both are present
+bool mixes(const WindowPass& pass, const std::vector<uint32_t>& old_vector, const std::vector<uint32_t>& new_vector) {
+  bool old_only = false, new_only = false;
+  for (size_t k = 0; k < pass.size(); k++) {
+    uint32_t v = pass[k].seen;
+    if (v != old_vector[k] && v != new_vector[k]) return false;
+    old_only = old_only || (v == old_vector[k] && v != new_vector[k]);
+    new_only = new_only || (v == new_vector[k] && v != old_vector[k]);
+  }
+  return old_only && new_only;
+}
+
+std::vector<uint32_t> model_vector(const WindowPass& pass) {
+  std::vector<uint32_t> vector;
+  for (const WindowWord& w : pass) vector.push_back(w.model);
+  return vector;
+}
+
+void test_eng_window_read(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  Eng e(env);
+  e.cfg.lambda = 64;
+  for (int p = 0; p < kPaths; p++) e.cfg.mode[p] = HLD_MODE_ADAPT;
+  start(e);
+  const int words = 2 * e.cfg.num_basis;
+
+  // Each path's third job judges its first candidate, from slot 8 on. In
+  // each dispatch slot the window of its path is read from the clock after
+  // the capture start: by the two-pass method back to back, and pass by pass.
+  int changed = 0, repeated = 0, mixed = 0, methods = 0;
+  for (int slot = 8; slot < 16; slot++) {
+    int p = slot % kPaths;
+    run_to(e, slot, 100);
+    std::vector<uint32_t> old_vector = model_vector(window_pass(env, p, words));
+    std::vector<WindowPass> passes;
+    std::vector<WindowPass> results;
+    int64_t stop = e.slot_start(slot + 1) - 4000;
+    while (env.now() < stop) {
+      int tries = 0;
+      WindowPass first, second;
+      do {
+        first = window_pass(env, p, words);
+        second = window_pass(env, p, words);
+        passes.push_back(first);
+        passes.push_back(second);
+        tries++;
+      } while (!same_seen(first, second) && tries < 8);
+      env.check(same_seen(first, second), path_name(p) + ", slot " + num(slot) + ": two passes disagree after 8 tries");
+      results.push_back(second);
+      if (tries > 1) repeated++;
+      methods++;
+    }
+    run_to(e, slot + 1, 100);
+    std::vector<uint32_t> new_vector = model_vector(window_pass(env, p, words));
+    if (new_vector != old_vector) changed++;
+
+    for (const WindowPass& result : results)
+      env.check(is_vector(result, old_vector) || is_vector(result, new_vector),
+                path_name(p) + ", slot " + num(slot) + ": two agreeing passes return neither the old nor the new vector");
+    for (const WindowPass& pass : passes) {
+      for (size_t k = 0; k < pass.size(); k++)
+        env.check(pass[k].seen == old_vector[k] || pass[k].seen == new_vector[k],
+                  path_name(p) + ", slot " + num(slot) + ": window word " + num(int64_t(k)) + " of neither vector");
+      if (mixes(pass, old_vector, new_vector)) mixed++;
+    }
+  }
+  env.note("last good window: " + num(changed) + " of 8 dispatch slots change the vector, " + num(methods) +
+           " two-pass reads, " + num(repeated) + " of them repeated, " + num(mixed) + " single passes mixing both vectors");
+  env.check(changed >= 2, "only " + num(changed) + " dispatch slots change the last good vector, 2 needed");
+  env.check(repeated > 0, "no two-pass read met the update of the vector");
+  env.check(mixed > 0, "no single pass met the update of the vector");
   stop_traffic(env);
 }
 
@@ -2056,6 +2377,9 @@ void hld_add_engine_tests(std::vector<HldTestInfo>* list) {
       {"eng_write_block",         test_eng_write_block,         true, false, {1},       700000},
       {"eng_mode_swap_edge",      test_eng_mode_swap_edge,      true, false, {1},       1200000},
       {"eng_mode_swap_held",      test_eng_mode_swap_held,      true, false, {1},       1600000},
+      {"eng_mode_write_edge",     test_eng_mode_write_edge,     true, false, {1},       1500000},
+      {"eng_mode_held_edge",      test_eng_mode_held_edge,      true, false, {1},       1200000},
+      {"eng_window_read",         test_eng_window_read,         true, false, {1},       900000},
       {"eng_late_swap",           test_eng_late_swap,           true, false, {1},       800000},
       {"eng_no_signal",           test_eng_no_signal,           true, false, {1},       1300000},
       {"eng_monitor",             test_eng_monitor,             true, false, {1},       600000},

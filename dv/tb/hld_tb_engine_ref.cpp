@@ -228,6 +228,7 @@ class HldEngineModelRef : public HldEngineRef {
     HldEngineRead r;
     r.ok = model_.reg_read(addr, &r.data);
     if (r.ok && !window_defined(addr)) r.any = true;
+    if (r.ok && !r.any) r.have_old = model_.good_word_before(addr, &r.old);
     return r;
   }
   void set_engine_reset(bool held) override { model_.set_engine_reset(held); }

@@ -436,6 +436,8 @@ bool HldEnv::engine_read(uint32_t addr, HldAxiOp* op) {
   op->exp_any = first.any;
   op->exp_data = first.data;
   op->exp_mask = mask;
+  op->have_old = first.have_old;
+  op->exp_old = first.old;
   if (first.have_alternative) op->exp_alt = first.alternative;
   // a signed field may read sign-extended or bare, the specification does not say which
   int bits = engine_signed_bits(addr);
@@ -689,6 +691,8 @@ void HldEnv::tick() {
           if (ok && !late.exp_any) {
             rch_.op->have_late = true;
             rch_.op->exp_late = late.exp_data;
+            rch_.op->have_late_old = late.have_old;
+            rch_.op->exp_late_old = late.exp_old;
           }
         }
       }
@@ -983,8 +987,15 @@ void HldEnv::tick() {
   }
   if (rdone) {
     auto same = [&](uint32_t expected) { return ((rdone->rdata ^ expected) & rdone->exp_mask) == 0; };
+    // an old window word, sign-extended or bare
+    auto same_old = [&](uint32_t word) {
+      uint32_t field = word & 0xFFFFFFu;
+      return rdone->rdata == field || rdone->rdata == uint32_t(int32_t(field << 8) >> 8);
+    };
     bool data_ok = rdone->resp != HLD_RESP_OKAY || rdone->deferred || rdone->exp_any || same(rdone->exp_data) ||
-                   same(rdone->exp_alt) || (rdone->have_late && same(rdone->exp_late));
+                   same(rdone->exp_alt) || (rdone->have_late && same(rdone->exp_late)) ||
+                   (rdone->have_old && same_old(rdone->exp_old)) ||
+                   (rdone->have_late_old && same_old(rdone->exp_late_old));
     if (rdone->expected && (rdone->resp != rdone->exp_resp || !data_ok)) {
       std::string message = "read answered " + std::to_string(rdone->resp) + " " + hld_hex(rdone->rdata) + ", expected " +
                              std::to_string(rdone->exp_resp) + " " + hld_hex(rdone->exp_data);

@@ -68,6 +68,12 @@ struct HldAxiOp {
   bool have_late = false;
   uint32_t exp_late = 0;
 
+  // last good window word during its update, the word of the old vector
+  bool have_old = false;
+  uint32_t exp_old = 0;
+  bool have_late_old = false;
+  uint32_t exp_late_old = 0;
+
   // engine status read, compared once its slot has ended
   bool deferred = false;
 };

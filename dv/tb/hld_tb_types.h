@@ -83,6 +83,9 @@ struct HldEngineRead {
   uint32_t alternative = 0;
   // the content is not defined yet, any data with OKAY is accepted
   bool any = false;
+  // signed window word that may still hold its value from before an update in progress
+  bool have_old = false;
+  uint32_t old = 0;
 };
 
 class HldEngineRef {
