@@ -34,8 +34,16 @@ module hld_engine_chk (
     input logic [`HLD_NUM_PATHS-1:0] engine_owns,
     input logic [`HLD_NUM_PATHS-1:0] dpd_write_blocked,
     input logic [`HLD_NUM_PATHS-1:0] eng_term_wr,
-    input logic [`HLD_NUM_PATHS-1:0] eng_lut_wr
+    input logic [`HLD_NUM_PATHS-1:0] eng_lut_wr,
+
+    // swaps and ownership
+    input logic [`HLD_NUM_PATHS-1:0] arm_req,
+    input logic [`HLD_NUM_PATHS-1:0] path_swap_req,
+    input logic [`HLD_NUM_PATHS-1:0] swap_armed,
+    input logic [`HLD_NUM_PATHS-1:0] ev_swap_done
 );
+
+    localparam int NUM_PATHS = `HLD_NUM_PATHS;
 
     // ------------------------------------------------------------------------
     // Capture buffers
@@ -72,6 +80,49 @@ module hld_engine_chk (
     assert property (@(posedge clk) disable iff (!rst_n)
         |(eng_term_wr | eng_lut_wr) |-> ((eng_term_wr | eng_lut_wr) & dpd_write_blocked) == '0)
     else $error("hld_engine_chk: load strobe while the inactive bank is blocked");
+
+    // ------------------------------------------------------------------------
+    // Owner of each swap
+    // ------------------------------------------------------------------------
+    // The owner that armed a swap is kept from the clock its request reaches
+    // the path. A swap that was armed when the engine reset began may be
+    // taken in OFF, so it is not checked.
+    logic [NUM_PATHS-1:0] armed_by_engine;
+    logic [NUM_PATHS-1:0] armed_in_reset;
+    logic [NUM_PATHS-1:0] owns_at_take;
+    logic [NUM_PATHS-1:0] swap_reach;
+
+    assign swap_reach = path_swap_req & ~swap_armed;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            armed_by_engine <= '0;
+            armed_in_reset  <= '0;
+            owns_at_take    <= '0;
+        end else begin
+            owns_at_take <= engine_owns;
+            for (int p = 0; p < NUM_PATHS; p++) begin
+                if (swap_reach[p]) begin
+                    armed_by_engine[p] <= arm_req[p];
+                    armed_in_reset[p]  <= engine_reset;
+                end else if (engine_reset) begin
+                    armed_in_reset[p] <= 1'b1;
+                end
+            end
+        end
+    end
+
+    for (genvar p = 0; p < NUM_PATHS; p++) begin : g_owner
+        a_swap_by_owner :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            ev_swap_done[p] && !armed_in_reset[p] |-> armed_by_engine[p] == owns_at_take[p])
+        else
+            $error(
+                "hld_engine_chk: path %0d took a swap armed by the %s outside its mode",
+                p,
+                armed_by_engine[p] ? "engine" : "software"
+            );
+    end
 
     // ------------------------------------------------------------------------
     // Observation select and capture
@@ -122,8 +173,42 @@ module hld_engine_chk (
 
 endmodule
 
-// The capture checker shares the file of the engine checker
+// The register and capture checkers share the file of the engine checker
 /* verilator lint_off DECLFILENAME */
+
+// ----------------------------------------------------------------------------
+// Engine registers
+// ----------------------------------------------------------------------------
+module hld_eng_regs_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                      reg_wr,
+    input logic [               7:0] reg_wr_page,
+    input logic                      reg_wr_error,
+    input logic [`HLD_NUM_PATHS-1:0] engine_owns_next
+);
+
+    // The starting-vector window of path p is page 4 + p, and the owner after
+    // the mode step alone decides a write to it.
+    logic                       start_write;
+    logic [`HLD_PATH_SEL_W-1:0] start_path;
+
+    assign start_write = reg_wr && (reg_wr_page[7:2] == 6'b000001);
+    assign start_path  = reg_wr_page[1:0];
+
+    a_store_write_new_mode :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        start_write |-> reg_wr_error == engine_owns_next[start_path])
+    else
+        $error(
+            "hld_eng_regs_chk: store write of path %0d answered %0d with the new owner %0d",
+            start_path,
+            reg_wr_error,
+            engine_owns_next[start_path]
+        );
+
+endmodule
 
 // ----------------------------------------------------------------------------
 // Capture
@@ -212,7 +297,20 @@ bind hld_engine hld_engine_chk u_hld_engine_chk (
     .engine_owns      (engine_owns),
     .dpd_write_blocked(dpd_write_blocked),
     .eng_term_wr      (eng_term_wr),
-    .eng_lut_wr       (eng_lut_wr)
+    .eng_lut_wr       (eng_lut_wr),
+    .arm_req          (arm_req),
+    .path_swap_req    (path_swap_req),
+    .swap_armed       (swap_armed),
+    .ev_swap_done     (ev_swap_done)
+);
+
+bind hld_eng_regs hld_eng_regs_chk u_hld_eng_regs_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .reg_wr          (reg_wr),
+    .reg_wr_page     (reg_wr_addr[15:8]),
+    .reg_wr_error    (reg_wr_error),
+    .engine_owns_next(engine_owns_next)
 );
 
 bind hld_eng_capture hld_eng_capture_chk u_hld_eng_capture_chk (

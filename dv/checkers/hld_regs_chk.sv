@@ -1,5 +1,5 @@
 // ============================================================================
-// hld_regs_chk.sv : register file and path register cover points
+// hld_regs_chk.sv : register file and path register checks
 // ============================================================================
 
 `include "hld_defs.vh"
@@ -137,12 +137,55 @@ module hld_path_regs_chk (
     input logic ev_underflow,
     input logic swap_armed,
     input logic dpd_write_blocked,
-    input logic commit_pending
+    input logic commit_pending,
+
+    // ownership and the bank write port
+    input logic swap_write,
+    input logic swap_busy,
+    input logic engine_owns,
+    input logic engine_owns_next,
+    input logic dpd_term_wr,
+    input logic dpd_lut_wr
 );
 
     logic drain;
+    logic bank_strobe;
+    logic bank_accept;
+    logic bank_owed;
 
-    assign drain = dpd_write_blocked && !swap_armed;
+    assign drain       = dpd_write_blocked && !swap_armed;
+    assign bank_strobe = dpd_term_wr || dpd_lut_wr;
+    assign bank_accept = bank_write && !wr_error;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) bank_owed <= 1'b0;
+        else bank_owed <= bank_accept && !bank_strobe;
+    end
+
+    // Writes are judged by the owner after the mode step of their clock
+    a_swap_req_new_mode :
+    assert property (@(posedge clk) disable iff (!rst_n) swap_write && engine_owns_next |-> wr_error)
+    else $error("hld_path_regs_chk: SWAP_REQ accepted for an engine-owned path");
+
+    a_bank_write_new_mode :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_write && engine_owns_next |-> wr_error)
+    else $error("hld_path_regs_chk: inactive bank write accepted for an engine-owned path");
+
+    a_leave_adapt_accepts :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (swap_write || bank_write) && engine_owns && !engine_owns_next && !dpd_write_blocked &&
+        !swap_busy |-> !wr_error)
+    else $error("hld_path_regs_chk: write refused in the clock the path leaves ADAPT");
+
+    // An accepted bank write reaches the port in its clock or the next, and
+    // only while software holds the bank select.
+    a_bank_write_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_strobe |-> !engine_owns)
+    else $error("hld_path_regs_chk: software bank write while the engine holds the bank");
+
+    a_bank_write_delivered :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_owed |-> bank_strobe)
+    else $error("hld_path_regs_chk: accepted bank write never reached the bank port");
 
     c_reset_swap_armed :
     cover property (@(posedge clk) disable iff (!rst_n) reset_write && swap_armed);
@@ -202,5 +245,11 @@ bind hld_path_regs hld_path_regs_chk u_hld_path_regs_chk (
     .ev_underflow     (ev_underflow),
     .swap_armed       (swap_armed),
     .dpd_write_blocked(dpd_write_blocked),
-    .commit_pending   (commit_pending)
+    .commit_pending   (commit_pending),
+    .swap_write       (wr_en && (wr_kind == KIND_SWAP_REQ) && wr_data[0]),
+    .swap_busy        (swap_busy),
+    .engine_owns      (engine_owns),
+    .engine_owns_next (engine_owns_next),
+    .dpd_term_wr      (dpd_term_wr),
+    .dpd_lut_wr       (dpd_lut_wr)
 );

@@ -25,6 +25,9 @@ module hld_sched_chk (
     input logic [     `HLD_NUM_PATHS*`HLD_MODE_W-1:0] mode,
     input logic [                 `HLD_NUM_PATHS-1:0] arm_req,
     input logic [                 `HLD_NUM_PATHS-1:0] engine_owns,
+    input logic [                 `HLD_NUM_PATHS-1:0] engine_owns_next,
+    input logic [                 `HLD_NUM_PATHS-1:0] swap_armed,
+    input logic [                 `HLD_NUM_PATHS-1:0] swap_held,
     input logic [                 `HLD_NUM_PATHS-1:0] in_front,
     input logic [                 `HLD_NUM_PATHS-1:0] in_back,
     input logic                                       front_idle,
@@ -228,6 +231,55 @@ module hld_sched_chk (
     ))
     else $error("hld_sched_chk: ownership changed outside the mode step");
 
+    // Writes are judged by the owner announced for the next clock
+    logic                 clear_seen;
+    logic [NUM_PATHS-1:0] owns_announced;
+
+    always_ff @(posedge clk) begin
+        clear_seen     <= clear;
+        owns_announced <= engine_owns_next;
+    end
+
+    a_owns_next :
+    assert property (@(posedge clk) disable iff (!rst_n || clear || !run)
+        !clear_seen |-> engine_owns == owns_announced)
+    else $error("hld_sched_chk: ownership %b differs from the one announced", engine_owns);
+
+    // ------------------------------------------------------------------------
+    // Mode change against swaps of the old owner
+    // ------------------------------------------------------------------------
+    // The mode step is clock 1, so the new mode shows in clock 2. A swap armed
+    // in clock 0 or 1, or a software request held in clock 1, stops it.
+    logic                        step_seen;
+    logic [NUM_PATHS*MODE_W-1:0] mode_seen;
+    logic [       NUM_PATHS-1:0] armed_seen;
+    logic [       NUM_PATHS-1:0] armed_before;
+    logic [       NUM_PATHS-1:0] held_seen;
+
+    always_ff @(posedge clk) begin
+        step_seen    <= stage_mode;
+        mode_seen    <= mode;
+        armed_seen   <= swap_armed;
+        armed_before <= armed_seen;
+        held_seen    <= swap_held;
+    end
+
+    for (genvar p = 0; p < NUM_PATHS; p++) begin : g_mode
+        logic changed;
+
+        assign changed = step_seen && (mode[MODE_W*p+:MODE_W] != mode_seen[MODE_W*p+:MODE_W]);
+
+        a_mode_waits_armed :
+        assert property (@(posedge clk) disable iff (!rst_n || clear || !run)
+            changed |-> !armed_seen[p] && !armed_before[p])
+        else $error("hld_sched_chk: mode of path %0d changed with a swap armed in clock 0 or 1", p);
+
+        a_mode_waits_held :
+        assert property (@(posedge clk) disable iff (!rst_n || clear || !run)
+            changed |-> !held_seen[p])
+        else $error("hld_sched_chk: mode of path %0d changed with a software request held", p);
+    end
+
     // ------------------------------------------------------------------------
     // Releases, completions and swap arming of each path
     // ------------------------------------------------------------------------
@@ -413,6 +465,9 @@ bind hld_eng_sched hld_sched_chk u_hld_sched_chk (
     .mode            (mode),
     .arm_req         (arm_req),
     .engine_owns     (engine_owns),
+    .engine_owns_next(engine_owns_next),
+    .swap_armed      (swap_armed),
+    .swap_held       (swap_held),
     .in_front        (in_front),
     .in_back         (in_back),
     .front_idle      (front_reg == FRONT_IDLE),

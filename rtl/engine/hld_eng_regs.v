@@ -48,7 +48,7 @@ module hld_eng_regs (
     input  wire [                           `HLD_GAIN_W-1:0] gain_ref_wdata,
 
     // status and events from the scheduler
-    input wire [      `HLD_NUM_PATHS*`HLD_MODE_W-1:0] mode,
+    input wire [                  `HLD_NUM_PATHS-1:0] engine_owns_next,
     input wire [`HLD_NUM_PATHS*`HLD_JOB_STATUS_W-1:0] job_status,
     input wire [     `HLD_NUM_PATHS*`HLD_SLACK_W-1:0] min_slack,
     input wire [      `HLD_NUM_PATHS*`HLD_NMSE_W-1:0] last_nmse,
@@ -184,7 +184,6 @@ module hld_eng_regs (
     localparam [2:0] REGION_SOLVE = 3'd3;
     localparam [2:0] REGION_GOOD = 3'd4;
 
-    localparam [MODE_W-1:0] MODE_ADAPT = 2'd2;
     localparam [1:0] PART_EXP = 2'd2;
 
     // Window reads answer within 64 clocks of the request
@@ -307,9 +306,7 @@ module hld_eng_regs (
             KIND_COUNT:            wr_refused = 1'b0;
             KIND_QUARANTINE_CLEAR: wr_refused = 1'b0;
             KIND_GAIN_REF:         wr_refused = 1'b0;
-            KIND_START: begin
-                wr_refused = (mode[MODE_W*wr_path+:MODE_W] == MODE_ADAPT);
-            end
+            KIND_START:            wr_refused = engine_owns_next[wr_path];
             default:               wr_refused = 1'b1;
         endcase
     end

@@ -78,9 +78,11 @@ module hld_eng_sched (
     // paths
     input  wire [`HLD_NUM_PATHS-1:0] ev_swap_done,
     input  wire [`HLD_NUM_PATHS-1:0] swap_armed,
+    input  wire [`HLD_NUM_PATHS-1:0] swap_held,
     input  wire [`HLD_NUM_PATHS-1:0] dpd_bank,
     output wire [`HLD_NUM_PATHS-1:0] arm_req,
     output wire [`HLD_NUM_PATHS-1:0] engine_owns,
+    output wire [`HLD_NUM_PATHS-1:0] engine_owns_next,
 
     // status
     output wire [      `HLD_NUM_PATHS*`HLD_MODE_W-1:0] mode,
@@ -305,6 +307,7 @@ module hld_eng_sched (
                 .dpd_bank        (dpd_bank[path]),
                 .ev_swap_done    (ev_swap_done[path]),
                 .swap_armed      (swap_armed[path]),
+                .swap_held       (swap_held[path]),
                 .dispatch        (dispatch[path]),
                 .cap_end         (cap_event && front_sel[path]),
                 .cap_index       (cap_index),
@@ -331,6 +334,7 @@ module hld_eng_sched (
                 .arm_req         (arm_req[path]),
                 .mode            (mode[MODE_W*path+:MODE_W]),
                 .engine_owns     (engine_owns[path]),
+                .engine_owns_next(engine_owns_next[path]),
                 .quarantined     (quarantined[path]),
                 .job_status      (job_status[STATUS_W*path+:STATUS_W]),
                 .min_slack       (min_slack[SLACK_W*path+:SLACK_W]),

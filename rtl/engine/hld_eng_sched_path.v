@@ -30,6 +30,7 @@ module hld_eng_sched_path (
     input wire dpd_bank,
     input wire ev_swap_done,
     input wire swap_armed,
+    input wire swap_held,
 
     // job events from the shared units, this path only
     input wire                       dispatch,
@@ -64,6 +65,7 @@ module hld_eng_sched_path (
     output wire                   arm_req,
     output wire [`HLD_MODE_W-1:0] mode,
     output wire                   engine_owns,
+    output wire                   engine_owns_next,
     output wire                   quarantined,
 
     // status
@@ -232,6 +234,7 @@ module hld_eng_sched_path (
     wire                       diverged;
     wire        [  MODE_W-1:0] mode_wanted;
     wire                       mode_free;
+    wire                       mode_change;
     wire                       late;
     wire signed [  LEFT_W-1:0] slack_now;
     wire signed [ SLACK_W-1:0] slack_sat;
@@ -260,8 +263,12 @@ module hld_eng_sched_path (
 
     // Mode 3 is reserved and acts as OFF
     assign mode_wanted = (mode_req == MODE_RESERVED) ? MODE_OFF : mode_req;
+
+    // A swap armed in clock 0 or 1 of the slot, or a software request still
+    // held by a capture, belongs to the old owner, so the change waits.
     assign mode_free = ((state_reg == ST_IDLE) || (state_reg == ST_PENDING)) &&
-        !armed_reg && !arm_pending_reg && !end_armed_reg;
+        !armed_reg && !arm_pending_reg && !end_armed_reg && !swap_armed && !swap_held;
+    assign mode_change = stage_mode && mode_free && (mode_wanted != mode_reg);
 
     assign late = left_reg[LEFT_W-1];
     assign slack_now = $signed(left_reg) - SLACK_MARGIN;
@@ -451,7 +458,7 @@ module hld_eng_sched_path (
         end
 
         // the mode takes effect between jobs with no swap outstanding
-        if (stage_mode && mode_free && (mode_wanted != mode_reg)) begin
+        if (mode_change) begin
             mode_next = mode_wanted;
             if (mode_wanted == MODE_ADAPT) begin
                 has_good_next = 1'b0;
@@ -596,6 +603,10 @@ module hld_eng_sched_path (
         ((state_reg == ST_SOLVED) || ((state_reg == ST_ENDED) && arm_pending_reg));
     assign mode = mode_reg;
     assign engine_owns = (mode_reg == MODE_ADAPT);
+
+    // Software writes of the mode step clock are judged by the new mode. An
+    // engine reset is left out, because the mode holds in its first clock.
+    assign engine_owns_next = mode_change ? (mode_wanted == MODE_ADAPT) : engine_owns;
     assign quarantined = quarantined_reg;
 
     assign job_status = {consec_reg, {STATUS_PAD_W{1'b0}}, quarantined_reg, outcome_reg};

@@ -25,6 +25,7 @@ module hld_engine (
 
     // engine load ports, used by a path while engine_owns is set
     output wire [                 `HLD_NUM_PATHS-1:0] engine_owns,
+    output wire [                 `HLD_NUM_PATHS-1:0] engine_owns_next,
     output wire [                 `HLD_NUM_PATHS-1:0] eng_term_wr,
     output wire [ `HLD_NUM_PATHS*`HLD_DPD_TERM_W-1:0] eng_term_sel,
     output wire [ `HLD_NUM_PATHS*`HLD_TERM_CFG_W-1:0] eng_term_wdata,
@@ -384,7 +385,7 @@ module hld_engine (
         .quarantine_clear(quarantine_clear),
         .gain_ref_wr     (gain_ref_wr),
         .gain_ref_wdata  (gain_ref_wdata),
-        .mode            (mode),
+        .engine_owns_next(engine_owns_next),
         .job_status      (job_status),
         .min_slack       (min_slack),
         .last_nmse       (last_nmse),
@@ -470,9 +471,11 @@ module hld_engine (
         .sol_vector_data (sol_vector_data),
         .ev_swap_done    (ev_swap_done),
         .swap_armed      (swap_armed),
+        .swap_held       (swap_held_reg),
         .dpd_bank        (dpd_bank),
         .arm_req         (arm_req),
         .engine_owns     (engine_owns),
+        .engine_owns_next(engine_owns_next),
         .mode            (mode),
         .job_status      (job_status),
         .min_slack       (min_slack),

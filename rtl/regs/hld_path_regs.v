@@ -48,6 +48,7 @@ module hld_path_regs (
     input wire                    swap_armed,
     input wire                    dpd_write_blocked,
     input wire                    engine_owns,
+    input wire                    engine_owns_next,
     input wire [             1:0] mode_req,
     input wire [             1:0] mode,
     input wire [`HLD_INDEX_W-1:0] sample_index,
@@ -253,7 +254,7 @@ module hld_path_regs (
             KIND_SAMPLE_INDEX: read_only = 1'b1;
             KIND_SWAP_INDEX:   read_only = 1'b1;
             KIND_SWITCH_INDEX: read_only = 1'b1;
-            KIND_SWAP_REQ:     refused = command && (swap_busy || engine_owns);
+            KIND_SWAP_REQ:     refused = command && (swap_busy || engine_owns_next);
             KIND_COMMIT:       refused = command && commit_busy;
             KIND_THRESH1:      refused = commit_busy;
             KIND_THRESH2:      refused = commit_busy;
@@ -261,8 +262,8 @@ module hld_path_regs (
             KIND_CAR_FREQ:     refused = commit_busy;
             KIND_CAR_WEIGHT:   refused = commit_busy;
             KIND_CAR_PROTO:    refused = commit_busy;
-            KIND_TERM_CFG:     refused = write_blocked || engine_owns;
-            KIND_LUT:          refused = write_blocked || engine_owns;
+            KIND_TERM_CFG:     refused = write_blocked || engine_owns_next;
+            KIND_LUT:          refused = write_blocked || engine_owns_next;
             default:           refused = 1'b0;
         endcase
     end
@@ -274,8 +275,6 @@ module hld_path_regs (
     assign swap_req = wr_accept && (wr_kind == KIND_SWAP_REQ) && command;
     assign boundary_restart = wr_accept &&
         ((wr_kind == KIND_BOUNDARY_PERIOD) || (wr_kind == KIND_BOUNDARY_OFFSET));
-    assign dpd_term_wr = wr_accept && (wr_kind == KIND_TERM_CFG);
-    assign dpd_lut_wr = wr_accept && (wr_kind == KIND_LUT);
 
     // A path held in reset drops a commit, so none is waited for
     always @* begin
@@ -408,12 +407,56 @@ module hld_path_regs (
     assign boundary_period = boundary_period_reg;
     assign boundary_offset = boundary_offset_reg;
 
-    // Inactive bank write fields
-    assign dpd_term_sel    = wr_word[2:0];
-    assign dpd_term_wdata  = wr_data[TERM_CFG_W-1:0];
-    assign dpd_lut_term    = wr_word[6+:TERM_W];
-    assign dpd_lut_idx     = wr_word[0+:LUT_ADDR_W];
-    assign dpd_lut_wdata   = {wr_data[COEF_W-1:0], lut_stage_reg};
+    // ------------------------------------------------------------------------
+    // Inactive bank writes
+    // ------------------------------------------------------------------------
+    // The bank select in the top follows the registered mode. A write accepted
+    // in the clock in which the path leaves ADAPT is judged by the new mode
+    // while the engine still holds the select, so it is passed on one clock
+    // later. The register file leaves two clocks between writes, so the late
+    // write meets no other.
+    reg               late_term_wr_reg;
+    reg               late_lut_wr_reg;
+    reg  [       8:0] late_word_reg;
+    reg  [COEF_W-1:0] late_data_reg;
+
+    wire              term_accept;
+    wire              lut_accept;
+    wire              late_write;
+    wire [       8:0] bank_word;
+    wire [COEF_W-1:0] bank_data;
+
+    assign term_accept = wr_accept && (wr_kind == KIND_TERM_CFG);
+    assign lut_accept  = wr_accept && (wr_kind == KIND_LUT);
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            late_term_wr_reg <= 1'b0;
+            late_lut_wr_reg  <= 1'b0;
+        end else begin
+            late_term_wr_reg <= term_accept && engine_owns;
+            late_lut_wr_reg  <= lut_accept && engine_owns;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (term_accept || lut_accept) begin
+            late_word_reg <= wr_word[8:0];
+            late_data_reg <= wr_data[COEF_W-1:0];
+        end
+    end
+
+    assign late_write     = late_term_wr_reg || late_lut_wr_reg;
+    assign bank_word      = late_write ? late_word_reg : wr_word[8:0];
+    assign bank_data      = late_write ? late_data_reg : wr_data[COEF_W-1:0];
+
+    assign dpd_term_wr    = (term_accept && !engine_owns) || late_term_wr_reg;
+    assign dpd_lut_wr     = (lut_accept && !engine_owns) || late_lut_wr_reg;
+    assign dpd_term_sel   = bank_word[2:0];
+    assign dpd_term_wdata = bank_data[TERM_CFG_W-1:0];
+    assign dpd_lut_term   = bank_word[6+:TERM_W];
+    assign dpd_lut_idx    = bank_word[0+:LUT_ADDR_W];
+    assign dpd_lut_wdata  = {bank_data, lut_stage_reg};
 
     // ------------------------------------------------------------------------
     // Event counters

@@ -90,6 +90,7 @@ module hld_regfile (
 
     // adaptation engine state and events
     input wire [  `HLD_NUM_PATHS-1:0] engine_owns,
+    input wire [  `HLD_NUM_PATHS-1:0] engine_owns_next,
     input wire [`HLD_NUM_PATHS*2-1:0] mode_req,
     input wire [`HLD_NUM_PATHS*2-1:0] mode,
     input wire [  `HLD_NUM_PATHS-1:0] ev_job_fault,
@@ -345,6 +346,7 @@ module hld_regfile (
                 .swap_armed       (swap_armed[path]),
                 .dpd_write_blocked(dpd_write_blocked[path]),
                 .engine_owns      (engine_owns[path]),
+                .engine_owns_next (engine_owns_next[path]),
                 .mode_req         (mode_req[2*path+:2]),
                 .mode             (mode[2*path+:2]),
                 .sample_index     (sample_index[path*`HLD_INDEX_W+:`HLD_INDEX_W]),

@@ -126,6 +126,7 @@ module hld_dfe_top (
     wire [                    DATA_W-1:0] eng_reg_rd_data;
     wire                                  eng_reg_rd_error;
     wire [                 NUM_PATHS-1:0] engine_owns;
+    wire [                 NUM_PATHS-1:0] engine_owns_next;
     wire [               NUM_PATHS*2-1:0] mode_req;
     wire [               NUM_PATHS*2-1:0] mode;
     wire [                 NUM_PATHS-1:0] ev_job_fault;
@@ -220,6 +221,7 @@ module hld_dfe_top (
         .eng_reg_rd_data  (eng_reg_rd_data),
         .eng_reg_rd_error (eng_reg_rd_error),
         .engine_owns      (engine_owns),
+        .engine_owns_next (engine_owns_next),
         .mode_req         (mode_req),
         .mode             (mode),
         .ev_job_fault     (ev_job_fault),
@@ -328,6 +330,7 @@ module hld_dfe_top (
         .sw_swap_req      (swap_req),
         .path_swap_req    (path_swap_req),
         .engine_owns      (engine_owns),
+        .engine_owns_next (engine_owns_next),
         .eng_term_wr      (eng_term_wr),
         .eng_term_sel     (eng_term_sel),
         .eng_term_wdata   (eng_term_wdata),

@@ -38,7 +38,10 @@ module hld_sched_formal #(
     input logic [                3:0] unit_idle,
 
     // paths, a swap takes the boundary beat when offered
-    input logic [`HLD_NUM_PATHS-1:0] boundary_beat
+    input logic [`HLD_NUM_PATHS-1:0] boundary_beat,
+
+    // software requests held by a capture, free
+    input logic [`HLD_NUM_PATHS-1:0] swap_held
 );
 
     localparam NUM_PATHS = `HLD_NUM_PATHS;
@@ -140,10 +143,12 @@ module hld_sched_formal #(
         // The armed swaps reach the scheduler from the same change as this width
         .swap_armed      (path_armed),
 `endif
+        .swap_held       (swap_held),
         .ev_swap_done    (ev_swap_done),
         .dpd_bank        (dpd_bank),
         .arm_req         (arm_req),
         .engine_owns     (),
+        .engine_owns_next(),
         .mode            (mode),
         .job_status      (),
         .min_slack       (),
@@ -241,6 +246,14 @@ module hld_sched_formal #(
         else count <= (count == COUNT_W'(SLOT_LEN - 1)) ? '0 : count + 1'b1;
     end
 
+    // swaps armed in clock 0 of the slot
+    logic [NUM_PATHS-1:0] armed_at_end;
+
+    always @(posedge clk) begin
+        if (!rst_n) armed_at_end <= '0;
+        else if (step_end) armed_at_end <= path_armed;
+    end
+
     // ------------------------------------------------------------------------
     // Jobs after the specification
     // ------------------------------------------------------------------------
@@ -256,6 +269,7 @@ module hld_sched_formal #(
     logic        [NUM_PATHS-1:0]             mode_off;
     logic        [NUM_PATHS-1:0]             mode_off_seen;
     logic        [NUM_PATHS-1:0]             completing;
+    logic        [NUM_PATHS-1:0]             mode_change;
     logic        [NUM_PATHS-1:0][       2:0] path_state;
     logic        [NUM_PATHS-1:0]             pending;
     logic        [NUM_PATHS-1:0]             active;
@@ -278,6 +292,7 @@ module hld_sched_formal #(
     for (genvar p = 0; p < NUM_PATHS; p++) begin : g_job
         assign release_due[p] = dut.g_path[p].u_path.release_due;
         assign completing[p] = dut.g_path[p].u_path.ev_complete_next;
+        assign mode_change[p] = dut.g_path[p].u_path.mode_change;
         assign path_state[p] = dut.g_path[p].u_path.state_reg;
         assign pending[p] = job[p] == JOB_PENDING;
         assign active[p] = job[p] == JOB_ACTIVE;
@@ -440,6 +455,13 @@ module hld_sched_formal #(
             end
             if (cap_start) assert (front_valid && cap_path == front_path && active[front_path]);
             if (sol_start) assert (back_valid && sol_path == back_path && active[back_path]);
+
+            // the mode changes with no swap of the old owner armed or held
+            for (int p = 0; p < NUM_PATHS; p++) begin
+                if (mode_change[p]) begin
+                    assert (!path_armed[p] && !armed_at_end[p] && !swap_held[p]);
+                end
+            end
         end
 `endif
     end

@@ -8,3 +8,4 @@ rtl/engine/hld_eng_sched_store.v
 rtl/engine/hld_eng_sched.v
 dv/unit/sched/hld_sched_tb_top.v
 dv/checkers/hld_sched_chk.sv
+dv/checkers/hld_engine_chk.sv

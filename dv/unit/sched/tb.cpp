@@ -299,6 +299,8 @@ class Bench {
     int seen_convert_path = -1;
     long slot_start = 0;
     long clear_at[kPaths] = {-1, -1, -1, -1};
+    uint32_t sw_armed = 0;  // software swaps armed on the paths
+    uint32_t sw_held = 0;   // software requests held by a capture
     int fault_events[kPaths] = {};
     int quarantine_events[kPaths] = {};
     int miss_events[kPaths] = {};
@@ -374,7 +376,8 @@ class Bench {
             if (swap_at[i] >= 0 && cycle > arm_clock[i] && cycle < swap_at[i]) armed |= 1u << i;
         }
         dut->dpd_bank = b;
-        dut->swap_armed = armed;
+        dut->swap_armed = armed | sw_armed;
+        dut->swap_held = sw_held;
     }
 
     void observe() {
@@ -690,6 +693,114 @@ class Bench {
         store_burst(1, 3, 3, true, written);
         store_burst(2, 3, 6, true, written);
         store_burst(3, 3, 4, true, written);
+    }
+
+    // ------------------------------------------------------------------------
+    // Mode changes against swaps of the old owner, directed
+    // ------------------------------------------------------------------------
+    // A change waits while a swap is armed in clock 0 or 1 of the slot or a
+    // software request is held in clock 1. A store write of the path in clock
+    // 1 is judged by the mode after the change, one in clock 0 by the old one.
+    struct OwnerCase {
+        const char* what;
+        int from, to;
+        bool armed[3];  // software swap armed in clocks 0, 1 and 2
+        bool held;      // request held by a capture in clock 1
+        int write_clock;
+    };
+
+    void test_mode_owners() {
+        constexpr int kLen = 40;
+        constexpr int kPath = 2;
+        const uint32_t mode_addr = 0x200u + 0x40u * kPath;
+        const uint32_t store_addr = 0x0400u + 0x100u * kPath;
+        const uint32_t bit = 1u << kPath;
+
+        reset();
+        model = Model();
+        cap = align = acc = sol = Unit();
+        for (int i = 0; i < kPaths; ++i) {
+            swap_at[i] = -1;
+            reg_write(0x200u + 0x40u * i + 0x0C, 255);  // no release in this test
+        }
+        reg_write(0x100, kLen);
+        dut->clear = 1;
+        tick();
+        dut->clear = 0;
+        const long start = cycle;
+
+        // clock of the slot that the next tick runs
+        auto clock_of = [&]() { return static_cast<int>((cycle - start) % kLen); };
+        auto run_to = [&](int clock) {
+            do tick();
+            while (clock_of() != clock);
+        };
+        auto mode_now = [&]() { return static_cast<int>((dut->mode >> (2 * kPath)) & 3u); };
+
+        const std::vector<OwnerCase> cases = {
+            {"OFF to ADAPT, swap beat in clock 0", M_OFF, M_ADAPT, {true, false, false}, false, 1},
+            {"OFF to ADAPT, request reaching the path in clock 0", M_OFF, M_ADAPT, {false, true, true}, false, 1},
+            {"OFF to ADAPT, request held in clock 1", M_OFF, M_ADAPT, {false, false, true}, true, 1},
+            {"MONITOR to ADAPT, request reaching the path in clock 1", M_MONITOR, M_ADAPT, {false, false, true}, false,
+             1},
+            {"MONITOR to ADAPT, store write in clock 0", M_MONITOR, M_ADAPT, {false, false, false}, false, 0},
+            {"ADAPT to MONITOR, store write in clock 1", M_ADAPT, M_MONITOR, {false, false, false}, false, 1},
+            {"ADAPT to OFF, swap armed in clock 1", M_ADAPT, M_OFF, {false, true, true}, false, 1},
+            {"OFF to ADAPT, store write in clock 2", M_OFF, M_ADAPT, {false, false, false}, false, 2},
+            {"ADAPT to MONITOR, request held in clock 1", M_ADAPT, M_MONITOR, {false, false, false}, true, 1},
+            {"MONITOR to OFF, store write in clock 1", M_MONITOR, M_OFF, {false, false, false}, false, 1},
+        };
+
+        char name[160];
+        for (const OwnerCase& c : cases) {
+            // old mode first, at a boundary with nothing armed
+            if (mode_now() != c.from) {
+                run_to(10);
+                reg_write(mode_addr, static_cast<uint32_t>(c.from));
+                run_to(3);
+            }
+            std::snprintf(name, sizeof name, "%s: old mode in effect", c.what);
+            check(mode_now() == c.from, name);
+
+            run_to(10);
+            reg_write(mode_addr, static_cast<uint32_t>(c.to));
+            run_to(0);
+
+            const bool blocked = c.armed[0] || c.armed[1] || c.held;
+            const int after = blocked ? c.from : c.to;
+            for (int clock = 0; clock <= 2; ++clock) {
+                sw_armed = c.armed[clock] ? bit : 0u;
+                sw_held = (clock == 1 && c.held) ? bit : 0u;
+                dut->swap_armed = sw_armed;
+                dut->swap_held = sw_held;
+                if (clock == 1) {
+                    dut->clk = 0;
+                    dut->eval();
+                    std::snprintf(name, sizeof name, "%s: owner announced in clock 1", c.what);
+                    check(((dut->engine_owns_next & bit) != 0) == (after == M_ADAPT), name);
+                }
+                if (clock == c.write_clock) {
+                    const bool accepted = reg_write(store_addr + 4u * static_cast<uint32_t>(clock), 0x1234u);
+                    const int judge = clock == 0 ? c.from : after;
+                    std::snprintf(name, sizeof name, "%s: store write in clock %d %s", c.what, clock,
+                                  judge == M_ADAPT ? "refused" : "accepted");
+                    check(accepted == (judge != M_ADAPT), name);
+                } else {
+                    tick();
+                }
+            }
+            sw_armed = 0;
+            sw_held = 0;
+            std::snprintf(name, sizeof name, "%s: mode after the boundary", c.what);
+            check(mode_now() == after, name);
+
+            // with nothing armed the change is taken at the next boundary
+            if (blocked) {
+                run_to(3);
+                std::snprintf(name, sizeof name, "%s: mode one boundary later", c.what);
+                check(mode_now() == c.to, name);
+            }
+        }
     }
 
     // ------------------------------------------------------------------------
@@ -1350,6 +1461,7 @@ int main(int argc, char** argv) {
     section("engine register reset values and access types", &Bench::test_registers);
     section("coefficient store writes at the register file pace", &Bench::test_store_writes);
     section("normal equation window words", &Bench::test_ne_window);
+    section("mode changes against swaps of the old owner, directed", &Bench::test_mode_owners);
     section("QUARANTINE_CLEAR around a capture fault of the same path",
             &Bench::test_clear_meets_fault);
     section("schedule, " + std::to_string(kSlots) + " slots of " + std::to_string(kSlotLen) +
