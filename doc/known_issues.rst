@@ -104,17 +104,16 @@ them without failing.
 |                                    |                | 12-clock slots, is bounded at 24 clocks  |
 |                                    |                | and does not model software swaps        |
 +------------------------------------+----------------+------------------------------------------+
-| Mode change with a held or late    | Weakness       | ``eng_mode_swap_held`` checks a          |
-| swap                               |                | starting-vector load with a software     |
-|                                    |                | swap armed and a request held by a       |
-|                                    |                | capture that overruns. Two cases are not |
-|                                    |                | tested because the specification does    |
-|                                    |                | not decide them: a SWAP_REQ performed in |
-|                                    |                | clock 1 of the slot in which OFF changes |
-|                                    |                | to ADAPT, and a request held by a        |
-|                                    |                | MONITOR capture and handed over after    |
-|                                    |                | the change to ADAPT. The model accepts   |
-|                                    |                | and arms both                            |
+| Hand-over in clock 1 of a mode     | Weakness       | Section 6.8 lets a held request count    |
+| change                             |                | until it is handed over, and a handed    |
+|                                    |                | over request acts as a SWAP_REQ of its   |
+|                                    |                | clock, which clock 1 judges by the new   |
+|                                    |                | mode. The model counts the request as    |
+|                                    |                | held through its hand-over clock, so a   |
+|                                    |                | hand-over in clock 1 holds the change    |
+|                                    |                | back, as ``eng_mode_held_edge`` expects. |
+|                                    |                | The specification does not state this    |
+|                                    |                | clock                                    |
 +------------------------------------+----------------+------------------------------------------+
 | Engine reset phases                | Weakness       | ``eng_reset_engine`` places its          |
 |                                    |                | alignment and accumulation resets by the |

@@ -665,22 +665,18 @@ covers. Tests marked "linear" also run the specification-only reference.
 +-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_mode_swap_held``      | OFF to ADAPT with a SWAP_REQ in the last  | 6.1, 6.2, 6.7,   | 1      |
 |                             | clock before the release slot or in its   | 6.8, 7           |        |
-|                             | clock 0, its beat held back until after   |                  |        |
-|                             | the starting-vector load. In clock 0 the  |                  |        |
-|                             | mode changes and the load ends as an      |                  |        |
-|                             | overrun, and the job after the beat loads |                  |        |
-|                             | the starting vector. A second path takes  |                  |        |
-|                             | its beat before the load. MONITOR to OFF  |                  |        |
+|                             | clock 0, its beat held back by a stopped  |                  |        |
+|                             | boundary. A second path takes its beat    |                  |        |
+|                             | in the release slot. MONITOR to OFF       |                  |        |
 |                             | with a SWAP_REQ in clock 5, 6 or 7 of a   |                  |        |
 |                             | capture that gets no observed beat and    |                  |        |
 |                             | overruns: a held request is handed over   |                  |        |
-|                             | in clock 2, after the mode change, and a  |                  |        |
-|                             | boundary beat in clock 1, 2 or 3 of that  |                  |        |
-|                             | slot takes it only in clock 3. A request  |                  |        |
-|                             | of clock 0 and a held request hold the    |                  |        |
-|                             | change back until the slot after the swap |                  |        |
-|                             | beat, so no load meets an armed software  |                  |        |
-|                             | swap                                      |                  |        |
+|                             | in clock 2, and a boundary beat in clock  |                  |        |
+|                             | 1, 2 or 3 of that slot takes it only in   |                  |        |
+|                             | clock 3. A request of clock 0 and a held  |                  |        |
+|                             | request hold the change back until the    |                  |        |
+|                             | slot after the swap beat, so no load      |                  |        |
+|                             | meets an armed software swap              |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_mode_write_edge``     | ``SWAP_REQ`` in clock 0, 1 or 2 of the    | 6.2, 6.8, 7      | 1      |
 |                             | slot in which OFF or MONITOR changes to   |                  |        |

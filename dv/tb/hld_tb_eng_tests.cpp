@@ -1537,7 +1537,9 @@ void test_eng_mode_swap_held(HldEnv& env) {
   }
   // A request of clock 0 holds the change back like one of the clock before, so no load meets an armed
   // software swap. A held request holds it back like one armed in clock 5.
-  env.check(load_path[0] == load_path[1], "path 0: the model predicts differently for SWAP_REQ in clocks -1 and 0 of slot 2");
+  // DPD_VALID of the first sweep depends on the runs before, so the fields of sweep_text are compared
+  env.check(sweep_text(load_path[0]) == sweep_text(load_path[1]),
+            "path 0: the model predicts differently for SWAP_REQ in clocks -1 and 0 of slot 2");
   for (int k = 0; k < 2; k++)
     env.check(!outcome_then(load_path[k], 9, 9), "path 0: the model predicts an overrun of the starting-vector load");
   for (int k = 0; k < 3; k++)
