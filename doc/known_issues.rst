@@ -36,6 +36,16 @@ them without failing.
 | ``closed_loop_nmse``,              | Failing test   | Model self-tests of the same NMSE        |
 | ``recommended_mild``               |                | target, figures in the row above         |
 +------------------------------------+----------------+------------------------------------------+
+| ``eng_mode_held_edge``             | Failing test   | A MONITOR capture that meets a missing   |
+|                                    |                | observed beat in one of the last seven   |
+|                                    |                | clocks of its dispatch slot ends with a  |
+|                                    |                | feedback loss by section 6.2, and the    |
+|                                    |                | model reports it so. The RTL reports an  |
+|                                    |                | overrun and leaves ``CAPTURE_INDEX`` at  |
+|                                    |                | 0 whenever the hand-over 7 clocks later  |
+|                                    |                | falls in the next slot. The hand-over    |
+|                                    |                | and the mode change are right            |
++------------------------------------+----------------+------------------------------------------+
 | Linear residual in the output NMSE | Weakness       | The five-tap fit of the output NMSE      |
 |                                    |                | cannot follow the loop delay filter of   |
 |                                    |                | the PA model, and leaves a linear        |
