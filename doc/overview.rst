@@ -150,6 +150,8 @@ The engine units are listed in the table below.
 +----------------------------+----------------------------------------------------+
 | ``hld_eng_regs``           | Engine registers and windows                       |
 +----------------------------+----------------------------------------------------+
+| ``hld_eng_regs_window``    | Window reads and the coefficient store write queue |
++----------------------------+----------------------------------------------------+
 | ``hld_eng_sched``          | Slots, EDF dispatch, job sequence, health monitor, |
 |                            | coefficient store                                  |
 +----------------------------+----------------------------------------------------+
