@@ -125,6 +125,16 @@ them without failing.
 |                                    |                | The specification does not state this    |
 |                                    |                | clock                                    |
 +------------------------------------+----------------+------------------------------------------+
+| Alignment time in the engine model | Weakness       | The model aligns and judges a capture in |
+|                                    |                | the clock in which it ends, so a capture |
+|                                    |                | that ends too late in its slot for the   |
+|                                    |                | alignment to finish gets its outcome     |
+|                                    |                | there instead of an overrun. No test     |
+|                                    |                | ends a good capture that late, and       |
+|                                    |                | ``eng_mode_held_edge`` ends its late     |
+|                                    |                | captures with a fault, which needs no    |
+|                                    |                | alignment                                |
++------------------------------------+----------------+------------------------------------------+
 | Engine reset phases                | Weakness       | ``eng_reset_engine`` places its          |
 |                                    |                | alignment and accumulation resets by the |
 |                                    |                | approximate work figures of section 5.6, |
