@@ -102,19 +102,30 @@ them without failing.
 |                                    |                | scheduler proof cuts the release units   |
 |                                    |                | and the coefficient store, uses 8- and   |
 |                                    |                | 12-clock slots, is bounded at 24 clocks  |
-|                                    |                | and does not model software swaps        |
+|                                    |                | and models held software requests but no |
+|                                    |                | armed software swap                      |
 +------------------------------------+----------------+------------------------------------------+
-| Mode change with a held or late    | Weakness       | ``eng_mode_swap_held`` checks a          |
-| swap                               |                | starting-vector load with a software     |
-|                                    |                | swap armed and a request held by a       |
-|                                    |                | capture that overruns. Two cases are not |
-|                                    |                | tested because the specification does    |
-|                                    |                | not decide them: a SWAP_REQ performed in |
-|                                    |                | clock 1 of the slot in which OFF changes |
-|                                    |                | to ADAPT, and a request held by a        |
-|                                    |                | MONITOR capture and handed over after    |
-|                                    |                | the change to ADAPT. The model accepts   |
-|                                    |                | and arms both                            |
+| ``eng_mode_held_edge``             | Failing test   | A capture that ends with a fault in the  |
+|                                    |                | last 7 clocks of its dispatch slot is    |
+|                                    |                | reported as an overrun, and its          |
+|                                    |                | ``CAPTURE_INDEX`` is not written. The    |
+|                                    |                | capture reports its end 7 clocks after   |
+|                                    |                | the clock that ends it (section 6.2),    |
+|                                    |                | and the scheduler aborts every capture   |
+|                                    |                | whose report has not arrived by clock 0  |
+|                                    |                | of the next slot. Section 6.7 counts     |
+|                                    |                | such a capture as finished in its slot,  |
+|                                    |                | so the model gives the fault. In ADAPT   |
+|                                    |                | the fault would also swap back to the    |
+|                                    |                | last good bank. The mode slots and swap  |
+|                                    |                | beats of the test agree with the model   |
++------------------------------------+----------------+------------------------------------------+
+| ``eng_mode_swap_held``             | Failing test   | The test requires the model to predict   |
+|                                    |                | the same for a ``SWAP_REQ`` in clock -1  |
+|                                    |                | and in clock 0 of slot 2, and the two    |
+|                                    |                | predictions differ in a field that the   |
+|                                    |                | test does not print. The RTL agrees with |
+|                                    |                | the model in both runs                   |
 +------------------------------------+----------------+------------------------------------------+
 | Engine reset phases                | Weakness       | ``eng_reset_engine`` places its          |
 |                                    |                | alignment and accumulation resets by the |

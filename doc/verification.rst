@@ -1103,7 +1103,9 @@ not listed.
 +------------------------+--------------------------------------------------+----------------------+
 | ``sched own``          | Swap arming, ``GAIN_REF`` writes, capture and    | abc pdr              |
 |                        | solve reach only the path of the job they belong |                      |
-|                        | to                                               |                      |
+|                        | to. A mode changes only with no swap armed in    |                      |
+|                        | clock 0 or 1 of the slot and no software request |                      |
+|                        | held                                             |                      |
 +------------------------+--------------------------------------------------+----------------------+
 
 Each proof has cover tasks that reach the trigger of every property, so
@@ -1254,7 +1256,10 @@ slack drop in a slot without a release and a slack drop at a boundary that
 also drops a release of the same path. A directed case places the clear one
 clock before, in and one clock after a capture fault of the same path that
 reaches ``ENG_FAULT_LIMIT``, with the outcomes of sections 6.6 and 7 of the
-interface specification.
+interface specification. A second directed case drives software swaps armed
+in clocks 0 to 2 and held requests around ten ``MODE`` changes of one path
+and writes its coefficient store in clock 0, 1 or 2, with the outcomes of
+section 6.8.
 
 The directed cases of slack drops are listed in the table below. Their
 expected captured paths, ``JOB_STATUS``, ``MIN_SLACK``, ``MISS_COUNT``,
