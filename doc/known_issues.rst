@@ -36,6 +36,16 @@ them without failing.
 | ``closed_loop_nmse``,              | Failing test   | Model self-tests of the same NMSE        |
 | ``recommended_mild``               |                | target, figures in the row above         |
 +------------------------------------+----------------+------------------------------------------+
+| ``eng_mode_held_edge``             | Failing test   | A MONITOR capture that meets a missing   |
+|                                    |                | observed beat in one of the last seven   |
+|                                    |                | clocks of its dispatch slot ends with a  |
+|                                    |                | feedback loss by section 6.2, and the    |
+|                                    |                | model reports it so. The RTL reports an  |
+|                                    |                | overrun and leaves ``CAPTURE_INDEX`` at  |
+|                                    |                | 0 whenever the hand-over 7 clocks later  |
+|                                    |                | falls in the next slot. The hand-over    |
+|                                    |                | and the mode change are right            |
++------------------------------------+----------------+------------------------------------------+
 | Linear residual in the output NMSE | Weakness       | The five-tap fit of the output NMSE      |
 |                                    |                | cannot follow the loop delay filter of   |
 |                                    |                | the PA model, and leaves a linear        |
@@ -105,27 +115,16 @@ them without failing.
 |                                    |                | and models held software requests but no |
 |                                    |                | armed software swap                      |
 +------------------------------------+----------------+------------------------------------------+
-| ``eng_mode_held_edge``             | Failing test   | A capture that ends with a fault in the  |
-|                                    |                | last 7 clocks of its dispatch slot is    |
-|                                    |                | reported as an overrun, and its          |
-|                                    |                | ``CAPTURE_INDEX`` is not written. The    |
-|                                    |                | capture reports its end 7 clocks after   |
-|                                    |                | the clock that ends it (section 6.2),    |
-|                                    |                | and the scheduler aborts every capture   |
-|                                    |                | whose report has not arrived by clock 0  |
-|                                    |                | of the next slot. Section 6.7 counts     |
-|                                    |                | such a capture as finished in its slot,  |
-|                                    |                | so the model gives the fault. In ADAPT   |
-|                                    |                | the fault would also swap back to the    |
-|                                    |                | last good bank. The mode slots and swap  |
-|                                    |                | beats of the test agree with the model   |
-+------------------------------------+----------------+------------------------------------------+
-| ``eng_mode_swap_held``             | Failing test   | The test requires the model to predict   |
-|                                    |                | the same for a ``SWAP_REQ`` in clock -1  |
-|                                    |                | and in clock 0 of slot 2, and the two    |
-|                                    |                | predictions differ in a field that the   |
-|                                    |                | test does not print. The RTL agrees with |
-|                                    |                | the model in both runs                   |
+| Hand-over in clock 1 of a mode     | Weakness       | Section 6.8 lets a held request count    |
+| change                             |                | until it is handed over, and a handed    |
+|                                    |                | over request acts as a SWAP_REQ of its   |
+|                                    |                | clock, which clock 1 judges by the new   |
+|                                    |                | mode. The model counts the request as    |
+|                                    |                | held through its hand-over clock, so a   |
+|                                    |                | hand-over in clock 1 holds the change    |
+|                                    |                | back, as ``eng_mode_held_edge`` expects. |
+|                                    |                | The specification does not state this    |
+|                                    |                | clock                                    |
 +------------------------------------+----------------+------------------------------------------+
 | Engine reset phases                | Weakness       | ``eng_reset_engine`` places its          |
 |                                    |                | alignment and accumulation resets by the |
