@@ -112,7 +112,8 @@ them without failing.
 |                                    |                | scheduler proof cuts the release units   |
 |                                    |                | and the coefficient store, uses 8- and   |
 |                                    |                | 12-clock slots, is bounded at 24 clocks  |
-|                                    |                | and does not model software swaps        |
+|                                    |                | and models held software requests but no |
+|                                    |                | armed software swap                      |
 +------------------------------------+----------------+------------------------------------------+
 | Hand-over in clock 1 of a mode     | Weakness       | Section 6.8 lets a held request count    |
 | change                             |                | until it is handed over, and a handed    |
