@@ -36,6 +36,16 @@ them without failing.
 | ``closed_loop_nmse``,              | Failing test   | Model self-tests of the same NMSE        |
 | ``recommended_mild``               |                | target, figures in the row above         |
 +------------------------------------+----------------+------------------------------------------+
+| ``eng_mode_held_edge``             | Failing test   | A MONITOR capture that meets a missing   |
+|                                    |                | observed beat in one of the last seven   |
+|                                    |                | clocks of its dispatch slot ends with a  |
+|                                    |                | feedback loss by section 6.2, and the    |
+|                                    |                | model reports it so. The RTL reports an  |
+|                                    |                | overrun and leaves ``CAPTURE_INDEX`` at  |
+|                                    |                | 0 whenever the hand-over 7 clocks later  |
+|                                    |                | falls in the next slot. The hand-over    |
+|                                    |                | and the mode change are right            |
++------------------------------------+----------------+------------------------------------------+
 | Linear residual in the output NMSE | Weakness       | The five-tap fit of the output NMSE      |
 |                                    |                | cannot follow the loop delay filter of   |
 |                                    |                | the PA model, and leaves a linear        |
@@ -50,21 +60,6 @@ them without failing.
 |                                    |                | and those of the mild point stay within  |
 |                                    |                | 0.2 dB. The hard point was not measured  |
 |                                    |                | this way                                 |
-+------------------------------------+----------------+------------------------------------------+
-| Last good window read during the   | Weakness       | The engine model judges a capture, and   |
-| capture slot of its path           |                | updates the last good vector, in the     |
-|                                    |                | clock in which the capture ends. The RTL |
-|                                    |                | does so once its alignment has measured  |
-|                                    |                | the NMSE. A read of the window between   |
-|                                    |                | the two disagrees with the model, as     |
-|                                    |                | reads of path 1 in slot 29 of            |
-|                                    |                | ``eng_linearization`` did on at least 39 |
-|                                    |                | of its 48 words. Section 5.7 of the      |
-|                                    |                | specification allows either vector in    |
-|                                    |                | that interval, but the testbench         |
-|                                    |                | compares each read with the model        |
-|                                    |                | exactly, so a read there fails. No test  |
-|                                    |                | of the suite fails on it                 |
 +------------------------------------+----------------+------------------------------------------+
 | Linearization test run time        | Weakness       | Each linearization test needs about 30   |
 |                                    |                | slots of 131,000 clocks and runs for 8   |
@@ -116,19 +111,29 @@ them without failing.
 |                                    |                | scheduler proof cuts the release units   |
 |                                    |                | and the coefficient store, uses 8- and   |
 |                                    |                | 12-clock slots, is bounded at 24 clocks  |
-|                                    |                | and does not model software swaps        |
+|                                    |                | and models held software requests but no |
+|                                    |                | armed software swap                      |
 +------------------------------------+----------------+------------------------------------------+
-| Mode change with a held or late    | Weakness       | ``eng_mode_swap_held`` checks a          |
-| swap                               |                | starting-vector load with a software     |
-|                                    |                | swap armed and a request held by a       |
-|                                    |                | capture that overruns. Two cases are not |
-|                                    |                | tested because the specification does    |
-|                                    |                | not decide them: a SWAP_REQ performed in |
-|                                    |                | clock 1 of the slot in which OFF changes |
-|                                    |                | to ADAPT, and a request held by a        |
-|                                    |                | MONITOR capture and handed over after    |
-|                                    |                | the change to ADAPT. The model accepts   |
-|                                    |                | and arms both                            |
+| Hand-over in clock 1 of a mode     | Weakness       | Section 6.8 lets a held request count    |
+| change                             |                | until it is handed over, and a handed    |
+|                                    |                | over request acts as a SWAP_REQ of its   |
+|                                    |                | clock, which clock 1 judges by the new   |
+|                                    |                | mode. The model counts the request as    |
+|                                    |                | held through its hand-over clock, so a   |
+|                                    |                | hand-over in clock 1 holds the change    |
+|                                    |                | back, as ``eng_mode_held_edge`` expects. |
+|                                    |                | The specification does not state this    |
+|                                    |                | clock                                    |
++------------------------------------+----------------+------------------------------------------+
+| Alignment time in the engine model | Weakness       | The model aligns and judges a capture in |
+|                                    |                | the clock in which it ends, so a capture |
+|                                    |                | that ends too late in its slot for the   |
+|                                    |                | alignment to finish gets its outcome     |
+|                                    |                | there instead of an overrun. No test     |
+|                                    |                | ends a good capture that late, and       |
+|                                    |                | ``eng_mode_held_edge`` ends its late     |
+|                                    |                | captures with a fault, which needs no    |
+|                                    |                | alignment                                |
 +------------------------------------+----------------+------------------------------------------+
 | Engine reset phases                | Weakness       | ``eng_reset_engine`` places its          |
 |                                    |                | alignment and accumulation resets by the |
