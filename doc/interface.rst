@@ -1240,9 +1240,11 @@ armed in step 1 or is armed in clock 0 or clock 1 in the sense of section
 6.2, whether the engine or software armed it. This includes a swap whose
 beat falls in clock 0 and a request that reaches the path in clock 0,
 either written in that clock or handed over by a capture. A request held
-by a capture counts until it is handed over, so a MONITOR capture that
-holds a software request delays a change to ADAPT until that swap has
-taken effect. OFF runs no jobs. A job that is still pending when the
+by a capture counts up to and including the clock in which it is handed
+over, so a MONITOR capture that holds a software request delays a change
+to ADAPT until that swap has taken effect. A ``MODE`` write performed up to
+and including clock 0 of a slot can take effect in clock 1 of that slot,
+and a write performed in clock 1 waits for the next boundary. OFF runs no jobs. A job that is still pending when the
 effective mode becomes OFF is discarded without a miss or a completion, and
 ``JOB_STATUS`` keeps its value.
 

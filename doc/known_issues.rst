@@ -114,16 +114,22 @@ them without failing.
 |                                    |                | and models held software requests but no |
 |                                    |                | armed software swap                      |
 +------------------------------------+----------------+------------------------------------------+
-| Hand-over in clock 1 of a mode     | Weakness       | Section 6.8 lets a held request count    |
-| change                             |                | until it is handed over, and a handed    |
-|                                    |                | over request acts as a SWAP_REQ of its   |
-|                                    |                | clock, which clock 1 judges by the new   |
-|                                    |                | mode. The model counts the request as    |
-|                                    |                | held through its hand-over clock, so a   |
-|                                    |                | hand-over in clock 1 holds the change    |
-|                                    |                | back, as ``eng_mode_held_edge`` expects. |
-|                                    |                | The specification does not state this    |
-|                                    |                | clock                                    |
+| Requests the specification leaves  | Weakness       | These meetings have no stated outcome    |
+| open                               |                | and no test: a ``GAIN_REF`` write in the |
+|                                    |                | clock the engine latches it, the         |
+|                                    |                | ``ENG_DELAY`` kept when a quarantine     |
+|                                    |                | clear or mode change meets a capture     |
+|                                    |                | that acquires a delay, engine            |
+|                                    |                | configuration writes (``ENG_NUM_BASIS``, |
+|                                    |                | ``ENG_BASIS``, ``ENG_TERM_CFG``,         |
+|                                    |                | ``ENG_MU``, ``ENG_LAMBDA``) during a     |
+|                                    |                | job, an ``ENG_SLOT_LEN`` write in the    |
+|                                    |                | last clock of a slot, a ``CFR_COMMIT``   |
+|                                    |                | or shadow write in the clock of the      |
+|                                    |                | switch sample, an engine load into the   |
+|                                    |                | bank of a path held in reset, and the    |
+|                                    |                | last good window after a path leaves     |
+|                                    |                | ADAPT                                    |
 +------------------------------------+----------------+------------------------------------------+
 | Alignment time in the engine model | Weakness       | The model aligns and judges a capture in |
 |                                    |                | the clock in which it ends, so a capture |
