@@ -166,6 +166,30 @@ The engine units are listed in the table below.
 |                            | to LUT entries and the load of the inactive bank   |
 +----------------------------+----------------------------------------------------+
 
+The solver is divided into the modules listed in the table below. The
+sequencer, the row reader and the datapath share one working RAM port,
+which the sequencer drives.
+
++------------------------------+--------------------------------------------------+
+| Module                       | Function                                         |
++==============================+==================================================+
+| ``hld_eng_solver``           | Solver top, working RAM                          |
++------------------------------+--------------------------------------------------+
+| ``hld_eng_solver_front``     | Normal equation read, equilibration and          |
+|                              | regularization                                   |
++------------------------------+--------------------------------------------------+
+| ``hld_eng_solver_control``   | Sequence of the factor, the substitutions, the   |
+|                              | new vector and the conversion                    |
++------------------------------+--------------------------------------------------+
+| ``hld_eng_solver_reader``    | Row read addresses and read data tags            |
++------------------------------+--------------------------------------------------+
+| ``hld_eng_solver_datapath``  | Dot products, pivot, square root, reciprocal,    |
+|                              | scaling, coefficient rounding and vector caches  |
++------------------------------+--------------------------------------------------+
+| ``hld_eng_solver_conv``      | Conversion to LUT entries and load of the        |
+|                              | inactive bank                                    |
++------------------------------+--------------------------------------------------+
+
 4.2 Slot budget
 ---------------
 

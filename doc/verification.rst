@@ -892,10 +892,15 @@ points missed are listed in the table below.
 +--------------------------------------+--------+--------------------------------------+
 | ``hld_fd_table.v``                   | 4      | Fractional delays never estimated    |
 +--------------------------------------+--------+--------------------------------------+
-| ``hld_eng_solver.v``                 | 2      | A zero coefficient shifted left by   |
-|                                      |        | more than 23, and a substitution     |
+| ``hld_eng_solver_datapath.v``,       | 2      | A zero coefficient shifted left by   |
+| ``hld_eng_solver_control.v``         |        | more than 23, and a substitution     |
 |                                      |        | numerator past its width             |
 +--------------------------------------+--------+--------------------------------------+
+
+The solver was divided into its sequencer, row reader and datapath files
+after this run. Its two missed points were found in ``hld_eng_solver.v``
+and are listed under the files that now hold those lines, and the figures
+above were not measured again.
 
 5. Interpretations
 ==================

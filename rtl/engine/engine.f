@@ -27,5 +27,8 @@ rtl/engine/hld_eng_solver_mul.v
 rtl/engine/hld_eng_solver_isqrt.v
 rtl/engine/hld_eng_solver_front.v
 rtl/engine/hld_eng_solver_conv.v
+rtl/engine/hld_eng_solver_datapath.v
+rtl/engine/hld_eng_solver_reader.v
+rtl/engine/hld_eng_solver_control.v
 rtl/engine/hld_eng_solver.v
 rtl/engine/hld_engine.v
