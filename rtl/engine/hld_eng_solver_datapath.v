@@ -326,7 +326,8 @@ module hld_eng_solver_datapath (
 
         // new vector at scale 2^16
         if (amount_load) begin
-            amount_next = {1'b0, front_eb} - {{(SHIFT_W - EXP_W) {front_exp[EXP_W-1]}}, front_exp} - CN_OFFSET;
+            amount_next = {1'b0, front_eb} -
+                {{(SHIFT_W - EXP_W) {front_exp[EXP_W-1]}}, front_exp} - CN_OFFSET;
         end
         if (coef_write) begin
             cache_wre = {{(WORD_W - COEF_W) {coef_re[COEF_W-1]}}, coef_re[COEF_W-1:0]};
