@@ -87,11 +87,10 @@ module hld_eng_solver (
 
     // datapath steps
     wire                   row_setup;
-    wire                   scale_start;
-    wire                   word_load;
-    wire                   product_write;
+    wire                   scale_ready;
+    wire                   scale_step;
     wire                   amount_load;
-    wire                   coef_write;
+    wire                   coef_step;
     wire                   inverse_write;
     wire                   root_start;
     wire                   divide_start;
@@ -194,11 +193,10 @@ module hld_eng_solver (
         .conv_ram_addr  (conv_ram_addr),
         .conv_ram_wdata (conv_ram_wdata),
         .row_setup      (row_setup),
-        .scale_start    (scale_start),
-        .word_load      (word_load),
-        .product_write  (product_write),
+        .scale_ready    (scale_ready),
+        .scale_step     (scale_step),
         .amount_load    (amount_load),
-        .coef_write     (coef_write),
+        .coef_step      (coef_step),
         .inverse_write  (inverse_write),
         .root_start     (root_start),
         .divide_start   (divide_start),
@@ -264,11 +262,10 @@ module hld_eng_solver (
         .phase_forward (phase_forward),
         .phase_backward(phase_backward),
         .row_setup     (row_setup),
-        .scale_start   (scale_start),
-        .word_load     (word_load),
-        .product_write (product_write),
+        .scale_ready   (scale_ready),
+        .scale_step    (scale_step),
         .amount_load   (amount_load),
-        .coef_write    (coef_write),
+        .coef_step     (coef_step),
         .inverse_write (inverse_write),
         .root_start    (root_start),
         .divide_start  (divide_start),

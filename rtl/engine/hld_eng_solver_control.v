@@ -50,11 +50,10 @@ module hld_eng_solver_control (
 
     // datapath steps
     output reg  row_setup,
-    output reg  scale_start,
-    output reg  word_load,
-    output reg  product_write,
+    output wire scale_ready,
+    output wire scale_step,
     output reg  amount_load,
-    output reg  coef_write,
+    output wire coef_step,
     output reg  inverse_write,
     output wire root_start,
     output wire divide_start,
@@ -180,8 +179,13 @@ module hld_eng_solver_control (
     // verilator lint_on UNUSEDSIGNAL
     wire pipe_busy = read_busy | mul_busy;
 
+    // The datapath adds its own range checks to these steps, so that the
+    // checks and the writes they gate are mapped together.
+    assign scale_ready = (state_reg == ST_DRAIN) && !pipe_busy &&
+        !(phase_reg == PH_CHOL && loading_reg) && !(phase_reg == PH_CHOL && row_reg == col_reg);
+
     // Fill bin, a quarter above the highest bin reached
-    wire [BIN_W:0] fill_sum = {1'b0, highest_bin} + {1'b0, highest_bin >> 2};
+    wire [  BIN_W:0] fill_sum = {1'b0, highest_bin} + {1'b0, highest_bin >> 2};
     wire [BIN_W-1:0] fill_bin = fill_sum[BIN_W] ? {BIN_W{1'b1}} : fill_sum[BIN_W-1:0];
 
     // ------------------------------------------------------------------------
@@ -207,11 +211,7 @@ module hld_eng_solver_control (
         vector_index_next = vector_index_reg;
 
         row_setup         = 1'b0;
-        scale_start       = 1'b0;
-        word_load         = 1'b0;
-        product_write     = 1'b0;
         amount_load       = 1'b0;
-        coef_write        = 1'b0;
         inverse_write     = 1'b0;
         vector_load       = 1'b0;
 
@@ -293,8 +293,7 @@ module hld_eng_solver_control (
                         result_next = `HLD_OUT_SOLVER;
                         state_next  = ST_DONE;
                     end else begin
-                        scale_start = 1'b1;
-                        state_next  = ST_SCALE;
+                        state_next = ST_SCALE;
                     end
                 end
             end
@@ -332,15 +331,13 @@ module hld_eng_solver_control (
 
             ST_SCALE: begin
                 if (product_valid) begin
-                    word_load = 1'b1;
                     if (!result_fits) begin
                         result_next = `HLD_OUT_SOLVER;
                         state_next  = ST_DONE;
                     end else if (phase_reg == PH_CHOL) begin
                         state_next = ST_STORE_RE;
                     end else begin
-                        product_write = 1'b1;
-                        state_next    = ST_ROW;
+                        state_next = ST_ROW;
                         if (phase_reg == PH_FWD) begin
                             if (row_reg == last_index) begin
                                 phase_next = PH_BWD;
@@ -392,7 +389,6 @@ module hld_eng_solver_control (
                     result_next = `HLD_OUT_SOLVER;
                     state_next  = ST_DONE;
                 end else begin
-                    coef_write = 1'b1;
                     if (row_reg == last_index) begin
                         row_next   = {NUM_BASIS_W{1'b0}};
                         state_next = ST_VECTOR;
@@ -501,6 +497,8 @@ module hld_eng_solver_control (
     assign root_start     = root_start_reg;
     assign divide_start   = div_start_reg;
     assign row_issue      = (state_reg == ST_ISSUE);
+    assign scale_step     = (state_reg == ST_SCALE);
+    assign coef_step      = (state_reg == ST_CN_SHIFT);
     assign vector_send    = (state_reg == ST_VECTOR);
     assign vector_valid   = vector_valid_reg;
     assign vector_index   = vector_index_reg;

@@ -18,11 +18,10 @@ module hld_eng_solver_datapath (
 
     // steps
     input wire row_setup,
-    input wire scale_start,
-    input wire word_load,
-    input wire product_write,
+    input wire scale_ready,
+    input wire scale_step,
     input wire amount_load,
-    input wire coef_write,
+    input wire coef_step,
     input wire inverse_write,
     input wire root_start,
     input wire divide_start,
@@ -170,7 +169,11 @@ module hld_eng_solver_datapath (
     reg [WORD_W-1:0] cache_re_reg[0:NB-1];
     reg [WORD_W-1:0] cache_im_reg[0:NB-1];
 
-    // cache write
+    // steps gated by the range checks
+    wire scale_start;
+    wire word_load;
+    wire product_write;
+    wire coef_write;
     wire cache_wr = product_write | coef_write;
     reg [WORD_W-1:0] cache_wre;
     reg [WORD_W-1:0] cache_wim;
@@ -462,6 +465,10 @@ module hld_eng_solver_datapath (
     // ------------------------------------------------------------------------
     // Outputs
     // ------------------------------------------------------------------------
+    assign scale_start = scale_ready & num_fits;
+    assign word_load = scale_step & product_valid;
+    assign product_write = word_load & result_fits & ~phase_factor;
+    assign coef_write = coef_step & ~coef_overflow;
     assign mul_busy = op_valid_reg | (|mul_valid_reg);
     assign product_valid = mul_valid_reg[MUL_LAT-1];
     assign pivot_fault = pivot[NUM_W-1] || pivot == {NUM_W{1'b0}};
