@@ -104,6 +104,23 @@ Each held for the plan and changed the specification.
 |       |                                   |              | with a no-signal outcome that is   |                           |
 |       |                                   |              | not a fault                        |                           |
 +-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| DR-15 | A software swap request reached   | Data         | The mode change also waits for a   | ``eng_mode_write_edge``,  |
+|       | the path in clock 0 of the slot   | corruption   | swap armed in clock 0 or 1 and for | ``eng_mode_held_edge``,   |
+|       | of a change to ADAPT, or was held |              | a request held by a capture        | checker                   |
+|       | by a MONITOR capture and handed   |              | through its hand-over clock        | ``hld_sched_chk``         |
+|       | over after it, so a set armed by  |              | (section 6.8)                      |                           |
+|       | software went on air in ADAPT     |              |                                    |                           |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| DR-16 | A ``SWAP_REQ``, inactive bank or  | Data         | Writes performed in clock 1 of a   | ``eng_mode_write_edge``,  |
+|       | coefficient store write in clock  | corruption   | mode change are judged by the new  | ``unit/sched``, checker   |
+|       | 1 of a change to ADAPT was judged |              | mode (sections 6.8 and 7)          | ``hld_regs_chk``          |
+|       | by the old mode and accepted      |              |                                    |                           |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
+| DR-17 | Software read the last good       | Wrong vector | Each word is of the old or the new | ``eng_window_read``       |
+|       | window while the health monitor   | read back    | vector, and two passes that agree  |                           |
+|       | updated it and got words of two   |              | give a whole vector (section 5.7)  |                           |
+|       | vectors                           |              |                                    |                           |
++-------+-----------------------------------+--------------+------------------------------------+---------------------------+
 
 3. Engine invariants and corner cases
 =====================================
