@@ -41,6 +41,20 @@ else
     python3 scripts/coverage_report.py --data "$OUT/merged.dat" --exclusions "$EXCLUSIONS" \
         --harness "$OUT/tb/covers.txt" --plan doc/verification.rst --out "$OUT"
     report=$?
+
+    # runs without counters
+    # The target runs of dv/tb/long_runs.txt take a build without counters,
+    # so their points are left out of the figures above. Their harness cover
+    # points still count, because every run prints its own.
+    {
+        echo
+        if [[ -s $OUT/tb/plain_runs.txt ]]; then
+            echo "Top-level runs built without coverage counters, every other run counted:"
+            sed 's/^/  /' "$OUT/tb/plain_runs.txt"
+        else
+            echo "Every run was built with coverage counters."
+        fi
+    } | tee -a "$OUT/report.txt"
 fi
 
 echo "coverage: $(( $(date +%s) - start )) s with JOBS=${JOBS:-$(nproc)}"

@@ -24,6 +24,14 @@ ASSERTION='%Error|%Fatal|Assertion failed'
 mkdir -p "$LOG_DIR"
 : > "$RESULTS"
 
+# The top-level builds share their harness and model objects through the
+# object cache, unless the caller brings a cache of its own
+if [[ -z ${HLD_OBJCACHE_DIR:-} ]]; then
+    export OBJCACHE=$PWD/scripts/objcache.sh HLD_OBJCACHE_DIR=$(cd "$LOG_DIR" && pwd)/objcache
+    rm -rf "$HLD_OBJCACHE_DIR"
+    mkdir -p "$HLD_OBJCACHE_DIR"
+fi
+
 # HLD_COVERAGE=1 builds every testbench with coverage counters, each run
 # writing its data under HLD_COVERAGE_DIR
 coverage_build=()
@@ -173,6 +181,11 @@ run_waves() {
     [[ $waves_state == ok ]]
 }
 
+# plain_listed: true when LONG_RUNS marks a run plain
+plain_listed() {
+    [[ -f $LONG_RUNS ]] && grep -v '^#' "$LONG_RUNS" | awk '$4 == "plain" { found = 1 } END { exit !found }'
+}
+
 run_top() {
     local build=${HLD_TB_BUILD:-build/tb}
     if ! run_waves; then
@@ -185,15 +198,30 @@ run_top() {
         return
     fi
 
+    # The runs that LONG_RUNS marks plain take a build without counters in
+    # a coverage run, made beside the counted one.
+    local plain="" plain_pid=""
+    if [[ ${HLD_COVERAGE:-0} == 1 && ( $# -eq 0 || $* == --all ) ]] && plain_listed; then
+        plain=${build}_plain
+        mkdir -p "$plain"
+        HLD_COVERAGE=0 HLD_TB_BUILD=$plain bash dv/tb/build.sh > "$plain/build.log" 2>&1 &
+        plain_pid=$!
+    fi
     mkdir -p "$build"
     if ! HLD_TB_BUILD=$build bash dv/tb/build.sh > "$build/build.log" 2>&1; then
         echo "  hld_tb does not build, see $build/build.log" >&2
+        record hld_tb 0 1 "build-error" hld_tb
+        [[ -z $plain_pid ]] || wait "$plain_pid"
+        return
+    fi
+    if [[ -n $plain_pid ]] && ! wait "$plain_pid"; then
+        echo "  hld_tb without counters does not build, see $plain/build.log" >&2
         record hld_tb 0 1 "build-error" hld_tb
         return
     fi
     export HLD_TB_BUILD=$build
     if [[ $# -eq 0 || $* == --all ]]; then
-        run_top_parallel "$build"
+        run_top_parallel "$build" "$plain"
     else
         run_binary hld_tb "$build/run" "$build/obj/hld_tb" "$@" +verilator+rand+reset+2
     fi
@@ -225,11 +253,15 @@ run_macros() {
 # The runs of LONG_RUNS start first, in its order, and the others follow in
 # list order. A linearization run takes about half the suite's time alone,
 # so started late it would set the end of the whole suite.
+#
+# run_top_parallel <build> [build without counters]: with the second build,
+# the runs that LONG_RUNS marks plain use it and are listed in
+# plain_runs.txt, because their counts are missing from the coverage data.
 run_top_parallel() {
-    local build=$1 binary=$1/obj/hld_tb dir=$1/runs list entry name seed stem rc closing
+    local build=$1 plain=${2:-} binary=$1/obj/hld_tb dir=$1/runs list entry name seed kind stem rc closing program
     local passed=0 failed=0 missing points
     local runs=() order=()
-    local -A listed=() started=()
+    local -A listed=() started=() uncounted=()
 
     rm -rf "$dir"
     mkdir -p "$dir"
@@ -245,8 +277,9 @@ run_top_parallel() {
         read -r name seed <<< "$entry"
         listed["$name $seed"]=1
     done
+    : > "$build/plain_runs.txt"
     if [[ -f $LONG_RUNS ]]; then
-        while read -r name seed _; do
+        while read -r name seed _ kind _; do
             [[ -z $name || $name == '#'* ]] && continue
             if [[ -z ${listed["$name $seed"]:-} ]]; then
                 echo "  $LONG_RUNS names $name seed $seed, which hld_tb --runs does not list" >&2
@@ -255,6 +288,10 @@ run_top_parallel() {
             [[ -n ${started["$name $seed"]:-} ]] && continue
             started["$name $seed"]=1
             order+=("$name $seed")
+            if [[ -n $plain && $kind == plain ]]; then
+                uncounted["$name $seed"]=1
+                echo "$name $seed" >> "$build/plain_runs.txt"
+            fi
         done < "$LONG_RUNS"
     fi
     for entry in "${runs[@]}"; do
@@ -268,8 +305,10 @@ run_top_parallel() {
             wait -n
         done
         stem=$dir/$name.$seed
+        program=$binary
+        [[ -z ${uncounted["$name $seed"]:-} ]] || program=$plain/obj/hld_tb
         (
-            timeout "$RUN_TIMEOUT" "$binary" --test "$name" --seed "$seed" +verilator+rand+reset+2 \
+            timeout "$RUN_TIMEOUT" "$program" --test "$name" --seed "$seed" +verilator+rand+reset+2 \
                 > "$stem.out" 2> "$stem.err"
             echo $? > "$stem.rc"
         ) &

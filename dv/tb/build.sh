@@ -36,21 +36,23 @@ fi
 # grouping and optimisation of the mutant builds
 vflags=${HLD_TB_VFLAGS:-}
 
-# HLD_COVERAGE=1 adds line, branch and cover property counters. The
-# construction code then registers every point and took over twenty minutes
-# to compile at -O2, so it is built without optimization.
+# The model's clocked code, the harness and the reference models are built
+# at -O2 in place of Verilator's default of -Os. The construction code runs
+# once per model and is built without optimization, because at -O2 with the
+# coverage counters it took over twenty minutes to compile.
+optimize=(-MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0)
+
+# HLD_COVERAGE=1 adds line, branch and cover property counters
 coverage=()
-optimize=-O2
 if [[ ${HLD_COVERAGE:-0} == 1 ]]; then
-  coverage=(--coverage-line --coverage-user -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0)
-  optimize=
+  coverage=(--coverage-line --coverage-user)
 fi
 
 # Always a clean build: an incremental one was seen to keep stale RTL
 rm -rf "$build/obj"
 mkdir -p "$build"
 # shellcheck disable=SC2086
-verilator --cc --exe --build -j "${JOBS:-2}" --assert --x-assign unique --x-initial unique -Wno-fatal \
-  "${macros[@]}" "${coverage[@]}" -f rtl/hld_dfe.f "${checkers[@]}" --top-module hld_dfe_top \
-  -CFLAGS "$optimize -std=c++17 -I$(pwd)/sw/include -I$(pwd)/dv/model -I$(pwd)/dv/tb$defines" \
+verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert --x-assign unique --x-initial unique -Wno-fatal \
+  "${macros[@]}" "${coverage[@]}" "${optimize[@]}" -f rtl/hld_dfe.f "${checkers[@]}" --top-module hld_dfe_top \
+  -CFLAGS "-std=c++17 -I$(pwd)/sw/include -I$(pwd)/dv/model -I$(pwd)/dv/tb$defines" \
   dv/tb/*.cpp "${models[@]}" -Mdir "$build/obj" -o hld_tb $vflags
