@@ -819,6 +819,14 @@ merges them, and ``scripts/coverage_report.py`` counts the merged points.
 The target fails when any test fails that ``make test`` would fail, so CI
 can run it in place of ``make test``.
 
+The four runs that measure targets (``eng_refresh`` and the three
+linearization tests, marked ``plain`` in ``dv/tb/long_runs.txt``) take a
+second build of the testbench without counters under
+``build/coverage/tb_plain``, because the counters double the processor time
+of a run. They are checked and their harness cover points counted as in
+``make test``, but their line, branch and cover property counts are not in
+the data. ``report.txt`` names them.
+
 A point is counted as Verilator defines it: a line point is a block of
 statements, and a branch point is one arm of an ``if``, ``case`` or
 ``?:``. Counts are summed over every instance, parameter set and
