@@ -85,16 +85,22 @@ them without failing.
 |                                    |                | the netlist is neither simulated nor     |
 |                                    |                | checked for equivalence                  |
 +------------------------------------+----------------+------------------------------------------+
-| CI run time                        | Weakness       | ``.ci/run`` took 26 minutes 43 seconds   |
-|                                    |                | on the 8-core machine from a clean clone |
-|                                    |                | with an empty HOME, with its four stages |
-|                                    |                | side by side and a synthesis run on the  |
-|                                    |                | same machine. The coverage stage took    |
-|                                    |                | 1,598 s. This meets the half-hour aim    |
-|                                    |                | only on eight cores. On four cores the   |
-|                                    |                | stages are bound by processor time and   |
-|                                    |                | are expected to take 40 to 45 minutes,   |
-|                                    |                | which has not been measured              |
+| CI run time                        | Weakness       | ``.ci/run`` passed in 4,920 s (82        |
+|                                    |                | minutes) on two cores, run as ``taskset  |
+|                                    |                | -c 0,1 bash .ci/run`` from a clean clone |
+|                                    |                | with an empty HOME while other work      |
+|                                    |                | loaded the remaining six cores. This is  |
+|                                    |                | past the 75-minute aim for two cores,    |
+|                                    |                | within the 120-minute limit of CI. The   |
+|                                    |                | coverage stage took 4,915 s, the mutants |
+|                                    |                | 3,448 s on one job, formal 824 s and     |
+|                                    |                | lint with elaboration 347 s, side by     |
+|                                    |                | side. The stages used about 9,600 s of   |
+|                                    |                | processor time, 7,500 s of it in the     |
+|                                    |                | coverage stage, so the counted top-level |
+|                                    |                | runs set the time. The run on eight      |
+|                                    |                | cores has not been measured with the     |
+|                                    |                | target runs built without counters       |
 +------------------------------------+----------------+------------------------------------------+
 | Mutants m09 and m25 waived         | Weakness       | Neither can be killed by a test. m09     |
 |                                    |                | changes a reset value that only empty    |
