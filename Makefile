@@ -23,7 +23,7 @@ SLANG_LINT     := slang -Werror --top $(TOP)
 
 export JOBS SEED WAVES_ARGS MODEL_ARGS
 
-.PHONY: all lint lint-behavioural lint-macros lint-checkers test coverage elab mutants synth clean formal
+.PHONY: all lint lint-behavioural lint-macros lint-checkers test coverage elab mutants synth pnr pnr-unit pnr-lint lint-pnr clean formal
 
 all: lint test elab
 
@@ -118,6 +118,53 @@ synth:
 	@echo "synth: worst setup slack per unit (ps)"
 	@cat $(SYN_REPORTS)/synth_unit_slack.rpt
 	@echo "synth: worst path of each unit in $(SYN_REPORTS)/synth_unit_paths.rpt"
+
+# ============================================================================
+# Layout
+# ============================================================================
+
+# Each unit of syn/pnr_units.mk is laid out on its own (floorplan to
+# routing) from a copy of the sources in build/pnr/<unit>/src, so edits
+# made during a run do not reach it. PNR_UNITS selects a subset; run under
+# taskset with NUM_CORES to bound the cores.
+include syn/pnr_units.mk
+PNR_UNITS   ?= $(PNR_ALL_UNITS)
+PNR_WORK    := $(CURDIR)/build/pnr
+
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do \
+	    $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
+	done; \
+	python3 scripts/pnr_report.py $(addprefix $(PNR_WORK)/,$(PNR_UNITS)) || status=1; \
+	exit $$status
+
+# Verilator lint of each unit as its own top, with the macros and the size
+# defines of its layout, so a reduced configuration elaborates cleanly
+pnr_lint_defines = $(addprefix +define+,$(filter-out -D,$(PNR_DEFINES_$(1))))
+
+lint-pnr:
+	@for unit in $(PNR_UNITS); do \
+	    echo "lint-pnr: $$unit"; \
+	    $(MAKE) --no-print-directory pnr-lint PNR_UNIT=$$unit || exit 1; \
+	done
+
+pnr-lint:
+	@test -n "$(PNR_TOP_$(PNR_UNIT))" || { echo "pnr: unknown unit '$(PNR_UNIT)'"; exit 1; }
+	verilator --lint-only -Wall +1364-2005ext+v --top-module $(PNR_TOP_$(PNR_UNIT)) \
+	    +define+$(MACRO_DEF) $(call pnr_lint_defines,$(PNR_UNIT)) -f $(RTL_LIST) $(MACRO_MODELS)
+
+pnr-unit: pnr-lint
+	rm -rf $(PNR_WORK)/$(PNR_UNIT)
+	mkdir -p $(PNR_WORK)/$(PNR_UNIT)/src
+	cp -r rtl syn scripts $(PNR_WORK)/$(PNR_UNIT)/src/
+	@echo "pnr: $(PNR_UNIT) ($(PNR_TOP_$(PNR_UNIT)) $(PNR_DEFINES_$(PNR_UNIT))), log $(PNR_WORK)/$(PNR_UNIT)/flow.log"
+	@env -u HLD_SRC TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) \
+	    DESIGN_CONFIG=$(PNR_WORK)/$(PNR_UNIT)/src/syn/config.mk \
+	    WORK_HOME=$(PNR_WORK)/$(PNR_UNIT) HLD_TOP=$(PNR_TOP_$(PNR_UNIT)) \
+	    HLD_UNIT_DEFINES="$(PNR_DEFINES_$(PNR_UNIT))" $(PNR_VARS_$(PNR_UNIT)) \
+	    finish > $(PNR_WORK)/$(PNR_UNIT)/flow.log 2>&1 \
+	    || { echo "pnr: $(PNR_UNIT) failed, see $(PNR_WORK)/$(PNR_UNIT)/flow.log"; \
+	         tail -5 $(PNR_WORK)/$(PNR_UNIT)/flow.log; exit 1; }
 
 clean:
 	rm -rf build

@@ -71,3 +71,31 @@ export CORNER               = WC
 export CORNERS              = WC BC
 export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Layout (make pnr)
+# ----------------------------------------------------------------------------
+
+# make pnr runs one unit at a time: HLD_TOP names its module and
+# HLD_UNIT_DEFINES holds the size macros of a reduced configuration (see
+# syn/pnr_units.mk). The defines change sizes in rtl/include/hld_defs.vh
+# only; the RTL is the same.
+HLD_UNIT_DEFINES ?=
+export VERILOG_DEFINES     += $(HLD_UNIT_DEFINES)
+
+# Floorplan and placement. A unit's core is sized from its cell area; the
+# density leaves room for the buffers and resizing of timing repair.
+HLD_CORE_UTILIZATION ?= 45
+HLD_PLACE_DENSITY    ?= 0.60
+export CORE_UTILIZATION    = $(HLD_CORE_UTILIZATION)
+export CORE_ASPECT_RATIO   = 1
+export CORE_MARGIN         = 2
+export PLACE_DENSITY       = $(HLD_PLACE_DENSITY)
+
+# Repair every failing endpoint, not only the worst 5 %, after placement,
+# clock tree synthesis and global routing.
+export TNS_END_PERCENT     = 100
+
+# Per-corner worst setup and hold slack, unrouted nets and cell counts after
+# routing, read by scripts/pnr_report.py.
+export POST_FINAL_REPORT_TCL = $(HLD_SYN_DIR)/report_pnr.tcl

@@ -13,9 +13,25 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Port budgets
 # ----------------------------------------------------------------------------
 
-# Neighbouring blocks spend up to 40 % of the period on their side of each
-# port. The minimum values are a neighbouring flop's clock-to-output time
-# (inputs) and its hold time (outputs).
+# Every data port has a maximum and a minimum delay, relative to the ideal
+# clock at the port; the clock port has none.
+#
+# Maximum (setup): the neighbouring block spends up to 40 % of the period
+# (1085 ps) on its side of each port, its clock-to-output and wire for an
+# input, its logic and set-up time for an output. A unit keeps the other
+# 60 % (1627 ps), less its own clock insertion delay after clock tree
+# synthesis. The budget holds between units of this design, whose ports are
+# registered on at least one side.
+#
+# Minimum (hold): an input changes no earlier than 40 ps after the edge,
+# the clock-to-output time of the fastest neighbouring flop at the BC
+# corner. An output must not change until 20 ps after the edge (a minimum
+# delay of -20 ps), the hold time of a neighbouring flop and the skew
+# between the two clock trees. Hold repair after clock tree synthesis pads
+# the input paths that are shorter than the unit's insertion delay.
+#
+# The reset input is timed as a data input with the same budget: it comes
+# from a reset synchronizer flop in the neighbouring block.
 set input_max    1085
 set input_min      40
 set output_max   1085

@@ -5,6 +5,12 @@
 `ifndef HLD_DEFS_VH
 `define HLD_DEFS_VH
 
+// The sizes in `ifndef guards (generators, terms, basis entries, lags,
+// multiply-accumulators) may be defined on the command line for a reduced
+// layout of one unit (syn/pnr_units.mk). A width derived from a size is
+// guarded too and must be defined with it: the terms select width is
+// clog2 of the terms, the vector width 48 bits per basis entry.
+
 // ----------------------------------------------------------------------------
 // Block shape
 // ----------------------------------------------------------------------------
@@ -41,8 +47,12 @@
 // Crest reduction
 // ----------------------------------------------------------------------------
 `define HLD_CFR_THRESH_W     15
+`ifndef HLD_CFR_NUM_GEN
 `define HLD_CFR_NUM_GEN      8
+`endif
+`ifndef HLD_CFR_GEN_W
 `define HLD_CFR_GEN_W        3
+`endif
 `define HLD_PULSE_LEN        48
 `define HLD_PULSE_CENTRE     24
 `define HLD_PULSE_ADDR_W     6
@@ -74,8 +84,12 @@
 // ----------------------------------------------------------------------------
 // Predistortion actuator
 // ----------------------------------------------------------------------------
+`ifndef HLD_DPD_NUM_TERMS
 `define HLD_DPD_NUM_TERMS    8
+`endif
+`ifndef HLD_DPD_TERM_W
 `define HLD_DPD_TERM_W       3
+`endif
 `define HLD_LUT_DEPTH        64
 `define HLD_LUT_ADDR_W       6
 `define HLD_LUT_COEF_W       18
@@ -90,7 +104,9 @@
 // ----------------------------------------------------------------------------
 `define HLD_CAPTURE_BEATS    2048
 `define HLD_CAPTURE_ADDR_W   11
+`ifndef HLD_MAX_BASIS
 `define HLD_MAX_BASIS        32
+`endif
 `define HLD_SEGMENT_SAMPLES  512
 `define HLD_SLOT_LEN_DEFAULT 180000
 `define HLD_OUTCOME_W        4
@@ -99,19 +115,29 @@
 `define HLD_BASIS_CFG_W      6
 `define HLD_ENG_TERM_CFG_W   4
 `define HLD_COEF_W           24
+`ifndef HLD_VEC_W
 `define HLD_VEC_W            1536
+`endif
+`ifndef HLD_NE_ENTRIES
 `define HLD_NE_ENTRIES       560
+`endif
+`ifndef HLD_NE_ADDR_W
 `define HLD_NE_ADDR_W        10
+`endif
 `define HLD_NE_DATA_W        72
 `define HLD_NMSE_W           16
 `define HLD_ALIGN_LEN        3968
+`ifndef HLD_CORR_LAGS
 `define HLD_CORR_LAGS        65
+`endif
 `define HLD_CORR_LEN         1024
 
 // Alignment, capture, accumulator and solver fields
 `define HLD_MODE_W           2
 `define HLD_FRAC_W           5
+`ifndef HLD_LAG_W
 `define HLD_LAG_W            7
+`endif
 `define HLD_DELAY_HELD_BIT   16
 `define HLD_OBS_OFFSET_W     12
 `define HLD_BUF_SLOTS        4
@@ -122,8 +148,12 @@
 `define HLD_TARGET_W         19
 `define HLD_ACC_W            48
 `define HLD_CORR_TAG_W       4
+`ifndef HLD_CORR_MACS
 `define HLD_CORR_MACS        16
+`endif
+`ifndef HLD_CORR_MAC_COUNT_W
 `define HLD_CORR_MAC_COUNT_W 5
+`endif
 `define HLD_CORR_PASS_W      6
 `define HLD_SOLVER_EXP_W     9
 `define HLD_SOLVER_SHIFT_W   11
@@ -139,8 +169,12 @@
 `define HLD_SLOT_LEN_W       20
 `define HLD_SLOT_INDEX_W     32
 `define HLD_SETTLE_W         12
+`ifndef HLD_NUM_BASIS_W
 `define HLD_NUM_BASIS_W      6
+`endif
+`ifndef HLD_BASIS_INDEX_W
 `define HLD_BASIS_INDEX_W    5
+`endif
 `define HLD_MU_W             16
 `define HLD_LAMBDA_W         16
 `define HLD_FAULT_LIMIT_W    8

@@ -1,0 +1,51 @@
+# ============================================================================
+# pnr_units.mk : the units laid out by make pnr
+# ============================================================================
+#
+# For each unit: PNR_TOP_<unit> its module, PNR_DEFINES_<unit> the size
+# macros of a reduced configuration (rtl/include/hld_defs.vh) and
+# PNR_VARS_<unit> flow settings of its own. A unit above 40,000 cells is
+# laid out at a reduced size that keeps its structure and its worst path
+# before placement.
+
+PNR_ALL_UNITS := halfband capture builder sched regfile eng_regs actuator \
+                 cfr_gen cfr_cordic
+
+# Half-band interpolator, full size (17,783 cells)
+PNR_TOP_halfband     := hld_halfband
+PNR_DEFINES_halfband :=
+
+# Capture, full size (18,092 cells)
+PNR_TOP_capture      := hld_eng_capture
+PNR_DEFINES_capture  :=
+
+# Pulse builder, full size (31,070 cells)
+PNR_TOP_builder      := hld_pulse_builder
+PNR_DEFINES_builder  :=
+
+# Scheduler with health monitor and coefficient store, full size (38,144)
+PNR_TOP_sched        := hld_eng_sched
+PNR_DEFINES_sched    :=
+
+# Register file with the engine registers: 42,632 cells together, with no
+# module holding both but the whole design (one is in the top, the other in
+# the engine), so each is laid out on its own at full size.
+PNR_TOP_regfile      := hld_regfile
+PNR_DEFINES_regfile  :=
+PNR_TOP_eng_regs     := hld_eng_regs
+PNR_DEFINES_eng_regs :=
+
+# Predistortion actuator, reduced to 2 of its 8 terms (4 complex
+# multipliers and 4 table macros). The macros are placed with the
+# platform's macro settings. The term sum keeps its three levels.
+PNR_TOP_actuator     := hld_dpd_actuator
+PNR_DEFINES_actuator := -D HLD_DPD_NUM_TERMS=2 -D HLD_DPD_TERM_W=1
+
+# Crest-reduction stage: 142,158 cells. With two of its eight generators it
+# would still hold about 60,000 (the CORDIC, the 45-advance sample delay and
+# the output rounding do not shrink), so its generator and its CORDIC, the
+# two units of its worst path before placement, are laid out at full size.
+PNR_TOP_cfr_gen      := hld_cfr_gen
+PNR_DEFINES_cfr_gen  :=
+PNR_TOP_cfr_cordic   := hld_cfr_cordic
+PNR_DEFINES_cfr_cordic :=
