@@ -72,18 +72,88 @@ them without failing.
 |                                    |                | ``eng_linearization_32`` can reach the   |
 |                                    |                | run limit of the coverage build          |
 +------------------------------------+----------------+------------------------------------------+
-| Layout and gate-level checks       | Not run        | ``make synth`` synthesizes and times the |
-|                                    |                | whole design before placement (no        |
-|                                    |                | failing setup path, 872.1 ps of slack at |
-|                                    |                | the WC corner). Floorplan, placement,    |
-|                                    |                | clock tree, routing, the BC corner, hold |
-|                                    |                | repair and simulation of the netlist     |
-|                                    |                | have not been run, so there is no        |
-|                                    |                | ``make pnr``. The shared modules come    |
-|                                    |                | from an option of the slang front end    |
-|                                    |                | that its authors call experimental, and  |
-|                                    |                | the netlist is neither simulated nor     |
-|                                    |                | checked for equivalence                  |
+| Layout and gate-level checks       | Partly run     | ``make pnr`` lays out the design unit by |
+|                                    |                | unit (``doc/synthesis.rst`` section 4):  |
+|                                    |                | nine units are defined, the half-band    |
+|                                    |                | interpolator, capture, pulse builder,    |
+|                                    |                | scheduler with store, register file,     |
+|                                    |                | engine registers, a reduced actuator     |
+|                                    |                | with its table macros, and the           |
+|                                    |                | crest-reduction generator and CORDIC. No |
+|                                    |                | unit had finished routing at the time of |
+|                                    |                | writing (rows below). The correlation    |
+|                                    |                | accumulator, the solver, the alignment,  |
+|                                    |                | the crest-reduction stage's own logic    |
+|                                    |                | and the stream slices are not laid out,  |
+|                                    |                | and the whole design is not laid out in  |
+|                                    |                | one piece. Simulation of the netlist is  |
+|                                    |                | not run: the shared modules come from an |
+|                                    |                | option of the slang front end that its   |
+|                                    |                | authors call experimental, and the       |
+|                                    |                | netlist is neither simulated nor checked |
+|                                    |                | for equivalence                          |
++------------------------------------+----------------+------------------------------------------+
+| Layout figures of the nine units   | Not measured   | The nine units of ``syn/pnr_units.mk``   |
+|                                    |                | were still being laid out at the         |
+|                                    |                | deadline (two at a time on four cores    |
+|                                    |                | shared with other jobs, pin access and   |
+|                                    |                | detailed routing took most of the time), |
+|                                    |                | so none has a figure for routing, router |
+|                                    |                | violations or slack after routing yet.   |
+|                                    |                | The timing repair after global routing   |
+|                                    |                | found no setup or hold violation in the  |
+|                                    |                | half-band interpolator or the capture;   |
+|                                    |                | on global-route parasitics the half-band |
+|                                    |                | interpolator had 989.9 ps of setup slack |
+|                                    |                | at WC and 16.2 ps of hold slack at BC    |
++------------------------------------+----------------+------------------------------------------+
+| Predistortion actuator layout      | Weakness       | The actuator is laid out at 2 of its 8   |
+| above 40,000 cells                 |                | terms, estimated at about 56,000 cells:  |
+|                                    |                | the magnitude roots, the sample pipeline |
+|                                    |                | and the term sums do not shrink with the |
+|                                    |                | terms, and one term would need a 0-bit   |
+|                                    |                | term select. It is the unit that holds   |
+|                                    |                | its table macros, so it is kept whole    |
+|                                    |                | rather than split into sub-units without |
+|                                    |                | macros                                   |
++------------------------------------+----------------+------------------------------------------+
+| Crest-reduction stage not laid out | Not run        | No reduction gets the stage (142,158     |
+| whole                              |                | cells) below 40,000: its pair sum is     |
+|                                    |                | written for 8 generators, and with 2     |
+|                                    |                | generators the CORDIC, the sample delay  |
+|                                    |                | and the rounding would still leave about |
+|                                    |                | 60,000 cells. Its generator and CORDIC   |
+|                                    |                | are laid out instead; the stage's own    |
+|                                    |                | logic (allocation, sample delay,         |
+|                                    |                | contribution sum, rounding) is not       |
++------------------------------------+----------------+------------------------------------------+
+| Correlation accumulator not laid   | Not run        | Not attempted for lack of time. The 16   |
+| out                                |                | multiply-accumulators and 32 basis       |
+|                                    |                | generators can be reduced through        |
+|                                    |                | ``HLD_CORR_MACS`` and ``HLD_MAX_BASIS``  |
+|                                    |                | with their derived widths (guarded in    |
+|                                    |                | ``hld_defs.vh``), but the size of the    |
+|                                    |                | remaining target unit and                |
+|                                    |                | normal-equation store (about 52,000      |
+|                                    |                | cells at full size) was not measured, so |
+|                                    |                | no reduced size is chosen                |
++------------------------------------+----------------+------------------------------------------+
+| Solver not laid out                | Not run        | Not attempted: left last because         |
+|                                    |                | ``hld_eng_solver.v`` is being split into |
+|                                    |                | smaller modules. Its front end holds the |
+|                                    |                | design's worst path before placement     |
+|                                    |                | (872.1 ps); the solver (107,695 cells)   |
+|                                    |                | is to be laid out as its front end and   |
+|                                    |                | its conversion                           |
++------------------------------------+----------------+------------------------------------------+
+| Alignment not laid out             | Not run        | Not attempted: left last because         |
+|                                    |                | ``hld_eng_align.v`` is being split into  |
+|                                    |                | smaller modules. Its lag correlator      |
+|                                    |                | (135,758 cells) works on 16 lags at a    |
+|                                    |                | time, a count fixed inside the module,   |
+|                                    |                | so fewer lags (``HLD_CORR_LAGS``) do not |
+|                                    |                | shrink it; it needs a size macro for the |
+|                                    |                | lags in flight before it can be reduced  |
 +------------------------------------+----------------+------------------------------------------+
 | CI run time                        | Weakness       | ``.ci/run`` took 26 minutes 43 seconds   |
 |                                    |                | on the 8-core machine from a clean clone |

@@ -193,13 +193,167 @@ is written to ``synth_unit_paths.rpt``.
 Before clock tree synthesis no hold check fails. The smallest hold slack is
 13.1 ps, at the write data pins of the normal-equation macro.
 
-4. What was not run
+4. Layout
+=========
+
+4.1 Flow
+--------
+
+``make pnr`` lays out the design unit by unit with the stock OpenROAD flow
+on ASAP7 (floorplan, placement, clock tree synthesis, global and detailed
+routing, final extraction), with the same ``syn/config.mk`` and
+``syn/constraints.sdc`` as synthesis. ``HLD_TOP`` selects the unit's module
+and ``syn/pnr_units.mk`` lists the units with their size defines; each run
+works on a copy of ``rtl``, ``syn`` and ``scripts`` in
+``build/pnr/<unit>/src``. ``PNR_UNITS`` selects a subset. Before the flow,
+Verilator lints the unit as its own top with the macros and its size
+defines. ``scripts/pnr_report.py`` reads the flow's reports and prints the
+table below; it fails on a missing report, an unread figure or a unit that
+misses a criterion.
+
++------------------------+---------------------------------------------------+
+| Setting                | Value                                             |
++========================+===================================================+
+| Clock                  | 2712 ps, propagated after clock tree synthesis    |
++------------------------+---------------------------------------------------+
+| Port delays            | every data port (reset included) 1085 ps maximum  |
+|                        | and 40 ps minimum in, 1085 ps maximum and -20 ps  |
+|                        | minimum out; the budget is given in the SDC       |
++------------------------+---------------------------------------------------+
+| Floorplan              | 45 % core utilization, square core, 2 um margin,  |
+|                        | placement density 0.60                            |
++------------------------+---------------------------------------------------+
+| Timing repair          | every failing endpoint (``TNS_END_PERCENT`` 100)  |
+|                        | after placement, clock tree and global routing    |
++------------------------+---------------------------------------------------+
+| Corners                | WC (SS) for setup and repair, BC (FF) checked     |
+|                        | too; parasitics extracted from the routed wires   |
++------------------------+---------------------------------------------------+
+| Macros                 | ``fakeregfile_128x64``, 2 um halo, platform macro |
+|                        | placement and power grid                          |
++------------------------+---------------------------------------------------+
+
+A unit above 40,000 cells is laid out at a reduced size, chosen by the size
+macros of ``rtl/include/hld_defs.vh`` (guarded by ``ifndef``) and passed as
+``VERILOG_DEFINES`` of its run, or as its sub-units where no reduction
+reaches 40,000 cells. The normal build is unchanged (``make lint`` and
+``make elab`` pass), and each reduced configuration passes Verilator lint
+(``make lint-pnr``). The term sum of the actuator now takes 1, 2, 4 or 8
+terms, the missing tree inputs reading zero, so that a reduced actuator
+keeps its three adder levels and its latency.
+
+4.2 Units
+---------
+
+The units laid out, their size and the reason for it are given in the
+table below. The cell counts are those of ``make synth``.
+
++----------------+------------------------+----------------------------------------+
+| Unit           | Module                 | Size, and why                          |
++================+========================+========================================+
+| ``halfband``   | ``hld_halfband``       | Full size, 17,783 cells in synthesis   |
++----------------+------------------------+----------------------------------------+
+| ``capture``    | ``hld_eng_capture``    | Full size, 18,092 cells                |
++----------------+------------------------+----------------------------------------+
+| ``builder``    | ``hld_pulse_builder``  | Full size, 31,070 cells                |
++----------------+------------------------+----------------------------------------+
+| ``sched``      | ``hld_eng_sched``      | Full size, 38,144 cells: scheduler,    |
+|                |                        | health monitor and coefficient store   |
++----------------+------------------------+----------------------------------------+
+| ``regfile``    | ``hld_regfile``        | Full size, 33,695 cells. With the      |
+|                |                        | engine registers the unit holds 42,632 |
+|                |                        | cells, but no module holds both but    |
+|                |                        | the whole design (one sits in the top, |
+|                |                        | the other in the engine), so the two   |
+|                |                        | are laid out separately                |
++----------------+------------------------+----------------------------------------+
+| ``eng_regs``   | ``hld_eng_regs``       | Full size, 8,937 cells: the engine     |
+|                |                        | registers and counters                 |
++----------------+------------------------+----------------------------------------+
+| ``actuator``   | ``hld_dpd_actuator``   | 2 of its 8 terms (4 complex            |
+|                |                        | multipliers, 4 table macros), with     |
+|                |                        | ``HLD_ASAP7_MACROS``: the unit that    |
+|                |                        | holds its RAM macros. One term would   |
+|                |                        | need a 0-bit term select. At 2 terms   |
+|                |                        | the unit is estimated from the         |
+|                |                        | synthesis table at about 56,000 cells, |
+|                |                        | above 40,000, because the magnitude    |
+|                |                        | roots, the sample pipeline and the     |
+|                |                        | term sums do not shrink with the       |
+|                |                        | terms; it keeps the magnitude root,    |
+|                |                        | its worst path before placement        |
++----------------+------------------------+----------------------------------------+
+| ``cfr_gen``    | ``hld_cfr_gen``        | Full size, 12,957 cells: one pulse     |
+|                |                        | generator of the crest-reduction       |
+|                |                        | stage. The stage (142,158 cells)       |
+|                |                        | cannot be reduced below 40,000: its    |
+|                |                        | pair sum is written for 8 generators,  |
+|                |                        | and with 2 generators its CORDIC,      |
+|                |                        | sample delay and rounding would still  |
+|                |                        | leave about 60,000 cells. The          |
+|                |                        | generator and the CORDIC hold the      |
+|                |                        | stage's worst paths before placement   |
+|                |                        | (1249.5 and 1255.8 ps)                 |
++----------------+------------------------+----------------------------------------+
+| ``cfr_cordic`` | ``hld_cfr_cordic``     | Full size, 15,455 cells: the CORDIC of |
+|                |                        | the crest-reduction stage              |
++----------------+------------------------+----------------------------------------+
+
+The correlation accumulator, the solver, the alignment, the
+crest-reduction stage's own logic and the input and output slices are not
+laid out (known issues). The solver and the alignment are left last
+because their files are being split into smaller modules; when laid out
+they keep their top modules ``hld_eng_solver`` and ``hld_eng_align``.
+
+4.3 Results
+-----------
+
+The figures of each unit after routing are given in the table below, as
+``make pnr`` prints them (``scripts/pnr_report.py``): cells without fill
+and tap cells, design area and core utilization, worst setup (WNS) and
+hold slack at each corner on the extracted parasitics, violations after
+the router's last iteration and signal nets without a routed wire. A unit
+passes with every net routed, no router violation and no negative slack.
+
++----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
+| Unit           | Cells | Area   | Util. | WNS WC | Hold   | WNS BC | Hold   | DRC | Unrouted | Status  |
+|                |       | (um^2) | (%)   | (ps)   | WC     | (ps)   | BC     |     |          |         |
+|                |       |        |       |        | (ps)   |        | (ps)   |     |          |         |
++================+=======+========+=======+========+========+========+========+=====+==========+=========+
+| ``halfband``   |       |        |       |        |        |        |        |     |          | routing |
++----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``capture``    |       |        |       |        |        |        |        |     |          | routing |
++----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``builder``    |       |        |       |        |        |        |        |     |          | queued  |
++----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``sched``      |       |        |       |        |        |        |        |     |          | queued  |
++----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``regfile``    |       |        |       |        |        |        |        |     |          | queued  |
++----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``eng_regs``   |       |        |       |        |        |        |        |     |          | queued  |
++----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``actuator``   |       |        |       |        |        |        |        |     |          | queued  |
++----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``cfr_gen``    |       |        |       |        |        |        |        |     |          | queued  |
++----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``cfr_cordic`` |       |        |       |        |        |        |        |     |          | queued  |
++----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
+
+No unit had finished at the time of writing: the layouts run two at a
+time on four processor cores that other jobs shared, and pin access and
+detailed routing of a unit of 18,000 cells took over an hour. The runs go
+on in ``build/pnr/<unit>``; ``python3 scripts/pnr_report.py build/pnr/*/``
+prints their figures once they end. Before routing, the timing repair
+after global routing found no setup or hold violation in the half-band
+interpolator or the capture, and on global-route parasitics the half-band
+interpolator had 989.9 ps of setup slack at WC and 16.2 ps of hold slack
+at BC.
+
+5. What was not run
 ===================
 
 The following steps have not been run:
 
-* floorplan, placement, clock tree synthesis and routing, so no figure
-  above includes wires, and the advance enable and reset trees are not yet
-  buffered;
-* timing at the BC corner, and hold repair;
-* simulation of the synthesized netlist.
+* floorplan to routing of the whole design in one piece, and of the units
+  listed as not laid out in section 4.2;
+* simulation of the synthesized or routed netlist.
