@@ -855,13 +855,19 @@ merges them, and ``scripts/coverage_report.py`` counts the merged points.
 The target fails when any test fails that ``make test`` would fail, so CI
 can run it in place of ``make test``.
 
-The four runs that measure targets (``eng_refresh`` and the three
-linearization tests, marked ``plain`` in ``dv/tb/long_runs.txt``) take a
-second build of the testbench without counters under
-``build/coverage/tb_plain``, because the counters double the processor time
-of a run. They are checked and their harness cover points counted as in
-``make test``, but their line, branch and cover property counts are not in
-the data. ``report.txt`` names them.
+The runs marked ``plain`` in ``dv/tb/long_runs.txt`` take a second build
+of the testbench without counters under ``build/coverage/tb_plain``,
+because the counters double the processor time of a run. They are the four
+runs that measure targets (``eng_refresh`` and the three linearization
+tests), seeds 2 to 8 of ``eng_random``, and the directed runs
+``eng_rollback_quarantine``, ``eng_isolation``, ``eng_late_swap``,
+``eng_low_then_full`` and ``eng_mode_swap_held``. A report merged from a
+full counted run without the data of these runs gave the same line and
+branch figures and hit every cover point, so their counters added nothing.
+The ASAP7 macro build is made without counters too. These runs are checked
+and their harness cover points counted as in ``make test``, but their line,
+branch and cover property counts are not in the data. ``report.txt`` names
+them.
 
 A point is counted as Verilator defines it: a line point is a block of
 statements, and a branch point is one arm of an ``if``, ``case`` or

@@ -229,13 +229,15 @@ run_top() {
 
 # The ASAP7 macro build runs the tests that reach both memory wrappers: the
 # actuator tables (hld_ram_1r1w) in swap, the engine stores (hld_ram_sp) in
-# eng_regs.
+# eng_regs. It is built without coverage counters. The coverage figures
+# are those of the behavioural memories, and the report gave the same
+# figures with and without this build's data.
 MACRO_TESTS=(swap eng_regs)
 
 run_macros() {
     local build=build/tb_macros name
     mkdir -p "$build"
-    if ! HLD_TB_MACROS=1 HLD_TB_BUILD=$build bash dv/tb/build.sh > "$build/build.log" 2>&1; then
+    if ! HLD_COVERAGE=0 HLD_TB_MACROS=1 HLD_TB_BUILD=$build bash dv/tb/build.sh > "$build/build.log" 2>&1; then
         echo "  hld_tb on the macro models does not build, see $build/build.log" >&2
         record hld_tb_macros 0 1 "build-error" hld_tb_macros
         return
