@@ -36,16 +36,6 @@ them without failing.
 | ``closed_loop_nmse``,              | Failing test   | Model self-tests of the same NMSE        |
 | ``recommended_mild``               |                | target, figures in the row above         |
 +------------------------------------+----------------+------------------------------------------+
-| ``eng_mode_held_edge``             | Failing test   | A MONITOR capture that meets a missing   |
-|                                    |                | observed beat in one of the last seven   |
-|                                    |                | clocks of its dispatch slot ends with a  |
-|                                    |                | feedback loss by section 6.2, and the    |
-|                                    |                | model reports it so. The RTL reports an  |
-|                                    |                | overrun and leaves ``CAPTURE_INDEX`` at  |
-|                                    |                | 0 whenever the hand-over 7 clocks later  |
-|                                    |                | falls in the next slot. The hand-over    |
-|                                    |                | and the mode change are right            |
-+------------------------------------+----------------+------------------------------------------+
 | Linear residual in the output NMSE | Weakness       | The five-tap fit of the output NMSE      |
 |                                    |                | cannot follow the loop delay filter of   |
 |                                    |                | the PA model, and leaves a linear        |
@@ -114,6 +104,25 @@ them without failing.
 |                                    |                | 12-clock slots, is bounded at 24 clocks  |
 |                                    |                | and models held software requests but no |
 |                                    |                | armed software swap                      |
++------------------------------------+----------------+------------------------------------------+
+| Capture ended in the last six      | Weakness       | The capture checks take 7 clocks, so a   |
+| clocks of its slot                 |                | capture that ends with a check in one of |
+|                                    |                | the last six clocks of its slot reports  |
+|                                    |                | it up to clock 6 of the next slot, after |
+|                                    |                | step 1. Step 1 ends the job as an        |
+|                                    |                | overrun fault, and the late result then  |
+|                                    |                | sets its own outcome and                 |
+|                                    |                | ``CAPTURE_INDEX``. A capture-gap,        |
+|                                    |                | feedback-loss or saturation fault is     |
+|                                    |                | then counted as section 6.6 gives, but   |
+|                                    |                | in ADAPT with a candidate applied it     |
+|                                    |                | arms no swap back, and the next job      |
+|                                    |                | judges the candidate. A no-signal        |
+|                                    |                | outcome clears the consecutive-fault     |
+|                                    |                | count, while ``FAULT_COUNT``,            |
+|                                    |                | ``JOB_FAULT`` and a quarantine keep the  |
+|                                    |                | overrun. ``eng_mode_held_edge`` checks   |
+|                                    |                | the MONITOR feedback-loss case only      |
 +------------------------------------+----------------+------------------------------------------+
 | Hand-over in clock 1 of a mode     | Weakness       | Section 6.8 lets a held request count    |
 | change                             |                | until it is handed over, and a handed    |

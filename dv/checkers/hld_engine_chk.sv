@@ -223,6 +223,8 @@ module hld_eng_capture_chk (
     input logic                      busy,
     input logic                      done,
     input logic [`HLD_OUTCOME_W-1:0] result,
+    input logic                      running,
+    input logic                      gap,
     input logic [               3:0] buf_en,
     input logic [               3:0] buf_wr,
     input logic                      window,
@@ -239,8 +241,17 @@ module hld_eng_capture_chk (
     assert property (@(posedge clk) disable iff (!rst_n) |buf_en |-> busy)
     else $error("hld_eng_capture_chk: buffer write while not busy");
 
+    // clocks since the last abort, the drained result can meet the next start
+    logic [2:0] since_abort;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n || clear) since_abort <= 3'd7;
+        else if (abort) since_abort <= 3'd0;
+        else if (since_abort != 3'd7) since_abort <= since_abort + 3'd1;
+    end
+
     a_done_ends :
-    assert property (@(posedge clk) disable iff (!rst_n) done |-> !busy)
+    assert property (@(posedge clk) disable iff (!rst_n) done && (since_abort > 3'd5) |-> !busy)
     else $error("hld_eng_capture_chk: done while still busy");
 
     a_done_result :
@@ -254,8 +265,15 @@ module hld_eng_capture_chk (
     else $error("hld_eng_capture_chk: result %0d is not a capture outcome", result);
 
     a_abort :
-    assert property (@(posedge clk) disable iff (!rst_n || clear) abort && !start |=> !busy && !done)
+    assert property (@(posedge clk) disable iff (!rst_n || clear) abort && !start |=> !busy)
     else $error("hld_eng_capture_chk: abort did not end the capture at once");
+
+    // A gap seen before the abort clock lies in the slot, so it must end the
+    // job with a fault and never be lost to the overrun abort.
+    a_gap_reported :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        running && gap && !abort && !start |-> ##[1:7] done && (result != `HLD_OUT_NONE))
+    else $error("hld_eng_capture_chk: gap inside the slot not reported");
 
     a_clear :
     assert property (@(posedge clk) disable iff (!rst_n) clear |=> !busy && !done && !window)
@@ -322,6 +340,8 @@ bind hld_eng_capture hld_eng_capture_chk u_hld_eng_capture_chk (
     .busy    (busy),
     .done    (done),
     .result  (result),
+    .running (state_reg == STATE_RUN),
+    .gap     (tx_gap | obs_gap),
     .buf_en  (buf_en),
     .buf_wr  (buf_wr),
     .window  (tx_open_reg | obs_open_reg),

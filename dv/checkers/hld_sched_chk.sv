@@ -40,17 +40,20 @@ module hld_sched_chk (
     input logic [                 `HLD_NUM_PATHS-1:0] ev_miss,
     input logic [                 `HLD_NUM_PATHS-1:0] ev_complete,
 
-    input logic                       cap_start,
-    input logic [`HLD_PATH_SEL_W-1:0] cap_path,
-    input logic                       cap_busy,
-    input logic                       align_start,
-    input logic                       align_busy,
-    input logic                       acc_start,
-    input logic                       acc_busy,
-    input logic                       sol_start,
-    input logic [`HLD_PATH_SEL_W-1:0] back_path,
-    input logic [`HLD_PATH_SEL_W-1:0] sol_path,
-    input logic                       sol_busy
+    input logic                                        cap_start,
+    input logic [                 `HLD_PATH_SEL_W-1:0] cap_path,
+    input logic                                        cap_busy,
+    input logic                                        cap_done,
+    input logic [                  `HLD_OUTCOME_W-1:0] cap_result,
+    input logic [`HLD_NUM_PATHS*`HLD_JOB_STATUS_W-1:0] job_status,
+    input logic                                        align_start,
+    input logic                                        align_busy,
+    input logic                                        acc_start,
+    input logic                                        acc_busy,
+    input logic                                        sol_start,
+    input logic [                 `HLD_PATH_SEL_W-1:0] back_path,
+    input logic [                 `HLD_PATH_SEL_W-1:0] sol_path,
+    input logic                                        sol_busy
 );
 
     localparam int NUM_PATHS = `HLD_NUM_PATHS;
@@ -406,6 +409,65 @@ module hld_sched_chk (
     assert property (@(posedge clk) disable iff (!rst_n || clear) sol_start |-> !sol_busy)
     else $error("hld_sched_chk: solve started while busy");
 
+    // ------------------------------------------------------------------------
+    // Capture results across the boundary
+    // ------------------------------------------------------------------------
+    // A capture still owing its result at step 1 may report it up to clock 6,
+    // after the next capture has started. Results come in start order.
+    localparam int STATUS_W = `HLD_JOB_STATUS_W;
+
+    logic                       owed;
+    logic [`HLD_PATH_SEL_W-1:0] owed_path;
+    logic                       cut;
+    logic [`HLD_PATH_SEL_W-1:0] cut_path;
+    logic [                3:0] cut_age;
+    logic                       result_valid;
+    logic [`HLD_PATH_SEL_W-1:0] result_path;
+    logic                       result_ends;
+
+    assign result_valid = cap_done && (cut || owed);
+    assign result_path = cut ? cut_path : owed_path;
+    assign result_ends  = cap_result inside {
+        `HLD_OUT_CAPTURE_GAP, `HLD_OUT_FEEDBACK, `HLD_OUT_SATURATION,
+        `HLD_OUT_NO_SIGNAL
+        };
+
+    always_ff @(posedge clk) begin
+        if (!rst_n || clear) begin
+            owed      <= 1'b0;
+            owed_path <= '0;
+            cut       <= 1'b0;
+            cut_path  <= '0;
+            cut_age   <= '0;
+        end else begin
+            if (cut) cut_age <= cut_age + 4'd1;
+            if (cut && (cap_done || cut_age == 4'd8)) cut <= 1'b0;
+            if (cap_done && !cut) owed <= 1'b0;
+            if (stage_end && owed && !cap_done) begin
+                cut      <= 1'b1;
+                cut_path <= owed_path;
+                cut_age  <= '0;
+                owed     <= 1'b0;
+            end
+            if (cap_start) begin
+                owed      <= 1'b1;
+                owed_path <= cap_path;
+            end
+        end
+    end
+
+    // A check that fired in the slot ends the job with its own outcome
+    a_capture_outcome_kept :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        result_valid && result_ends |=>
+            job_status[STATUS_W*$past(
+        result_path
+    )+:`HLD_OUTCOME_W] != `HLD_OUT_OVERRUN)
+    else
+        $error(
+            "hld_sched_chk: capture outcome of path %0d reported as an overrun", $past(result_path)
+        );
+
 endmodule
 
 // The load strobe checker shares the file of the scheduler checker
@@ -482,6 +544,9 @@ bind hld_eng_sched hld_sched_chk u_hld_sched_chk (
     .cap_start       (cap_start),
     .cap_path        (cap_path),
     .cap_busy        (cap_busy),
+    .cap_done        (cap_done),
+    .cap_result      (cap_result),
+    .job_status      (job_status),
     .align_start     (align_start),
     .align_busy      (align_busy),
     .acc_start       (acc_start),

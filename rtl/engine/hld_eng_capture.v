@@ -69,6 +69,8 @@ module hld_eng_capture (
     localparam STATE_W = 2;
     localparam SEG_ADDR_W = $clog2(`HLD_SEGMENT_SAMPLES / 2);
     localparam CHECK_LAT = 5;
+    localparam DRAIN_W = 3;
+    localparam [DRAIN_W-1:0] DRAIN_CLOCKS = CHECK_LAT - 1;
 
     localparam [ADDR_W-1:0] LAST_BEAT = {ADDR_W{1'b1}};
     localparam [SEG_ADDR_W-1:0] SEG_FIRST = {SEG_ADDR_W{1'b0}};
@@ -249,7 +251,18 @@ module hld_eng_capture (
     // Segment checks
     // ------------------------------------------------------------------------
     // Gap flags wait as long as the segment sums, so the first event in time
-    // is always the first to reach the verdict.
+    // is always the first to reach the verdict. The abort comes in clock 1 of
+    // the next slot, so the beats registered then are masked and the checks
+    // of earlier beats drain for CHECK_LAT - 1 more clocks. The next start
+    // comes in the last of them at the earliest and ends the drain.
+    reg  [  DRAIN_W-1:0] drain_left_reg;
+    reg  [  DRAIN_W-1:0] drain_left_next;
+    wire                 draining;
+    wire                 tx_gap_in;
+    wire                 obs_gap_in;
+    wire                 final_in;
+    wire                 tx_check_en;
+    wire                 obs_check_en;
     wire                 pipe_clear;
     wire                 tx_low;
     wire                 obs_low;
@@ -260,7 +273,13 @@ module hld_eng_capture (
     reg  [CHECK_LAT-1:0] obs_gap_pipe_reg;
     reg  [CHECK_LAT-1:0] final_pipe_reg;
 
-    assign pipe_clear = clear | start | (state_reg == STATE_IDLE);
+    assign draining     = (drain_left_reg != {DRAIN_W{1'b0}});
+    assign tx_gap_in    = tx_gap & ~abort;
+    assign obs_gap_in   = obs_gap & ~abort;
+    assign final_in     = final_beat & ~abort;
+    assign tx_check_en  = tx_write & ~abort;
+    assign obs_check_en = obs_write & ~abort;
+    assign pipe_clear   = clear | start | ((state_reg == STATE_IDLE) & ~draining);
 
     hld_eng_capture_seg #(
         .CHECK_SAT(0)
@@ -268,7 +287,7 @@ module hld_eng_capture (
         .clk      (clk),
         .rst_n    (rst_n),
         .clear    (pipe_clear),
-        .beat_en  (tx_write),
+        .beat_en  (tx_check_en),
         .seg_first(tx_addr_reg[SEG_ADDR_W-1:0] == SEG_FIRST),
         .seg_last (tx_addr_reg[SEG_ADDR_W-1:0] == SEG_LAST),
         .beat_data(tap_data_reg),
@@ -284,7 +303,7 @@ module hld_eng_capture (
         .clk      (clk),
         .rst_n    (rst_n),
         .clear    (pipe_clear),
-        .beat_en  (obs_write),
+        .beat_en  (obs_check_en),
         .seg_first(obs_addr_reg[SEG_ADDR_W-1:0] == SEG_FIRST),
         .seg_last (obs_addr_reg[SEG_ADDR_W-1:0] == SEG_LAST),
         .beat_data(obs_data_reg),
@@ -300,9 +319,9 @@ module hld_eng_capture (
             obs_gap_pipe_reg <= {CHECK_LAT{1'b0}};
             final_pipe_reg   <= {CHECK_LAT{1'b0}};
         end else begin
-            tx_gap_pipe_reg  <= {tx_gap_pipe_reg[CHECK_LAT-2:0], tx_gap};
-            obs_gap_pipe_reg <= {obs_gap_pipe_reg[CHECK_LAT-2:0], obs_gap};
-            final_pipe_reg   <= {final_pipe_reg[CHECK_LAT-2:0], final_beat};
+            tx_gap_pipe_reg  <= {tx_gap_pipe_reg[CHECK_LAT-2:0], tx_gap_in};
+            obs_gap_pipe_reg <= {obs_gap_pipe_reg[CHECK_LAT-2:0], obs_gap_in};
+            final_pipe_reg   <= {final_pipe_reg[CHECK_LAT-2:0], final_in};
         end
     end
 
@@ -315,6 +334,7 @@ module hld_eng_capture (
     wire                 obs_gap_late;
     wire                 final_late;
     wire                 verdict_live;
+    wire                 drain_out;
     reg  [OUTCOME_W-1:0] verdict;
 
     reg                  done_reg;
@@ -323,7 +343,7 @@ module hld_eng_capture (
     assign tx_gap_late  = tx_gap_pipe_reg[CHECK_LAT-1];
     assign obs_gap_late = obs_gap_pipe_reg[CHECK_LAT-1];
     assign final_late   = final_pipe_reg[CHECK_LAT-1];
-    assign verdict_live = (state_reg == STATE_RUN);
+    assign verdict_live = ((state_reg == STATE_RUN) & ~start) | draining;
 
     always @* begin
         if (tx_gap_late) begin
@@ -339,18 +359,33 @@ module hld_eng_capture (
         end
     end
 
-    assign finish = verdict_live & ~start & ~abort &
+    // An aborted job still reports once, with none when no check fired
+    assign finish = verdict_live &
         (tx_gap_late | obs_gap_late | obs_low | obs_saturated | tx_low | final_late);
+    assign drain_out = (drain_left_reg == {{(DRAIN_W - 1) {1'b0}}, 1'b1}) & ~finish;
     assign ending = finish | abort;
+
+    always @* begin
+        drain_left_next = draining ? drain_left_reg - 1'b1 : drain_left_reg;
+        if (finish || start) begin
+            drain_left_next = {DRAIN_W{1'b0}};
+        end else if (abort && (state_reg != STATE_IDLE)) begin
+            drain_left_next = DRAIN_CLOCKS;
+        end
+    end
 
     always @(posedge clk) begin
         if (!rst_n || clear) begin
-            done_reg   <= 1'b0;
-            result_reg <= `HLD_OUT_NONE;
+            drain_left_reg <= {DRAIN_W{1'b0}};
+            done_reg       <= 1'b0;
+            result_reg     <= `HLD_OUT_NONE;
         end else begin
-            done_reg <= finish;
+            drain_left_reg <= drain_left_next;
+            done_reg       <= finish | drain_out;
             if (finish) begin
                 result_reg <= verdict;
+            end else if (drain_out) begin
+                result_reg <= `HLD_OUT_NONE;
             end
         end
     end

@@ -146,6 +146,10 @@ module hld_eng_sched (
     localparam [FRONT_W-1:0] FRONT_READY = 4'd8;
     localparam [FRONT_W-1:0] FRONT_END = 4'd9;
 
+    localparam LATE_W = 3;
+    localparam [LATE_W-1:0] LATE_CLOCKS = 3'd7;
+    localparam [LATE_W-1:0] LATE_LAST = 3'd1;
+
     localparam BACK_W = 3;
     localparam [BACK_W-1:0] BACK_IDLE = 3'd0;
     localparam [BACK_W-1:0] BACK_WAIT = 3'd1;
@@ -262,6 +266,17 @@ module hld_eng_sched (
 
     wire                        cap_ok;
     wire                        align_ok;
+    reg                         late_reg;
+    reg                         late_next;
+    reg  [          PATH_W-1:0] late_path_reg;
+    reg  [          PATH_W-1:0] late_path_next;
+    reg  [          LATE_W-1:0] late_left_reg;
+    reg  [          LATE_W-1:0] late_left_next;
+    wire                        cap_late;
+    wire                        late_done;
+    wire                        late_event;
+    wire [          PATH_W-1:0] late_path;
+    wire [           OUT_W-1:0] late_code;
     wire                        cap_event;
     wire                        front_end_event;
     wire [           OUT_W-1:0] front_code;
@@ -272,14 +287,49 @@ module hld_eng_sched (
 
     assign cap_ok = result_ok(cap_result);
     assign align_ok = result_ok(align_result);
-    assign cap_event = (front_reg == FRONT_CAP) && cap_done && !stage_end;
+    assign cap_event = (front_reg == FRONT_CAP) && cap_done && !stage_end && !late_reg;
     assign nmse_event = (front_reg == FRONT_ALIGN) && align_done && !stage_end && align_ok;
-    assign front_end_event = !stage_end && (((front_reg == FRONT_CAP) && cap_done && !cap_ok) ||
+    assign front_end_event = !stage_end && (((front_reg == FRONT_CAP) && cap_done && !cap_ok && !late_reg) ||
         ((front_reg == FRONT_ALIGN) && align_done && !align_ok));
     assign front_code = (front_reg == FRONT_CAP) ? cap_result : align_result;
     assign acc_event = (front_reg == FRONT_ACC) && acc_done && !stage_end;
     assign sol_event = (back_reg == BACK_SOLVE) && sol_done && !stage_end;
     assign next_slot = slot_index_reg + 1'b1;
+
+    // ------------------------------------------------------------------------
+    // Capture result after the boundary
+    // ------------------------------------------------------------------------
+    // A capture cut by the boundary reports its last in-slot checks up to
+    // clock 6. The result is kept apart from the next job's capture, and
+    // none by clock 7 counts as an overrun.
+    assign cap_late = stage_end && (front_reg == FRONT_CAP) && !cap_done;
+    assign late_done = cap_done && ((stage_end && (front_reg == FRONT_CAP)) || late_reg);
+    assign late_event = late_done || (late_reg && (late_left_reg == LATE_LAST));
+    assign late_path = late_reg ? late_path_reg : front_path_reg;
+    assign late_code = late_done ? cap_result : OUT_NONE;
+
+    always @* begin
+        late_next      = late_reg && !late_event;
+        late_path_next = late_path_reg;
+        late_left_next = late_reg ? late_left_reg - 1'b1 : LATE_CLOCKS;
+        if (stage_end) begin
+            late_next      = cap_late;
+            late_path_next = front_path_reg;
+            late_left_next = LATE_CLOCKS;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n || clear) begin
+            late_reg      <= 1'b0;
+            late_path_reg <= {PATH_W{1'b0}};
+            late_left_reg <= LATE_CLOCKS;
+        end else begin
+            late_reg      <= late_next;
+            late_path_reg <= late_path_next;
+            late_left_reg <= late_left_next;
+        end
+    end
 
     genvar path;
     generate
@@ -310,6 +360,9 @@ module hld_eng_sched (
                 .swap_held       (swap_held[path]),
                 .dispatch        (dispatch[path]),
                 .cap_end         (cap_event && front_sel[path]),
+                .cap_late        (cap_late && front_sel[path]),
+                .late_end        (late_event && (late_path == path)),
+                .late_code       (late_code),
                 .cap_index       (cap_index),
                 .front_end       (front_end_event && front_sel[path]),
                 .front_code      (front_code),
@@ -479,7 +532,7 @@ module hld_eng_sched (
                         (gain_ref[GAIN_W*front_path_reg+:GAIN_W] == {GAIN_W{1'b0}});
                 end
                 FRONT_CAP: begin
-                    if (cap_done) begin
+                    if (cap_done && !late_reg) begin
                         front_next = cap_ok ? FRONT_ALIGN_GO : FRONT_END;
                     end
                 end

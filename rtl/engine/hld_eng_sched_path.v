@@ -35,6 +35,9 @@ module hld_eng_sched_path (
     // job events from the shared units, this path only
     input wire                       dispatch,
     input wire                       cap_end,
+    input wire                       cap_late,
+    input wire                       late_end,
+    input wire [ `HLD_OUTCOME_W-1:0] late_code,
     input wire [   `HLD_INDEX_W-1:0] cap_index,
     input wire                       front_end,
     input wire [ `HLD_OUTCOME_W-1:0] front_code,
@@ -123,7 +126,9 @@ module hld_eng_sched_path (
 
     localparam [OUT_W-1:0] OUT_COMMITTED = `HLD_OUT_COMMITTED;
     localparam [OUT_W-1:0] OUT_ROLLED_BACK = `HLD_OUT_ROLLED_BACK;
+    localparam [OUT_W-1:0] OUT_NONE = `HLD_OUT_NONE;
     localparam [OUT_W-1:0] OUT_CAPTURE_GAP = `HLD_OUT_CAPTURE_GAP;
+    localparam [OUT_W-1:0] OUT_SATURATION = `HLD_OUT_SATURATION;
     localparam [OUT_W-1:0] OUT_ALIGNMENT = `HLD_OUT_ALIGNMENT;
     localparam [OUT_W-1:0] OUT_SOLVER = `HLD_OUT_SOLVER;
     localparam [OUT_W-1:0] OUT_OVERRUN = `HLD_OUT_OVERRUN;
@@ -173,6 +178,8 @@ module hld_eng_sched_path (
     reg                        kept_next;
     reg                        end_armed_reg;
     reg                        end_armed_next;
+    reg                        late_reg;
+    reg                        late_next;
     reg         [  MODE_W-1:0] mode_reg;
     reg         [  MODE_W-1:0] mode_next;
     reg                        arm_pending_reg;
@@ -243,6 +250,9 @@ module hld_eng_sched_path (
     wire        [   OUT_W-1:0] back_fault;
     wire        [CONSEC_W-1:0] fault_count;
     wire                       fault_quarantine;
+    wire                       late_fault;
+    wire                       late_back;
+    wire                       late_now;
 
     assign cand_applied = has_good_reg && (dpd_bank != good_bank_reg);
 
@@ -283,6 +293,11 @@ module hld_eng_sched_path (
     assign fault_quarantine = (fault_limit != LIMIT_OFF) && (fault_count >= fault_limit) &&
         !quarantined_reg;
 
+    // capture checks that ended the job in its slot but reported after it
+    assign late_fault = (late_code >= OUT_CAPTURE_GAP) && (late_code <= OUT_SATURATION);
+    assign late_back = late_fault && swap_back_allowed;
+    assign late_now = stage_end && (state_reg == ST_FRONT) && late_end && (late_code != OUT_NONE);
+
     // A fault raises the consecutive count and may quarantine the path. A
     // quarantine with an unjudged candidate applied swaps back to the last
     // good bank at the next boundary. The caller sets the outcome.
@@ -320,6 +335,7 @@ module hld_eng_sched_path (
         released_next      = released_reg;
         kept_next          = kept_reg;
         end_armed_next     = end_armed_reg;
+        late_next          = late_reg;
         mode_next          = mode_reg;
         arm_pending_next   = arm_pending_reg;
         armed_next         = armed_reg;
@@ -368,13 +384,36 @@ module hld_eng_sched_path (
             end
             case (state_reg)
                 ST_FRONT, ST_SOLVE: begin
-                    outcome_next = OUT_OVERRUN;
-                    record_fault;
-                    if (arm_pending_next) begin
-                        state_next = ST_ENDED;
+                    if (late_now) begin
+                        // result in clock 0, step 1 as for an earlier end
+                        capture_index_next = cap_index;
+                        outcome_next       = late_code;
+                        if (late_fault) begin
+                            record_fault;
+                        end else begin
+                            consec_next = COUNT_ZERO;
+                        end
+                        if (late_back || arm_pending_next) begin
+                            state_next       = ST_SWAP;
+                            armed_next       = 1'b1;
+                            arm_pending_next = 1'b0;
+                            arm_kind_next    = ARM_BACK;
+                        end else begin
+                            state_next = ST_IDLE;
+                            complete_job;
+                        end
                     end else begin
-                        state_next = ST_IDLE;
-                        complete_job;
+                        // A capture cut by the boundary may still report a
+                        // check of its slot, which then sets the outcome.
+                        outcome_next = OUT_OVERRUN;
+                        late_next    = cap_late;
+                        record_fault;
+                        if (arm_pending_next) begin
+                            state_next = ST_ENDED;
+                        end else begin
+                            state_next = ST_IDLE;
+                            complete_job;
+                        end
                     end
                 end
                 ST_READY: state_next = ST_SOLVE;
@@ -401,6 +440,21 @@ module hld_eng_sched_path (
             prev_done_next = (state_next == ST_IDLE);
             end_armed_next = swap_armed;
         end else begin
+            // Late capture result. Step 1 has counted the fault and ended
+            // the job, so only the outcome is set.
+            if (late_end && late_reg) begin
+                late_next = 1'b0;
+                if (late_code != OUT_NONE) begin
+                    capture_index_next = cap_index;
+                    if (outcome_reg == OUT_OVERRUN) begin
+                        outcome_next = late_code;
+                    end
+                    if (!late_fault) begin
+                        consec_next = COUNT_ZERO;
+                    end
+                end
+            end
+
             // results of the shared units
             if (cap_end && (state_reg == ST_FRONT)) begin
                 capture_index_next = cap_index;
@@ -521,6 +575,7 @@ module hld_eng_sched_path (
             released_reg      <= 1'b0;
             kept_reg          <= 1'b0;
             end_armed_reg     <= 1'b0;
+            late_reg          <= 1'b0;
             mode_reg          <= MODE_OFF;
             arm_pending_reg   <= 1'b0;
             arm_kind_reg      <= ARM_SET;
@@ -548,6 +603,7 @@ module hld_eng_sched_path (
             released_reg      <= released_next;
             kept_reg          <= kept_next;
             end_armed_reg     <= end_armed_next;
+            late_reg          <= late_next;
             mode_reg          <= mode_next;
             arm_pending_reg   <= arm_pending_next;
             arm_kind_reg      <= arm_kind_next;
@@ -599,8 +655,8 @@ module hld_eng_sched_path (
     assign applied_slot = cand_applied ? !good_slot_reg : good_slot_reg;
     assign applied_bin = cand_applied ? cand_bin_reg : good_bin_reg;
 
-    assign arm_req        = stage_end &&
-        ((state_reg == ST_SOLVED) || ((state_reg == ST_ENDED) && arm_pending_reg));
+    assign arm_req        = stage_end && ((state_reg == ST_SOLVED) ||
+        ((state_reg == ST_ENDED) && arm_pending_reg) || (late_now && late_back));
     assign mode = mode_reg;
     assign engine_owns = (mode_reg == MODE_ADAPT);
 
