@@ -112,7 +112,7 @@ them without failing.
 |                                    |                | logic (allocation, sample delay,         |
 |                                    |                | contribution sum, rounding) is not       |
 +------------------------------------+----------------+------------------------------------------+
-| Correlation accumulator not laid   | Not run        | Not attempted for lack of time. The 16   |
+| Correlation accumulator not laid   | Not run        | Not attempted. The 16                    |
 | out                                |                | multiply-accumulators and 32 basis       |
 |                                    |                | generators can be reduced through        |
 |                                    |                | ``HLD_CORR_MACS`` and ``HLD_MAX_BASIS``  |
@@ -123,17 +123,15 @@ them without failing.
 |                                    |                | cells at full size) was not measured, so |
 |                                    |                | no reduced size is chosen                |
 +------------------------------------+----------------+------------------------------------------+
-| Solver not laid out                | Not run        | Not attempted: left last because         |
-|                                    |                | ``hld_eng_solver.v`` is being split into |
-|                                    |                | smaller modules. Its front end holds the |
-|                                    |                | design's worst path before placement     |
-|                                    |                | (872.1 ps); the solver (107,695 cells)   |
-|                                    |                | is to be laid out as its front end and   |
-|                                    |                | its conversion                           |
+| Solver not laid out                | Not run        | Not attempted. The solver (107,695 cells |
+|                                    |                | in synthesis) is past 40,000 cells and   |
+|                                    |                | no reduced size has been chosen. Its     |
+|                                    |                | sub-units are the candidates: the front  |
+|                                    |                | end, which holds the worst path before   |
+|                                    |                | placement, the control, the datapath and |
+|                                    |                | the conversion                           |
 +------------------------------------+----------------+------------------------------------------+
-| Alignment not laid out             | Not run        | Not attempted: left last because         |
-|                                    |                | ``hld_eng_align.v`` is being split into  |
-|                                    |                | smaller modules. Its lag correlator      |
+| Alignment not laid out             | Not run        | Not attempted. Its lag correlator        |
 |                                    |                | (135,758 cells) works on 16 lags at a    |
 |                                    |                | time, a count fixed inside the module,   |
 |                                    |                | so fewer lags (``HLD_CORR_LAGS``) do not |

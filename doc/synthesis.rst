@@ -301,9 +301,7 @@ table below. The cell counts are those of ``make synth``.
 
 The correlation accumulator, the solver, the alignment, the
 crest-reduction stage's own logic and the input and output slices are not
-laid out (known issues). The solver and the alignment are left last
-because their files are being split into smaller modules; when laid out
-they keep their top modules ``hld_eng_solver`` and ``hld_eng_align``.
+laid out (known issues).
 
 4.3 Results
 -----------
