@@ -44,10 +44,10 @@ export HLD_TB_VFLAGS="--output-groups 0 -CFLAGS -O0"
 # copy_tree <dir> <test>
 # The copy is taken from the committed tree, so work in progress in the
 # checkout never leaks into a mutant run. A project check also needs the
-# Makefile and the scripts it calls.
+# Makefile, the flow settings it includes and the scripts it calls.
 copy_tree() {
     local extra=()
-    [[ $2 == check/* ]] && extra=(Makefile scripts)
+    [[ $2 == check/* ]] && extra=(Makefile syn scripts)
     rm -rf "$1"
     mkdir -p "$1"
     git archive HEAD rtl dv sw "${extra[@]}" | tar -x -C "$1"
