@@ -65,8 +65,8 @@ them without failing.
 |                                    |                | engine registers, a reduced actuator     |
 |                                    |                | with its table macros, and the           |
 |                                    |                | crest-reduction generator and CORDIC. No |
-|                                    |                | unit had finished routing at the time of |
-|                                    |                | writing (rows below). The correlation    |
+|                                    |                | unit has finished routing (rows below).  |
+|                                    |                | The correlation                          |
 |                                    |                | accumulator, the solver, the alignment,  |
 |                                    |                | the crest-reduction stage's own logic    |
 |                                    |                | and the stream slices are not laid out,  |
@@ -78,19 +78,18 @@ them without failing.
 |                                    |                | netlist is neither simulated nor checked |
 |                                    |                | for equivalence                          |
 +------------------------------------+----------------+------------------------------------------+
-| Layout figures of the nine units   | Not measured   | The nine units of ``syn/pnr_units.mk``   |
-|                                    |                | were still being laid out at the         |
-|                                    |                | deadline (two at a time on four cores    |
-|                                    |                | shared with other jobs, pin access and   |
-|                                    |                | detailed routing took most of the time), |
-|                                    |                | so none has a figure for routing, router |
-|                                    |                | violations or slack after routing yet.   |
-|                                    |                | The timing repair after global routing   |
-|                                    |                | found no setup or hold violation in the  |
-|                                    |                | half-band interpolator or the capture;   |
-|                                    |                | on global-route parasitics the half-band |
-|                                    |                | interpolator had 989.9 ps of setup slack |
-|                                    |                | at WC and 16.2 ps of hold slack at BC    |
+| Layout figures of the nine units   | Not measured   | No unit of ``syn/pnr_units.mk`` has      |
+|                                    |                | finished routing. The half-band          |
+|                                    |                | interpolator and the capture reached     |
+|                                    |                | detailed routing, where their runs       |
+|                                    |                | ended, and the capture RTL has changed   |
+|                                    |                | since. The other seven units were not    |
+|                                    |                | started. The timing repair after global  |
+|                                    |                | routing found no setup or hold violation |
+|                                    |                | in either unit, and on global-route      |
+|                                    |                | parasitics the worst setup slack at WC   |
+|                                    |                | was 989.9 ps (half-band interpolator)    |
+|                                    |                | and 1017.6 ps (capture)                  |
 +------------------------------------+----------------+------------------------------------------+
 | Predistortion actuator layout      | Weakness       | The actuator is laid out at 2 of its 8   |
 | above 40,000 cells                 |                | terms, estimated at about 56,000 cells:  |
@@ -138,22 +137,25 @@ them without failing.
 |                                    |                | shrink it; it needs a size macro for the |
 |                                    |                | lags in flight before it can be reduced  |
 +------------------------------------+----------------+------------------------------------------+
-| CI run time                        | Weakness       | ``.ci/run`` passed in 4,920 s (82        |
-|                                    |                | minutes) on two cores, run as ``taskset  |
-|                                    |                | -c 0,1 bash .ci/run`` from a clean clone |
-|                                    |                | with an empty HOME while other work      |
-|                                    |                | loaded the remaining six cores. This is  |
-|                                    |                | past the 75-minute aim for two cores,    |
-|                                    |                | within the 120-minute limit of CI. The   |
-|                                    |                | coverage stage took 4,915 s, the mutants |
-|                                    |                | 3,448 s on one job, formal 824 s and     |
-|                                    |                | lint with elaboration 347 s, side by     |
-|                                    |                | side. The stages used about 9,600 s of   |
-|                                    |                | processor time, 7,500 s of it in the     |
-|                                    |                | coverage stage, so the counted top-level |
-|                                    |                | runs set the time. The run on eight      |
-|                                    |                | cores has not been measured with the     |
-|                                    |                | target runs built without counters       |
+| CI run time on two cores           | Missed target  | Two attempts were made at the 75-minute  |
+|                                    |                | aim. The best, ``taskset -c 0,1 bash     |
+|                                    |                | .ci/run`` on a clean clone with an empty |
+|                                    |                | HOME while other runs loaded the other   |
+|                                    |                | six cores, took 4,276 s (71 minutes):    |
+|                                    |                | coverage 4,270 s, mutants 3,268 s on one |
+|                                    |                | job, formal 877 s, lint with             |
+|                                    |                | elaboration 358 s, side by side, about   |
+|                                    |                | 8,460 s of processor time. That commit's |
+|                                    |                | mutant copy lacked ``syn/``, so the      |
+|                                    |                | ``make lint`` baseline of m25 failed and |
+|                                    |                | the stage exited 2. The fix adds about   |
+|                                    |                | 200 s of processor time to a stage that  |
+|                                    |                | ended 1,000 s before the coverage stage. |
+|                                    |                | A passing two-core run of this release   |
+|                                    |                | has not been measured. The first attempt |
+|                                    |                | took 4,920 s. On four cores this release |
+|                                    |                | passed in 2,527 s. The eight-core time   |
+|                                    |                | has not been measured                    |
 +------------------------------------+----------------+------------------------------------------+
 | Mutant m09 waived                  | Weakness       | The fault changes a reset value that     |
 |                                    |                | only empty beats read, so no test can    |

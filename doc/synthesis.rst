@@ -50,6 +50,12 @@ placement.
 2. Cells and area
 =================
 
+The figures of sections 2 and 3 were measured on the previous release. The
+solver, the alignment and the engine registers have since been split into
+smaller modules, and the mode-change rules, the capture drain at the slot
+boundary and the term sum for reduced actuators were added. ``make synth``
+has not been run on the current RTL.
+
 The cells and area of the whole design and of its units are given in the
 table below, measured by ``make synth``. A unit's figure includes its
 submodules and macros (275.2 um^2 for each table macro, 3,370 um^2 for each
@@ -318,34 +324,31 @@ passes with every net routed, no router violation and no negative slack.
 |                |       | (um^2) | (%)   | (ps)   | WC     | (ps)   | BC     |     |          |         |
 |                |       |        |       |        | (ps)   |        | (ps)   |     |          |         |
 +================+=======+========+=======+========+========+========+========+=====+==========+=========+
-| ``halfband``   |       |        |       |        |        |        |        |     |          | routing |
+| ``halfband``   |       |        |       |        |        |        |        |     |          | stopped |
 +----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``capture``    |       |        |       |        |        |        |        |     |          | routing |
+| ``capture``    |       |        |       |        |        |        |        |     |          | stopped |
 +----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``builder``    |       |        |       |        |        |        |        |     |          | queued  |
+| ``builder``    |       |        |       |        |        |        |        |     |          | not run |
 +----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``sched``      |       |        |       |        |        |        |        |     |          | queued  |
+| ``sched``      |       |        |       |        |        |        |        |     |          | not run |
 +----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``regfile``    |       |        |       |        |        |        |        |     |          | queued  |
+| ``regfile``    |       |        |       |        |        |        |        |     |          | not run |
 +----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``eng_regs``   |       |        |       |        |        |        |        |     |          | queued  |
+| ``eng_regs``   |       |        |       |        |        |        |        |     |          | not run |
 +----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``actuator``   |       |        |       |        |        |        |        |     |          | queued  |
+| ``actuator``   |       |        |       |        |        |        |        |     |          | not run |
 +----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``cfr_gen``    |       |        |       |        |        |        |        |     |          | queued  |
+| ``cfr_gen``    |       |        |       |        |        |        |        |     |          | not run |
 +----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``cfr_cordic`` |       |        |       |        |        |        |        |     |          | queued  |
+| ``cfr_cordic`` |       |        |       |        |        |        |        |     |          | not run |
 +----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
 
-No unit had finished at the time of writing: the layouts run two at a
-time on four processor cores that other jobs shared, and pin access and
-detailed routing of a unit of 18,000 cells took over an hour. The runs go
-on in ``build/pnr/<unit>``; ``python3 scripts/pnr_report.py build/pnr/*/``
-prints their figures once they end. Before routing, the timing repair
-after global routing found no setup or hold violation in the half-band
-interpolator or the capture, and on global-route parasitics the half-band
-interpolator had 989.9 ps of setup slack at WC and 16.2 ps of hold slack
-at BC.
+No unit has finished routing. The runs of the half-band interpolator and
+the capture ended in detailed routing (``stopped``), and the capture RTL
+has changed since. The timing repair after global routing found no setup
+or hold violation in either unit, and on global-route parasitics the worst
+setup slack at WC was 989.9 ps in the half-band interpolator and 1017.6 ps
+in the capture.
 
 5. What was not run
 ===================

@@ -177,11 +177,10 @@ the unit testbenches and the model self-tests, which run beside them. The
 outputs are joined in list order into one ``hld_tb`` result, with the cover
 counts summed and the coverage result added. A process that times out or
 ends without its closing line counts as a failed run with a ``FAIL`` line of
-its own. In ``taskset -c 0,1 bash .ci/run`` on two cores, the coverage stage
-took 4,915 s beside the other stages, and its 80 top-level runs added up to
-7,863 s of elapsed time, 2,585 s of it in the four target runs built without
-counters. The whole run took 4,920 s and about 9,600 s of processor time.
-The time on eight cores has not been measured with this build. A test that needs
+its own. In ``taskset -c 0,1 bash .ci/run`` on two cores, the coverage
+stage took 4,270 s beside the other stages, and the whole run 4,276 s and
+about 8,460 s of processor time (the known issues give the conditions).
+A test that needs
 the model fails when the model is not built in. Every run has a cycle
 watchdog, and every transaction and drain has its own, and an expired
 watchdog fails the run. Setting ``HLD_TB_TRACE`` prints the AXI4-Lite and

@@ -19,6 +19,13 @@ runs on one 368.64 MHz clock and targets the ASAP7 PDK.
  s_axil / irq <-> register file, counters, interrupt
 ```
 
+## Release
+
+This release is not yet 1.0. Every feature is built and tested at the top
+level, but the layout of the block has not passed: `make pnr` defines the
+layout of nine units on ASAP7, and no unit has finished routing yet (see
+the known issues).
+
 ## Features
 
 | Feature | State |
@@ -31,6 +38,8 @@ runs on one 368.64 MHz clock and targets the ASAP7 PDK.
 | 8-term GMP actuator, exact magnitude index, double-buffered LUTs, hitless swap at a boundary beat | Built and tested |
 | AXI4-Lite register file, counters, interrupt, C register header | Built and tested |
 | Adaptation engine: capture, alignment with a held loop delay per path, accumulator, Cholesky solver with regularization centred on the applied set, EDF scheduler, health monitor | Built and tested; the fixed-point NMSE target is met at the top level and missed in two model self-tests (see the known issues) |
+| Mode changes that wait for swaps armed or held by the old owner, writes in the clock of a change judged by the new mode, whole-vector read of the last good window | Built and tested |
+| Layout unit by unit with the OpenROAD flow (`make pnr`), reduced unit sizes through the shared header | Flow built; no unit has finished routing (see the known issues) |
 
 ## Measured results
 
@@ -58,15 +67,16 @@ after six refreshes.
 | Healthy paths: deadline misses and refresh interval | none, at most 2 ms | checked in every top-level test with healthy paths, none failed the check | every `hld_tb` test |
 | Isolation: other paths bit-identical to a twin run without the injected events | bit-identical | identical on eight seeds | `hld_tb --test eng_random`, `eng_late_swap` |
 | Solver against `numpy.linalg.lstsq` | agreement | extra fit error -100.0 dB (lambda 0) and -98.8 dB (lambda 200) | `hld_tb --test eng_lstsq` |
-| RTL line and branch coverage | at least 90 % each | 99.6 % of line points, 99.0 % of branch points, 58 of 58 cover points | `make coverage` |
+| RTL line and branch coverage | at least 90 % each | 99.6 % of line points, 98.6 % of branch points, 58 of 58 cover points, with the runs marked `plain` in `dv/tb/long_runs.txt` built without counters | `make coverage` |
 | Formal proofs | every proof passes | 19 of 19 tasks pass (k-induction or proof where the table of the verification plan says so, the scheduler bounded at 24 clocks) | `make formal` |
 | Mutants run in CI | every row killed, proved equivalent or waived (at most two) | 35 rows of 9 units: 30 killed (m25 by `make lint`), 4 proved equivalent by proofs that the target runs, 1 waived (m09); m28 left the table because synthesis refuses it | `make mutants` as `.ci/run` calls it |
-| Worst setup slack, whole design, WC corner, 2,712 ps clock, before placement | no failing path | 872.1 ps, total negative slack 0 | `make synth` |
-| Cells and area, whole design | | 2,812,786 cells, 388,571.9 um^2 (four paths 2,009,700 cells, engine 768,903) | `make synth` |
-| CI run time | about half an hour | 26 min 43 s on 8 cores from a clean clone with an empty HOME, coverage stage 1,598 s, with a synthesis run on the same machine | `.ci/run` |
+| CI run time, two cores | under 75 minutes (CI limit 120) | 4,276 s (71 min) on the commit before the last runner fix, whose mutant stage then failed on the copy of `make lint` (see the known issues); a passing two-core run of this release has not been measured | `env -i HOME=... PATH=... CI=true taskset -c 0,1 bash .ci/run` on a clean clone |
+| CI run time, more cores | about half an hour on eight cores | 2,527 s (42 min) on four cores, passed, with the mutant stage last on one job; 1,918 s on six cores on the commit before the runner fix; eight cores not measured | the same command with `taskset -c 2-5` and `taskset -c 2-7` |
 
-No layout has been run (see the known issues). `doc/synthesis.rst` gives
-the cells, area and worst slack of every unit.
+`make synth` has not been run on this release. The cells, area and worst
+slack in `doc/synthesis.rst` were measured on the previous release, before
+the solver, alignment and engine register files were split and before the
+mode-change and capture-drain logic was added.
 
 ## Use
 
@@ -74,8 +84,9 @@ The test command is `make test`. CI runs `.ci/run`, which checks the
 preinstalled tools, installs the Python packages (numpy, scipy, py3gpp) and
 Boost headers when missing, and then runs four stages side by side, each
 with its log in `build/ci`: `make lint elab`, `make coverage` (which runs
-`make test` once with coverage counters and fails wherever `make test`
-fails), `make formal` and the mutants of the units listed in
+`make test` once, with coverage counters on every run except those marked
+`plain` in `dv/tb/long_runs.txt`, and fails wherever `make test` fails),
+`make formal` and the mutants of the units listed in
 `dv/mutants/ci_units.txt` with their equivalence proofs. CI fails when any
 stage fails.
 
