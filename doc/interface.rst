@@ -152,9 +152,43 @@ There are three resets. Their reach is given in the table below.
 
 A path reset keeps the path's configuration, its shadow carrier settings,
 the active pulse bank, both predistortion banks with their valid flags, the
-predistortion bank select and an armed swap. A load into the inactive
-predistortion bank that is in progress completes. An engine reset keeps the
+predistortion bank select and an armed swap. An engine reset keeps the
 coefficient store, the configuration and every path's banks.
+
+A path is held in reset from the clock after the write of 1 to
+``PATH_CTRL.RESET`` is performed up to and including the clock in which the
+write of 0 is performed. The path does not advance in these clocks. Register
+writes, bank loads and swap requests of the path are served during its
+reset as the table below gives.
+
++------------------------------------+------------------------------------------------+
+| Request during a path reset        | Outcome                                        |
++====================================+================================================+
+| Inactive predistortion bank write  | Judged and written as outside the reset. The   |
+| by software or the engine          | reset clears the drain count, so only an armed |
+|                                    | swap or the mode refuses it                    |
++------------------------------------+------------------------------------------------+
+| Engine load (section 6.5) that     | Completes unchanged, every write lands in the  |
+| starts, ends or runs whole inside  | inactive bank. The engine arms the swap at the |
+| the reset                          | end of the solve slot as usual                 |
++------------------------------------+------------------------------------------------+
+| Swap armed before or during the    | Stays armed and takes the first boundary beat  |
+| reset, by software or the engine   | after the reset, counted by the boundary rule  |
+|                                    | of section 4.4 from ``c = 0``                  |
++------------------------------------+------------------------------------------------+
+| Engine job whose swap waits for    | Completes when the swap takes effect, with a   |
+| that boundary beat                 | deadline miss when this is in a slot later     |
+|                                    | than its deadline (section 6.1)                |
++------------------------------------+------------------------------------------------+
+| Capture of the path                | Section 6.2                                    |
++------------------------------------+------------------------------------------------+
+| ``CFR_COMMIT``                     | Accepted and cancelled at once. The bank it    |
+|                                    | would build becomes null, ``SWITCH_INDEX``     |
+|                                    | reads 512 and no switch follows                |
++------------------------------------+------------------------------------------------+
+| Shadow carrier or threshold write  | Accepted. A commit pending when the reset      |
+|                                    | begins is cancelled in its first clock         |
++------------------------------------+------------------------------------------------+
 
 An engine reset alone acts on the engine outputs, registers and work in
 flight as the table below gives. It begins in the clock after the write
@@ -400,12 +434,22 @@ budget of carrier ``c`` is ``b_c / 1000`` percent.
 ``SIN[i] = round(32767*sin(2*pi*i/256))``. The carrier centre frequency is
 ``F * 368.64 MHz / 2^16``.
 
-A commit is pending from its write until ``SAMPLE_INDEX`` reaches
-``s_sw``. While a commit is pending, a second commit and any write to a
-shadow carrier or threshold register are refused with SLVERR. The
-narrowest supported carrier is 40 MHz. A carrier disabled while its pulses
-are in flight leaves those pulses unchanged, because each generator keeps
-the bank it started with.
+A commit is pending from the clock after its write is performed up to and
+including the advance that takes sample ``s_sw - 1``, the last sample that
+uses the old bank. That advance is the switch clock. The active bank
+changes at its end, and ``SAMPLE_INDEX`` reads ``s_sw`` from the next
+clock. While the path does not advance the commit stays pending. A second
+commit and any write to a shadow carrier or threshold register are refused
+with SLVERR while a commit is pending, the switch clock included. Such a
+write performed in the clock after the switch clock, the first in which
+``SAMPLE_INDEX`` reads ``s_sw``, is accepted. The new bank is complete
+before the switch clock and is built from the shadow settings of its commit
+alone, so a shadow write accepted after the switch is used by the next
+commit only.
+
+The narrowest supported carrier is 40 MHz. A carrier disabled while its
+pulses are in flight leaves those pulses unchanged, because each generator
+keeps the bank it started with.
 
 4.3 Half-band interpolator
 --------------------------
@@ -1035,6 +1079,18 @@ Each window is checked in 8 segments of 512 samples as it is captured. With
 A check acts at the end of its segment. The job ends at the first fault or
 outcome in time.
 
+A path held in reset (section 3.1) does not advance, so its capture follows
+the rules above in this way:
+
+* a reset that begins before the first transmit clock delays that clock
+  until the reset has ended. A capture that finds no first transmit clock,
+  or cannot end in its slot, ends with the overrun fault of section 6.7;
+* a reset that begins inside the transmit window ends the job with a
+  capture-gap fault, with ``e`` at the latest in the first clock of the
+  reset;
+* a reset that begins after the transmit window leaves the capture as it
+  is, and its observed window is checked as usual.
+
 6.3 Alignment
 -------------
 
@@ -1375,14 +1431,36 @@ in the table below with its outcome.
 | Shadow carrier or threshold write while a     | SLVERR, nothing changes                  |
 | commit is pending                             |                                          |
 +-----------------------------------------------+------------------------------------------+
-| Shadow write after a commit was accepted and  | Accepted, used by the next commit only   |
-| its switch was reached                        |                                          |
+| ``CFR_COMMIT`` or shadow write in the switch  | SLVERR, nothing changes                  |
+| clock of a pending commit (section 4.2)       |                                          |
++-----------------------------------------------+------------------------------------------+
+| ``CFR_COMMIT`` or shadow write in the clock   | Accepted. A shadow write is used by the  |
+| after the switch clock                        | next commit only                         |
++-----------------------------------------------+------------------------------------------+
+| ``CFR_COMMIT`` while the path is held in      | Accepted and cancelled at once. The bank |
+| reset                                         | it would build is null, ``SWITCH_INDEX`` |
+|                                               | reads 512, the active bank stays         |
 +-----------------------------------------------+------------------------------------------+
 | Carrier disabled while its pulses are in      | Pulses in flight unchanged. Peaks from   |
 | flight                                        | ``s_sw`` on use the new bank             |
 +-----------------------------------------------+------------------------------------------+
-| Path reset with a swap armed                  | The swap stays armed and takes the first |
-|                                               | boundary after the reset                 |
+| Path reset with a swap armed, or a swap armed | The swap stays armed and takes the first |
+| during a path reset                           | boundary beat after the reset            |
++-----------------------------------------------+------------------------------------------+
+| Write of 1 to ``PATH_CTRL.RESET`` performed   | The swap takes effect. The reset begins  |
+| in the clock of a swap beat                   | in the next clock and clears the drain   |
+|                                               | count                                    |
++-----------------------------------------------+------------------------------------------+
+| Engine load into the inactive bank of a path  | The load completes and its swap takes    |
+| held in reset, or a path reset that begins or | the first boundary beat after the reset. |
+| ends during the load                          | The job completes at that beat, with a   |
+|                                               | deadline miss when this is in a slot     |
+|                                               | later than its deadline                  |
++-----------------------------------------------+------------------------------------------+
+| Capture of a path held in reset               | Overrun when the capture finds no first  |
+|                                               | transmit clock or cannot end in its      |
+|                                               | slot. Capture-gap when the reset begins  |
+|                                               | inside the transmit window               |
 +-----------------------------------------------+------------------------------------------+
 | Path reset with a commit pending              | The commit is cancelled, the bank being  |
 |                                               | built is null, the active bank stays     |
@@ -1390,6 +1468,10 @@ in the table below with its outcome.
 | ``BOUNDARY_*`` write with a swap armed        | Accepted. The counter restarts and the   |
 |                                               | swap takes the next boundary of the new  |
 |                                               | rule                                     |
++-----------------------------------------------+------------------------------------------+
+| ``BOUNDARY_*`` write in the clock of a        | The beat is judged by the old rule and   |
+| boundary beat with a swap armed               | takes the swap. The counter restarts     |
+|                                               | from the next advance                    |
 +-----------------------------------------------+------------------------------------------+
 | Engine swap request and capture start on one  | The swap is applied first, the capture   |
 | path                                          | starts after it                          |
@@ -1416,6 +1498,11 @@ in the table below with its outcome.
 |                                               | whole vector                             |
 +-----------------------------------------------+------------------------------------------+
 | Coefficient store write in ADAPT              | SLVERR, nothing changes                  |
++-----------------------------------------------+------------------------------------------+
+| Coefficient store write of a path while the   | Cannot occur. The engine reads the       |
+| engine reads its starting vector              | starting vector only for an ADAPT job of |
+|                                               | the path, whose writes are refused from  |
+|                                               | clock 1 of the change to ADAPT           |
 +-----------------------------------------------+------------------------------------------+
 | ``QUARANTINE_CLEAR`` in the clock of a fault  | The fault is counted and quarantines the |
 | that reaches ``ENG_FAULT_LIMIT`` on the path  | path, raising ``QUARANTINE``. The clear  |
