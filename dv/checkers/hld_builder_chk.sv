@@ -5,38 +5,43 @@
 `include "hld_defs.vh"
 
 module hld_builder_chk (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         clear,
-    input logic                         adv,
-    input logic [     `HLD_INDEX_W-1:0] sample_index,
-    input logic                         commit,
-    input logic [                  1:0] bank_in_use,
-    input logic [`HLD_PULSE_BANK_W-1:0] pulse_bank0,
-    input logic [`HLD_PULSE_BANK_W-1:0] pulse_bank1,
-    input logic [`HLD_CFR_THRESH_W-1:0] thresh1_bank0,
-    input logic [`HLD_CFR_THRESH_W-1:0] thresh1_bank1,
-    input logic [`HLD_CFR_THRESH_W-1:0] thresh2_bank0,
-    input logic [`HLD_CFR_THRESH_W-1:0] thresh2_bank1,
-    input logic                         null_bank0,
-    input logic                         null_bank1,
-    input logic                         sample_bank,
-    input logic                         commit_pending,
-    input logic [     `HLD_INDEX_W-1:0] switch_index,
-    input logic                         cfr_bank,
-    input logic                         cfr_active,
-    input logic                         ev_switch,
-    input logic [`HLD_CAR_WEIGHT_W-1:0] budget0,
-    input logic [`HLD_CAR_WEIGHT_W-1:0] budget1,
-    input logic [ `HLD_NUM_CARRIERS-1:0] car_enable,
-    input logic [                  2:0] build_state,
-    input logic                         build_bank,
-    input logic                         build_start,
-    input logic                         divide_start,
-    input logic                         divide_done,
-    input logic [                 33:0] divisor,
-    input logic [                 31:0] weight0,
-    input logic [                 31:0] weight1
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic                                                     clear,
+    input logic                                                     adv,
+    input logic [                                 `HLD_INDEX_W-1:0] sample_index,
+    input logic                                                     commit,
+    input logic [                                              1:0] bank_in_use,
+    input logic [                            `HLD_PULSE_BANK_W-1:0] pulse_bank0,
+    input logic [                            `HLD_PULSE_BANK_W-1:0] pulse_bank1,
+    input logic [                            `HLD_CFR_THRESH_W-1:0] thresh1_bank0,
+    input logic [                            `HLD_CFR_THRESH_W-1:0] thresh1_bank1,
+    input logic [                            `HLD_CFR_THRESH_W-1:0] thresh2_bank0,
+    input logic [                            `HLD_CFR_THRESH_W-1:0] thresh2_bank1,
+    input logic                                                     null_bank0,
+    input logic                                                     null_bank1,
+    input logic                                                     sample_bank,
+    input logic                                                     commit_pending,
+    input logic [                                 `HLD_INDEX_W-1:0] switch_index,
+    input logic                                                     cfr_bank,
+    input logic                                                     cfr_active,
+    input logic                                                     ev_switch,
+    input logic [                            `HLD_CAR_WEIGHT_W-1:0] budget0,
+    input logic [                            `HLD_CAR_WEIGHT_W-1:0] budget1,
+    input logic [                            `HLD_NUM_CARRIERS-1:0] car_enable,
+    input logic [                            `HLD_CFR_THRESH_W-1:0] shadow_thresh1,
+    input logic [                            `HLD_CFR_THRESH_W-1:0] shadow_thresh2,
+    input logic [            `HLD_NUM_CARRIERS*`HLD_CAR_FREQ_W-1:0] shadow_car_freq,
+    input logic [          `HLD_NUM_CARRIERS*`HLD_CAR_WEIGHT_W-1:0] shadow_car_weight,
+    input logic [`HLD_NUM_CARRIERS*`HLD_PROTO_LEN*`HLD_PROTO_W-1:0] shadow_car_proto,
+    input logic [                                              2:0] build_state,
+    input logic                                                     build_bank,
+    input logic                                                     build_start,
+    input logic                                                     divide_start,
+    input logic                                                     divide_done,
+    input logic [                                             33:0] divisor,
+    input logic [                                             31:0] weight0,
+    input logic [                                             31:0] weight1
 );
 
     localparam int ENTRY_W = `HLD_PULSE_ENTRY_W;
@@ -47,6 +52,8 @@ module hld_builder_chk (
     localparam logic [2:0] BUILD_CHECK = 3'd4;
     localparam logic [31:0] WEIGHT_MAX = 32'hFFFF_FFFF;
     localparam int BANK_ALL = `HLD_PULSE_BANK_W + 2 * `HLD_CFR_THRESH_W + 1;
+    localparam int SHADOW_W = 2 * `HLD_CFR_THRESH_W + `HLD_NUM_CARRIERS *
+        (1 + `HLD_CAR_FREQ_W + `HLD_CAR_WEIGHT_W + `HLD_PROTO_LEN * `HLD_PROTO_W);
 
     wire                       build_busy = (build_state != BUILD_IDLE);
     wire signed [        31:0] lead = sample_index - switch_index + 1;
@@ -58,6 +65,9 @@ module hld_builder_chk (
     wire        [ ENTRY_W-1:0] centre0 = pulse_bank0[CENTRE*ENTRY_W+:ENTRY_W];
     wire        [ ENTRY_W-1:0] centre1 = pulse_bank1[CENTRE*ENTRY_W+:ENTRY_W];
     wire                       active_null = cfr_bank ? null_bank1 : null_bank0;
+    wire        [SHADOW_W-1:0] shadow = {
+        shadow_thresh1, shadow_thresh2, car_enable, shadow_car_freq, shadow_car_weight, shadow_car_proto
+    };
 
     // ------------------------------------------------------------------------
     // Previous clock
@@ -105,6 +115,11 @@ module hld_builder_chk (
     a_tag_active :
     assert property (@(posedge clk) disable iff (!rst_n) sample_bank == cfr_bank)
     else $error("hld_builder_chk: sample tagged with a bank that is not active");
+
+    a_commit_in_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit && clear |=> !commit_pending && (cfr_bank ? null_bank0 : null_bank1))
+    else $error("hld_builder_chk: commit in a path reset not cancelled at once");
 
     a_switch_at_sample :
     assert property (@(posedge clk) disable iff (!rst_n) switch_now |=> cfr_bank != $past(
@@ -154,6 +169,12 @@ module hld_builder_chk (
     a_build_before_switch :
     assert property (@(posedge clk) disable iff (!rst_n) switch_now |-> !build_busy)
     else $error("hld_builder_chk: switch sample reached before the build finished");
+
+    // Shadow writes are refused while a commit is pending, so the bank being
+    // built sees the settings of its commit clock throughout.
+    a_build_shadow_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) build_busy |-> $stable(shadow))
+    else $error("hld_builder_chk: shadow settings changed while the bank is built");
 
     a_built_bank_not_tagged :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -233,36 +254,41 @@ module hld_builder_chk (
 endmodule
 
 bind hld_pulse_builder hld_builder_chk u_builder_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .clear         (clear),
-    .adv           (adv),
-    .sample_index  (sample_index),
-    .commit        (commit),
-    .bank_in_use   (bank_in_use),
-    .pulse_bank0   (pulse_bank0),
-    .pulse_bank1   (pulse_bank1),
-    .thresh1_bank0 (thresh1_bank0),
-    .thresh1_bank1 (thresh1_bank1),
-    .thresh2_bank0 (thresh2_bank0),
-    .thresh2_bank1 (thresh2_bank1),
-    .null_bank0    (null_bank0),
-    .null_bank1    (null_bank1),
-    .sample_bank   (sample_bank),
-    .commit_pending(commit_pending),
-    .switch_index  (switch_index),
-    .cfr_bank      (cfr_bank),
-    .cfr_active    (cfr_active),
-    .ev_switch     (ev_switch),
-    .budget0       (budget0),
-    .budget1       (budget1),
-    .car_enable    (shadow_car_enable),
-    .build_state   (state_reg),
-    .build_bank    (build_bank),
-    .build_start   (build_start),
-    .divide_start  (divide_start),
-    .divide_done   (divide_done0),
-    .divisor       (denom_reg),
-    .weight0       (weight0),
-    .weight1       (weight1)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .clear            (clear),
+    .adv              (adv),
+    .sample_index     (sample_index),
+    .commit           (commit),
+    .bank_in_use      (bank_in_use),
+    .pulse_bank0      (pulse_bank0),
+    .pulse_bank1      (pulse_bank1),
+    .thresh1_bank0    (thresh1_bank0),
+    .thresh1_bank1    (thresh1_bank1),
+    .thresh2_bank0    (thresh2_bank0),
+    .thresh2_bank1    (thresh2_bank1),
+    .null_bank0       (null_bank0),
+    .null_bank1       (null_bank1),
+    .sample_bank      (sample_bank),
+    .commit_pending   (commit_pending),
+    .switch_index     (switch_index),
+    .cfr_bank         (cfr_bank),
+    .cfr_active       (cfr_active),
+    .ev_switch        (ev_switch),
+    .budget0          (budget0),
+    .budget1          (budget1),
+    .car_enable       (shadow_car_enable),
+    .shadow_thresh1   (shadow_thresh1),
+    .shadow_thresh2   (shadow_thresh2),
+    .shadow_car_freq  (shadow_car_freq),
+    .shadow_car_weight(shadow_car_weight),
+    .shadow_car_proto (shadow_car_proto),
+    .build_state      (state_reg),
+    .build_bank       (build_bank),
+    .build_start      (build_start),
+    .divide_start     (divide_start),
+    .divide_done      (divide_done0),
+    .divisor          (denom_reg),
+    .weight0          (weight0),
+    .weight1          (weight1)
 );

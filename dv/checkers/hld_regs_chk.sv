@@ -131,6 +131,7 @@ module hld_path_regs_chk (
     input logic rst_n,
 
     input logic reset_write,
+    input logic path_reset,
     input logic underflow_clear,
     input logic bank_write,
     input logic wr_error,
@@ -138,6 +139,8 @@ module hld_path_regs_chk (
     input logic swap_armed,
     input logic dpd_write_blocked,
     input logic commit_pending,
+    input logic commit_write,
+    input logic shadow_write,
 
     // ownership and the bank write port
     input logic swap_write,
@@ -152,6 +155,7 @@ module hld_path_regs_chk (
     logic bank_strobe;
     logic bank_accept;
     logic bank_owed;
+    logic pending_q;
 
     assign drain       = dpd_write_blocked && !swap_armed;
     assign bank_strobe = dpd_term_wr || dpd_lut_wr;
@@ -161,6 +165,29 @@ module hld_path_regs_chk (
         if (!rst_n) bank_owed <= 1'b0;
         else bank_owed <= bank_accept && !bank_strobe;
     end
+
+    always_ff @(posedge clk) begin
+        pending_q <= commit_pending;
+    end
+
+    // A commit stops pending at the end of its switch clock. Writes in that
+    // clock are refused and writes in the next one accepted.
+    a_pending_refuses :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (commit_write || shadow_write) && commit_pending |-> wr_error)
+    else $error("hld_path_regs_chk: commit or shadow write accepted while a commit is pending");
+
+    a_switch_then_accepts :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (commit_write || shadow_write) && pending_q && !commit_pending |-> !wr_error)
+    else $error("hld_path_regs_chk: commit or shadow write refused in the clock after the switch");
+
+    c_write_after_switch :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        (commit_write || shadow_write) && pending_q && !commit_pending);
+
+    c_commit_in_path_reset :
+    cover property (@(posedge clk) disable iff (!rst_n) commit_write && path_reset && !wr_error);
 
     // Writes are judged by the owner after the mode step of their clock
     a_swap_req_new_mode :
@@ -239,6 +266,7 @@ bind hld_path_regs hld_path_regs_chk u_hld_path_regs_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .reset_write      (wr_accept && (wr_kind == KIND_PATH_CTRL) && wr_data[0]),
+    .path_reset       (path_ctrl_reset_reg),
     .underflow_clear  (wr_accept && (wr_kind == KIND_COUNT) && (wr_count_sel == 3'd0)),
     .bank_write       (wr_en && ((wr_kind == KIND_TERM_CFG) || (wr_kind == KIND_LUT))),
     .wr_error         (wr_error),
@@ -246,6 +274,9 @@ bind hld_path_regs hld_path_regs_chk u_hld_path_regs_chk (
     .swap_armed       (swap_armed),
     .dpd_write_blocked(dpd_write_blocked),
     .commit_pending   (commit_pending),
+    .commit_write     (wr_en && (wr_kind == KIND_COMMIT) && wr_data[0]),
+    .shadow_write     (wr_en && (wr_kind >= KIND_THRESH1) && (wr_kind <= KIND_CAR_PROTO) &&
+                       (wr_kind != KIND_COMMIT)),
     .swap_write       (wr_en && (wr_kind == KIND_SWAP_REQ) && wr_data[0]),
     .swap_busy        (swap_busy),
     .engine_owns      (engine_owns),
