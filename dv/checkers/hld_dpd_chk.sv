@@ -189,6 +189,34 @@ module hld_dpd_chk #(
     c_swap_req_at_boundary :
     cover property (@(posedge clk) disable iff (!rst_n) swap_req && step && shadow_boundary);
 
+    // ------------------------------------------------------------------------
+    // Path reset
+    // ------------------------------------------------------------------------
+    logic armed_in_reset_reg;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            armed_in_reset_reg <= 1'b0;
+        end else if (clear && (armed_reg || swap_req)) begin
+            armed_in_reset_reg <= 1'b1;
+        end else if (shadow_swap) begin
+            armed_in_reset_reg <= 1'b0;
+        end
+    end
+
+    reset_keeps_swap :
+    assert property (@(posedge clk) disable iff (!rst_n) clear && swap_armed |=> swap_armed)
+    else $error("hld_dpd_chk: path reset dropped an armed swap");
+
+    c_write_in_reset :
+    cover property (@(posedge clk) disable iff (!rst_n) clear && (term_write || lut_write));
+
+    c_swap_req_in_reset :
+    cover property (@(posedge clk) disable iff (!rst_n) clear && swap_req);
+
+    c_swap_after_reset :
+    cover property (@(posedge clk) disable iff (!rst_n) shadow_swap && armed_in_reset_reg);
+
 endmodule
 
 bind hld_dpd_actuator hld_dpd_chk u_hld_dpd_chk (
