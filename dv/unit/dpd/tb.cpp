@@ -314,6 +314,10 @@ struct Bench {
     uint64_t clears_draining = 0;
     uint64_t restarts_armed = 0;
     uint64_t blocked_write_clocks = 0;
+    uint64_t writes_in_clear = 0;
+    uint64_t loads_in_clear[3] = {0, 0, 0};
+    uint64_t swaps_after_clear = 0;
+    uint64_t late_swaps_after_clear = 0;
 
     explicit Bench(int argc, char** argv) : context(new VerilatedContext), rng(0x48444644) {
         context->commandArgs(argc, argv);
@@ -494,6 +498,66 @@ struct Bench {
         }
     }
 
+    // Loads the whole inactive bank with a clear held over all of the load
+    // (kind 0), from a write inside it on (kind 1) or up to a write inside
+    // it (kind 2), then arms the swap. A swap armed in the clear must take
+    // the first boundary beat after it, the advance with count = offset.
+    void load_across_clear(int kind) {
+        uint32_t period = uint32_t(rand_range(1, 40));
+        uint32_t offset = uint32_t(rand_range(0, int(period) - 1));
+        set_rule(period, offset);
+        wait_unblocked();
+        const int writes = kTerms + kTerms * kLutDepth;
+        const int inside = rand_range(1, writes - 1);
+        const int clear_from = kind == 1 ? inside : 0;
+        const int clear_to = kind == 2 ? inside : writes;
+        for (int w = 0; w < writes && !watchdog; w++) {
+            bool hold = w >= clear_from && w < clear_to;
+            if (in.clear && !hold) next_index = uint32_t(rng());
+            in.clear = hold;
+            if (w < kTerms) {
+                in.term_wr = true;
+                in.term_sel = w;
+                in.term_wdata = (w == 0 || rand_unit() < 0.6 ? 1 : 0) | (rand_range(0, 3) << 1) |
+                                (rand_range(0, 3) << 3);
+            } else {
+                in.lut_wr = true;
+                in.lut_term = (w - kTerms) / kLutDepth;
+                in.lut_idx = (w - kTerms) % kLutDepth;
+                in.lut_wdata = rand_entry(0, in.lut_term);
+            }
+            if (in.clear) writes_in_clear++;
+            prepare_beat();
+            tick();
+            if (rng() % 16 == 0) run(rand_range(1, 3));
+        }
+        loads_in_clear[kind]++;
+
+        uint64_t swaps_before = model.swaps;
+        bool armed_in_clear = in.clear;
+        in.swap_req = true;
+        prepare_beat();
+        tick();
+        if (in.clear) {
+            run(rand_range(0, 20));
+            in.clear = false;
+            next_index = uint32_t(rng());
+        }
+        uint32_t advances = 0;
+        while (model.swaps == swaps_before && !watchdog) {
+            prepare_beat();
+            if (in.adv) advances++;
+            tick();
+        }
+        if (armed_in_clear) {
+            swaps_after_clear++;
+            if (advances != offset + 1) {
+                late_swaps_after_clear++;
+                fail("advances from the clear to the swap", advances, offset + 1);
+            }
+        }
+    }
+
     // The register file pulses the restart in the clock of the write and
     // shows the new value from the next clock on.
     void set_rule(uint32_t period, uint32_t offset) {
@@ -625,6 +689,13 @@ int main(int argc, char** argv) {
         if (round % 9 == 4) b.pulse_clear(b.rand_range(1, 4));
     }
 
+    // inactive bank loads across a clear, as the engine load of a path in reset
+    b.stall_prob = 0.2;
+    for (int k = 0; k < 9 && !b.watchdog; k++) {
+        b.load_across_clear(k % 3);
+        b.run(b.rand_range(100, 400));
+    }
+
     // a long run without stalls
     b.stall_prob = 0.0;
     b.amplitude_mode = 2;
@@ -642,6 +713,11 @@ int main(int argc, char** argv) {
     std::printf(TB_NAME ": %llu clears (%llu armed, %llu draining), %llu rule changes while armed\n",
                 (unsigned long long)b.clears, (unsigned long long)b.clears_armed,
                 (unsigned long long)b.clears_draining, (unsigned long long)b.restarts_armed);
+    std::printf(TB_NAME ": loads in a clear %llu whole, %llu from inside, %llu up to inside, %llu writes in a "
+                "clear, %llu swaps armed in a clear\n",
+                (unsigned long long)b.loads_in_clear[0], (unsigned long long)b.loads_in_clear[1],
+                (unsigned long long)b.loads_in_clear[2], (unsigned long long)b.writes_in_clear,
+                (unsigned long long)b.swaps_after_clear);
     std::printf(TB_NAME ": %llu blocked write clocks, %llu dropped by the model, %d checker errors\n",
                 (unsigned long long)b.blocked_write_clocks,
                 (unsigned long long)b.model.dropped_writes, errors);
@@ -667,6 +743,11 @@ int main(int argc, char** argv) {
     closing("a request at a boundary beat was exercised", b.model.request_at_boundary > 0);
     closing("a clear with an armed swap was exercised", b.clears_armed > 0);
     closing("a clear during the drain was exercised", b.clears_draining > 0);
+    closing("a load inside a clear was exercised", b.loads_in_clear[0] > 0);
+    closing("a clear starting during a load was exercised", b.loads_in_clear[1] > 0);
+    closing("a clear ending during a load was exercised", b.loads_in_clear[2] > 0);
+    closing("swaps armed in a clear took the first boundary after it",
+            b.swaps_after_clear > 0 && b.late_swaps_after_clear == 0);
 
     b.dut->final();
 #if VM_COVERAGE
