@@ -414,6 +414,9 @@ int main(int argc, char** argv) {
     long worst_build = 0;
     long worst_commit_to_built = 0;
     int pending_clocks = 0;
+    bool just_switched = false;
+    int shadow_after_switch = 0;
+    int commits_after_switch = 0;
     bool pending_clear_planned = false;
     bool cancel_due = false;
     std::string kind;
@@ -455,6 +458,12 @@ int main(int argc, char** argv) {
         if (!pending && ((commit_wait == 0 && !clear) || (clear && stim.chance(0.2)))) {
             commit = true;
             shadow = stim.draw(kind);
+            if (just_switched) commits_after_switch++;
+        } else if (!pending && just_switched && stim.chance(0.5)) {
+            // the first clock in which the register file accepts shadow writes
+            std::string unused;
+            shadow = stim.draw(unused);
+            shadow_after_switch++;
         } else if (!pending && stim.chance(0.05)) {
             // shadow writes between commits are never read
             std::string unused;
@@ -553,6 +562,7 @@ int main(int argc, char** argv) {
         context->timeInc(1);
 
         event = switching;
+        just_switched = switching;
         for (int b = 0; b < 2; ++b)
             if (drain[b] > 0) drain[b]--;
 
@@ -649,6 +659,12 @@ int main(int argc, char** argv) {
         std::printf("  %-22s %8ld passed        %6ld failed\n", check->name, check->passed, check->failed);
         passed += check->passed;
         failed += check->failed;
+    }
+    std::printf("builder: %d shadow changes and %d commits in the clock after a switch\n", shadow_after_switch,
+                commits_after_switch);
+    if (shadow_after_switch == 0 || commits_after_switch == 0) {
+        std::printf("FAIL no shadow change or commit in the clock after a switch\n");
+        failed++;
     }
     if (build_check.passed == 0) {
         std::printf("FAIL no built bank was compared\n");
