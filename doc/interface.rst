@@ -884,7 +884,8 @@ deadline ``d = t + D``. At each slot boundary the scheduler acts in this
 order:
 
 1. Jobs end. Work of the previous slot that is unfinished is aborted as an
-   overrun (section 6.7).
+   overrun (section 6.7). A job whose capture checks are still in flight is
+   not ended here but in clock 7 of this slot (section 6.2).
 2. Jobs are released. The release sees the previous job of the same path
    as it stood after step 1 of this boundary: a job that completed in an
    earlier slot, or in step 1 of this boundary, has completed, and a swap
@@ -907,13 +908,15 @@ order:
 
 A dispatched job captures, aligns and accumulates in its dispatch slot, and
 solves, converts and loads in the next slot, in parallel with the next
-job's capture. The engine arms a swap only at a slot boundary, in step 1
-above: the swap of a loaded set at the end of its solve slot, and a swap
-back to the last good bank at the end of the slot in which it was decided.
-The arming clock is therefore known from the slot count alone. A job
-completes when the swap that it armed takes effect, or at the end of its
-last slot when it arms no swap. A completion in a slot later than ``d``
-counts a deadline miss. ``COMPLETE_COUNT`` counts completions.
+job's capture. The engine arms a swap in step 1 above: the swap of a
+loaded set at the end of its solve slot, and a swap back to the last good
+bank at the end of the slot in which it was decided. The one exception is
+the swap back of a job that section 6.2 ends in clock 7, which is armed in
+that clock. The arming clock is therefore known from the slot count alone.
+A job completes when the swap that it armed takes effect, or when it ends
+without a swap: in step 1 at the end of its last slot, or in clock 7 for a
+job ended there. A completion in a slot later than ``d`` counts a deadline
+miss. ``COMPLETE_COUNT`` counts completions.
 
 The outcome for a path whose previous job is still completing at a release
 is given in the table below for each order of events, with the previous job
@@ -927,14 +930,20 @@ dispatched in slot ``t0``.
 +-------------------------------------------------+-----------------------------------------+
 | In its solve slot (release at ``t0 + 1``)       | Dropped, one miss                       |
 +-------------------------------------------------+-----------------------------------------+
+| Capture checks in flight, job ending in clock 7 | Dropped, one miss                       |
+| of ``t0 + 1`` (release at ``t0 + 1``)           |                                         |
++-------------------------------------------------+-----------------------------------------+
+| Ended in clock 7 of ``t0 + 1`` without a swap   | Completed in ``t0 + 1``, so a release   |
+|                                                 | at ``t0 + 2`` is pending                |
++-------------------------------------------------+-----------------------------------------+
 | Ended in its solve slot without a swap          | Completed in step 1 of ``t0 + 2``, so a |
 | (solver or conversion fault)                    | release at ``t0 + 2`` is pending        |
 +-------------------------------------------------+-----------------------------------------+
 | Swap armed in step 1 of this boundary           | Dropped, one miss, even when the swap   |
 |                                                 | takes effect in the same slot           |
 +-------------------------------------------------+-----------------------------------------+
-| Swap armed at an earlier boundary, not yet      | Dropped, one miss                       |
-| taken                                           |                                         |
+| Swap armed at an earlier boundary or in clock 7 | Dropped, one miss                       |
+| of the previous slot, not yet taken             |                                         |
 +-------------------------------------------------+-----------------------------------------+
 | Swap taken in an earlier slot                   | Pending                                 |
 +-------------------------------------------------+-----------------------------------------+
@@ -996,7 +1005,7 @@ table below.
 +---------------------------------------+---------------------------------------------+
 | Handover of a held request when the   | ``e + 7``, or clock 2 of slot ``t + 1`` if  |
 | capture ends or is aborted            | that is earlier or the capture has not      |
-|                                       | ended (the overrun abort)                   |
+|                                       | ended (the abort at the boundary)           |
 +---------------------------------------+---------------------------------------------+
 | Handover of a held request at an      | The second clock of the reset               |
 | engine reset                          |                                             |
@@ -1034,6 +1043,41 @@ Each window is checked in 8 segments of 512 samples as it is captured. With
 
 A check acts at the end of its segment. The job ends at the first fault or
 outcome in time.
+
+The checks of the beat in clock ``e`` report in clock ``e + 7``. The clock
+in which the result of a capture acts near the end of its dispatch slot is
+given in the table below, with ``L`` the last clock of slot ``t``.
+
++---------------------------------------------+--------------------------------------------+
+| Capture at the end of slot ``t``            | Clock in which its result acts             |
++=============================================+============================================+
+| Ended with ``e <= L - 6``                   | ``e + 7``, which is step 1 of slot         |
+|                                             | ``t + 1`` when ``e = L - 6``               |
++---------------------------------------------+--------------------------------------------+
+| Ended with ``e >= L - 5``, or not ended by  | Clock 7 of slot ``t + 1``, in which the    |
+| clock ``L``                                 | job ends                                   |
++---------------------------------------------+--------------------------------------------+
+
+A job of the second row is not ended in step 1. Its capture takes no beat
+from clock 0 of slot ``t + 1`` on, and the checks of the beats up to clock
+``L`` complete. The job ends in clock 7 with the first fault or no-signal
+outcome in time among them, or with the overrun fault when none of them
+fired. A capture whose last observed beat falls in the last six clocks of
+the slot therefore ends as an overrun. ``JOB_STATUS``, ``FAULT_COUNT``, the
+consecutive-fault count, ``JOB_FAULT`` and the quarantine follow this
+outcome as for a job ended inside its slot. ``CAPTURE_INDEX`` is set as for
+a capture that ends in its slot, and keeps its value when the job ends as an
+overrun.
+
+When the outcome is a capture-gap, feedback-loss or saturation fault that
+arms the swap back of section 6.6, the engine's request reaches the path in
+clock 7. The swap is armed from clock 8 and takes the first boundary beat
+after it, and the job completes when it takes effect. A job that arms no
+swap completes in clock 7. An overrun that quarantines the path with a
+candidate applied arms its swap back at the end of slot ``t + 1``, as for
+any overrun. Up to clock 7 the job counts as a job in capture of its path,
+so a release of the path at this boundary is dropped with one miss (section
+6.1) and a mode change waits for the next boundary (section 6.8).
 
 6.3 Alignment
 -------------
@@ -1225,18 +1269,20 @@ state of another path.
 The outcome of each job is written to ``JOB_STATUS`` with the codes of
 section 5.6. Capture and alignment must finish in the dispatch slot and
 the solve, conversion and load in the next slot, otherwise the job is
-aborted with the overrun fault. A job with any fault raises ``JOB_FAULT``,
-quarantine raises ``QUARANTINE`` and each counted miss raises
-``DEADLINE_MISS``.
+aborted with the overrun fault. A capture whose checks are in flight at the
+end of the slot ends its job as section 6.2 gives. A job with any fault
+raises ``JOB_FAULT``, quarantine raises ``QUARANTINE`` and each counted
+miss raises ``DEADLINE_MISS``.
 
 6.8 Modes and ownership
 -----------------------
 
 A ``MODE`` write takes effect at the first slot boundary at which the path
 has no job in capture or solve, no armed swap and no swap request held by a
-capture. The change is made in clock 1 of the slot and sees the path as
-step 1 of the boundary left it. A swap counts as armed there when it was
-armed in step 1 or is armed in clock 0 or clock 1 in the sense of section
+capture. A job that section 6.2 ends in clock 7 counts as in capture at the
+boundary before that clock. The change is made in clock 1 of the slot and
+sees the path as step 1 of the boundary left it. A swap counts as armed
+there when it was armed in step 1 or is armed in clock 0 or clock 1 in the sense of section
 6.2, whether the engine or software armed it. This includes a swap whose
 beat falls in clock 0 and a request that reaches the path in clock 0,
 either written in that clock or handed over by a capture. A request held
@@ -1406,6 +1452,14 @@ in the table below with its outcome.
 | Software request held by a capture at the     | The change waits for the first boundary  |
 | boundary of a pending ``MODE`` change         | after the handed-over swap has taken     |
 |                                               | effect                                   |
++-----------------------------------------------+------------------------------------------+
+| Capture checks in flight at the end of the    | The job ends in clock 7 of the next slot |
+| dispatch slot                                 | with the first fault or no-signal        |
+|                                               | outcome of those checks, or as an        |
+|                                               | overrun. A release of the path at that   |
+|                                               | boundary is dropped with one miss and a  |
+|                                               | ``MODE`` change waits for the next       |
+|                                               | boundary                                 |
 +-----------------------------------------------+------------------------------------------+
 | ``SWAP_REQ``, inactive bank or coefficient    | Judged by the new mode. A change to      |
 | store write in clock 1 of a ``MODE`` change   | ADAPT refuses it with SLVERR, a change   |
