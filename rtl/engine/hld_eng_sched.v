@@ -129,6 +129,7 @@ module hld_eng_sched (
     localparam [COUNT_W-1:0] CLOCK_RELEASE = 2;
     localparam [COUNT_W-1:0] CLOCK_SLACK = 3;
     localparam [COUNT_W-1:0] CLOCK_DISPATCH = 4;
+    localparam [COUNT_W-1:0] CLOCK_LATE = 7;
 
     localparam [KIND_W-1:0] KIND_MONITOR = 2'd0;
     localparam [KIND_W-1:0] KIND_ADAPT = 2'd1;
@@ -145,10 +146,6 @@ module hld_eng_sched (
     localparam [FRONT_W-1:0] FRONT_ACC = 4'd7;
     localparam [FRONT_W-1:0] FRONT_READY = 4'd8;
     localparam [FRONT_W-1:0] FRONT_END = 4'd9;
-
-    localparam LATE_W = 3;
-    localparam [LATE_W-1:0] LATE_CLOCKS = 3'd7;
-    localparam [LATE_W-1:0] LATE_LAST = 3'd1;
 
     localparam BACK_W = 3;
     localparam [BACK_W-1:0] BACK_IDLE = 3'd0;
@@ -268,15 +265,21 @@ module hld_eng_sched (
     wire                        align_ok;
     reg                         late_reg;
     reg                         late_next;
+    reg                         late_job_reg;
+    reg                         late_job_next;
     reg  [          PATH_W-1:0] late_path_reg;
     reg  [          PATH_W-1:0] late_path_next;
-    reg  [          LATE_W-1:0] late_left_reg;
-    reg  [          LATE_W-1:0] late_left_next;
+    reg  [           OUT_W-1:0] late_code_reg;
+    reg  [           OUT_W-1:0] late_code_next;
+    reg  [         INDEX_W-1:0] late_index_reg;
+    reg  [         INDEX_W-1:0] late_index_next;
     wire                        cap_late;
-    wire                        late_done;
+    wire                        late_now;
+    wire                        late_final;
     wire                        late_event;
     wire [          PATH_W-1:0] late_path;
     wire [           OUT_W-1:0] late_code;
+    wire [         INDEX_W-1:0] job_index;
     wire                        cap_event;
     wire                        front_end_event;
     wire [           OUT_W-1:0] front_code;
@@ -300,35 +303,51 @@ module hld_eng_sched (
     // Capture result after the boundary
     // ------------------------------------------------------------------------
     // A capture cut by the boundary reports its last in-slot checks up to
-    // clock 6. The result is kept apart from the next job's capture, and
-    // none by clock 7 counts as an overrun.
-    assign cap_late = stage_end && (front_reg == FRONT_CAP) && !cap_done;
-    assign late_done = cap_done && ((stage_end && (front_reg == FRONT_CAP)) || late_reg);
-    assign late_event = late_done || (late_reg && (late_left_reg == LATE_LAST));
-    assign late_path = late_reg ? late_path_reg : front_path_reg;
-    assign late_code = late_done ? cap_result : OUT_NONE;
+    // clock 6, apart from the next job's capture. Its job ends in clock 7
+    // whatever the clock of the result, or at the end of a shorter slot. A
+    // result in clock 0 still ends the job in step 1.
+    assign cap_late   = stage_end && (front_reg == FRONT_CAP) && !cap_done;
+    assign late_now   = stage_end && (front_reg == FRONT_CAP) && cap_done;
+    assign late_final = late_job_reg && !stage_end && ((count_reg == CLOCK_LATE) || slot_wrap);
+    assign late_event = late_now || late_final;
+    assign late_path  = stage_end ? front_path_reg : late_path_reg;
+    assign late_code  = stage_end ? cap_result : late_code_reg;
+    assign job_index  = late_final ? late_index_reg : cap_index;
 
     always @* begin
-        late_next      = late_reg && !late_event;
-        late_path_next = late_path_reg;
-        late_left_next = late_reg ? late_left_reg - 1'b1 : LATE_CLOCKS;
+        late_next       = late_reg && !cap_done && !late_final;
+        late_job_next   = late_job_reg && !late_final;
+        late_path_next  = late_path_reg;
+        late_code_next  = late_code_reg;
+        late_index_next = late_index_reg;
+        if (late_reg && cap_done) begin
+            late_code_next  = cap_result;
+            late_index_next = cap_index;
+        end
         if (stage_end) begin
             late_next      = cap_late;
+            late_job_next  = cap_late;
             late_path_next = front_path_reg;
-            late_left_next = LATE_CLOCKS;
+            late_code_next = OUT_NONE;
         end
     end
 
     always @(posedge clk) begin
         if (!rst_n || clear) begin
             late_reg      <= 1'b0;
+            late_job_reg  <= 1'b0;
             late_path_reg <= {PATH_W{1'b0}};
-            late_left_reg <= LATE_CLOCKS;
+            late_code_reg <= OUT_NONE;
         end else begin
             late_reg      <= late_next;
+            late_job_reg  <= late_job_next;
             late_path_reg <= late_path_next;
-            late_left_reg <= late_left_next;
+            late_code_reg <= late_code_next;
         end
+    end
+
+    always @(posedge clk) begin
+        late_index_reg <= late_index_next;
     end
 
     genvar path;
@@ -363,7 +382,7 @@ module hld_eng_sched (
                 .cap_late        (cap_late && front_sel[path]),
                 .late_end        (late_event && (late_path == path)),
                 .late_code       (late_code),
-                .cap_index       (cap_index),
+                .cap_index       (job_index),
                 .front_end       (front_end_event && front_sel[path]),
                 .front_code      (front_code),
                 .front_nmse_valid(nmse_event && front_sel[path]),

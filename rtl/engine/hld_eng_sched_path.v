@@ -253,6 +253,7 @@ module hld_eng_sched_path (
     wire                       late_fault;
     wire                       late_back;
     wire                       late_now;
+    wire                       late_last;
 
     assign cand_applied = has_good_reg && (dpd_bank != good_bank_reg);
 
@@ -293,10 +294,11 @@ module hld_eng_sched_path (
     assign fault_quarantine = (fault_limit != LIMIT_OFF) && (fault_count >= fault_limit) &&
         !quarantined_reg;
 
-    // capture checks that ended the job in its slot but reported after it
+    // capture checks reported after the end of the dispatch slot
     assign late_fault = (late_code >= OUT_CAPTURE_GAP) && (late_code <= OUT_SATURATION);
     assign late_back = late_fault && swap_back_allowed;
     assign late_now = stage_end && (state_reg == ST_FRONT) && late_end && (late_code != OUT_NONE);
+    assign late_last = !stage_end && (state_reg == ST_FRONT) && late_end && late_reg;
 
     // A fault raises the consecutive count and may quarantine the path. A
     // quarantine with an unjudged candidate applied swaps back to the last
@@ -402,11 +404,11 @@ module hld_eng_sched_path (
                             state_next = ST_IDLE;
                             complete_job;
                         end
+                    end else if (cap_late) begin
+                        // checks still in flight, the job ends in clock 7
+                        late_next = 1'b1;
                     end else begin
-                        // A capture cut by the boundary may still report a
-                        // check of its slot, which then sets the outcome.
                         outcome_next = OUT_OVERRUN;
-                        late_next    = cap_late;
                         record_fault;
                         if (arm_pending_next) begin
                             state_next = ST_ENDED;
@@ -440,18 +442,29 @@ module hld_eng_sched_path (
             prev_done_next = (state_next == ST_IDLE);
             end_armed_next = swap_armed;
         end else begin
-            // Late capture result. Step 1 has counted the fault and ended
-            // the job, so only the outcome is set.
-            if (late_end && late_reg) begin
+            // end of a job cut in capture, overrun when no check fired
+            if (late_last) begin
                 late_next = 1'b0;
                 if (late_code != OUT_NONE) begin
                     capture_index_next = cap_index;
-                    if (outcome_reg == OUT_OVERRUN) begin
-                        outcome_next = late_code;
-                    end
-                    if (!late_fault) begin
-                        consec_next = COUNT_ZERO;
-                    end
+                end
+                if (late_code == OUT_NO_SIGNAL) begin
+                    outcome_next = OUT_NO_SIGNAL;
+                    consec_next  = COUNT_ZERO;
+                end else begin
+                    outcome_next = (late_code == OUT_NONE) ? OUT_OVERRUN : late_code;
+                    record_fault;
+                end
+                if (late_back) begin
+                    state_next       = ST_SWAP;
+                    armed_next       = 1'b1;
+                    arm_pending_next = 1'b0;
+                    arm_kind_next    = ARM_BACK;
+                end else if (arm_pending_next) begin
+                    state_next = ST_ENDED;
+                end else begin
+                    state_next = ST_IDLE;
+                    complete_job;
                 end
             end
 
@@ -655,8 +668,9 @@ module hld_eng_sched_path (
     assign applied_slot = cand_applied ? !good_slot_reg : good_slot_reg;
     assign applied_bin = cand_applied ? cand_bin_reg : good_bin_reg;
 
-    assign arm_req        = stage_end && ((state_reg == ST_SOLVED) ||
-        ((state_reg == ST_ENDED) && arm_pending_reg) || (late_now && late_back));
+    assign arm_req        = (stage_end && ((state_reg == ST_SOLVED) ||
+        ((state_reg == ST_ENDED) && arm_pending_reg) || (late_now && late_back))) ||
+        (late_last && late_back);
     assign mode = mode_reg;
     assign engine_owns = (mode_reg == MODE_ADAPT);
 
