@@ -225,6 +225,14 @@ module hld_eng_capture_chk (
     input logic [`HLD_OUTCOME_W-1:0] result,
     input logic                      running,
     input logic                      gap,
+    input logic                      tx_gap,
+    input logic                      obs_gap,
+    input logic                      tx_seg_end,
+    input logic                      obs_seg_end,
+    input logic                      final_beat,
+    input logic                      tx_low,
+    input logic                      obs_low,
+    input logic                      obs_saturated,
     input logic [               3:0] buf_en,
     input logic [               3:0] buf_wr,
     input logic                      window,
@@ -278,6 +286,85 @@ module hld_eng_capture_chk (
     a_clear :
     assert property (@(posedge clk) disable iff (!rst_n) clear |=> !busy && !done && !window)
     else $error("hld_eng_capture_chk: engine reset left the capture running");
+
+    // ------------------------------------------------------------------------
+    // First event in time
+    // ------------------------------------------------------------------------
+    // Every beat event is kept with the clock it was taken in, and a segment
+    // end gets its verdict SEG_LATENCY clocks later. The first event of a
+    // capture, which the abort clock and later clocks never give, must be its
+    // result in the clock after its verdict, and no other fault is reported.
+    localparam int SEG_LATENCY = 5;
+    localparam int OUTCOME_W = `HLD_OUTCOME_W;
+
+    logic [SEG_LATENCY:1] hist_tx_gap;
+    logic [SEG_LATENCY:1] hist_obs_gap;
+    logic [SEG_LATENCY:1] hist_tx_seg;
+    logic [SEG_LATENCY:1] hist_obs_seg;
+    logic [SEG_LATENCY:1] hist_final;
+    logic [SEG_LATENCY:1] hist_tag;
+    logic                 tag;
+    logic [          1:0] closed;
+    logic                 taken;
+    logic                 decided;
+    logic [OUTCOME_W-1:0] decided_kind;
+    logic                 first_due;
+    logic [OUTCOME_W-1:0] first_kind;
+
+    assign taken = !abort;
+
+    always_comb begin
+        decided      = 1'b1;
+        decided_kind = `HLD_OUT_NONE;
+        if (hist_tx_gap[SEG_LATENCY]) decided_kind = `HLD_OUT_CAPTURE_GAP;
+        else if (hist_obs_gap[SEG_LATENCY] || (hist_obs_seg[SEG_LATENCY] && obs_low))
+            decided_kind = `HLD_OUT_FEEDBACK;
+        else if (hist_obs_seg[SEG_LATENCY] && obs_saturated) decided_kind = `HLD_OUT_SATURATION;
+        else if (hist_tx_seg[SEG_LATENCY] && tx_low) decided_kind = `HLD_OUT_NO_SIGNAL;
+        else if (!hist_final[SEG_LATENCY]) decided = 1'b0;
+    end
+
+    assign first_due  = decided && !closed[hist_tag[SEG_LATENCY]];
+    assign first_kind = decided_kind;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n || clear) begin
+            hist_tx_gap  <= '0;
+            hist_obs_gap <= '0;
+            hist_tx_seg  <= '0;
+            hist_obs_seg <= '0;
+            hist_final   <= '0;
+            hist_tag     <= '0;
+            tag          <= 1'b0;
+            closed       <= 2'b11;
+        end else begin
+            hist_tx_gap  <= {hist_tx_gap[SEG_LATENCY-1:1], tx_gap && taken};
+            hist_obs_gap <= {hist_obs_gap[SEG_LATENCY-1:1], obs_gap && taken};
+            hist_tx_seg  <= {hist_tx_seg[SEG_LATENCY-1:1], tx_seg_end && taken};
+            hist_obs_seg <= {hist_obs_seg[SEG_LATENCY-1:1], obs_seg_end && taken};
+            hist_final   <= {hist_final[SEG_LATENCY-1:1], final_beat && taken};
+            hist_tag     <= {hist_tag[SEG_LATENCY-1:1], tag};
+            if (first_due) closed[hist_tag[SEG_LATENCY]] <= 1'b1;
+            if (start) begin
+                tag          <= !tag;
+                closed[!tag] <= 1'b0;
+            end
+        end
+    end
+
+    a_first_event :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        first_due |=> done && (result == $past(
+        first_kind
+    )))
+    else $error("hld_eng_capture_chk: first event of the capture not reported as its result");
+
+    a_no_later_fault :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        done && (result != `HLD_OUT_NONE) |-> $past(
+        first_due
+    ))
+    else $error("hld_eng_capture_chk: fault %0d reported that is not the first event", result);
 
     a_window_busy :
     assert property (@(posedge clk) disable iff (!rst_n) window |-> busy)
@@ -340,8 +427,16 @@ bind hld_eng_capture hld_eng_capture_chk u_hld_eng_capture_chk (
     .busy    (busy),
     .done    (done),
     .result  (result),
-    .running (state_reg == STATE_RUN),
-    .gap     (tx_gap | obs_gap),
+    .running      (state_reg == STATE_RUN),
+    .gap          (tx_gap | obs_gap),
+    .tx_gap       (tx_gap),
+    .obs_gap      (obs_gap),
+    .tx_seg_end   (tx_write && (tx_addr_reg[SEG_ADDR_W-1:0] == SEG_LAST)),
+    .obs_seg_end  (obs_write && (obs_addr_reg[SEG_ADDR_W-1:0] == SEG_LAST)),
+    .final_beat   (final_beat),
+    .tx_low       (tx_low),
+    .obs_low      (obs_low),
+    .obs_saturated(obs_saturated),
     .buf_en  (buf_en),
     .buf_wr  (buf_wr),
     .window  (tx_open_reg | obs_open_reg),

@@ -393,10 +393,12 @@ const char *outcome_name(int outcome) {
     }
 }
 
-// One capture started at start_clock on path p that runs to its end
+// One capture started at start_clock on path p that runs to its end. The
+// result of a capture drained over a boundary can still come in the clock
+// after the start, so a capture started from clock 5 skips that clock.
 void check_capture(Book &book, const std::string &name, const Stimulus &s, const Trace &t,
                    long start_clock, int p, const Config &cfg, const Expect &e,
-                   bool print = true) {
+                   bool print = true, long skip = 0) {
     if (e.t0 < 0) {
         book.check(false, name + ".stimulus", "capture does not fit the stimulus");
         return;
@@ -408,7 +410,7 @@ void check_capture(Book &book, const std::string &name, const Stimulus &s, const
     }
 
     std::vector<long> dones;
-    for (long c = start_clock + 1; c < s.clocks; ++c) {
+    for (long c = start_clock + 1 + skip; c < s.clocks; ++c) {
         if (t.done[c]) dones.push_back(c);
     }
     book.check(dones.size() == 1 && dones[0] == expected_done, name + ".done",
@@ -709,6 +711,122 @@ void test_abort_and_clear(Book &book, Bench &bench, std::mt19937_64 &rng) {
     }
 }
 
+// A capture cut by the slot boundary. The abort comes in clock 1 of the next
+// slot, so the beat of clock 0 is the first one not taken. The deciding event
+// of each kind is placed in each of the last eight clocks of the slot, alone
+// and with a capture gap in the clock after it, and once in clock 0. The next
+// capture starts in clock 5 on another path.
+enum Kind { kGap, kObsGap, kObsLow, kSaturation, kNoSignal };
+
+const char *kind_name(int kind) {
+    switch (kind) {
+        case kGap: return "capture_gap";
+        case kObsGap: return "obs_gap";
+        case kObsLow: return "obs_low_power";
+        case kSaturation: return "saturation";
+        default: return "no_signal";
+    }
+}
+
+// Places the event of a kind so that it is decided at port clock e
+void place_event(Stimulus &s, std::mt19937_64 &rng, int kind, int p, long e) {
+    switch (kind) {
+        case kGap: s.adv[p][e] = 0; break;
+        case kObsGap: s.obs_valid[e] = 0; break;
+        case kObsLow:
+            for (long c = e - kSegBeats + 1; c <= e; ++c) s.obs_data[c] = random_beat(rng, 1500);
+            break;
+        case kSaturation:
+            for (int n = 0; n < 9; ++n) {
+                long c = e - 20 * n;
+                s.obs_data[c] |= 0x7FFFu;
+                s.obs_data[c] &= ~uint64_t(0x8000u);
+            }
+            break;
+        default:
+            for (long c = e - kSegBeats + 1; c <= e; ++c) s.data[p][c] = random_beat(rng, 2000);
+            break;
+    }
+}
+
+void test_boundary(Book &book, Bench &bench, std::mt19937_64 &rng) {
+    std::printf(TB_NAME ": checks draining over the slot boundary\n");
+    const int expected_kind[] = {kOutCaptureGap, kOutFeedback, kOutFeedback, kOutSaturation,
+                                 kOutNoSignal};
+    Config cfg;
+    const int p = 1;
+    const int next_path = 3;
+    int cases = 0;
+    for (int kind = kGap; kind <= kNoSignal; ++kind) {
+        // offset -1 puts the event in clock 0 of the next slot
+        for (int offset = -1; offset <= 7; ++offset) {
+            for (int later = 0; later <= 1; ++later) {
+                if (later && (offset < 1 || kind == kGap)) continue;
+                long clocks = 8000;
+                Single one = single(rng, clocks, p, 3);
+                long t0 = first_clock(one, cfg);
+                // segment 5 of the window in which the event ends
+                long tx_end = t0 + 6 * kSegBeats - 1;
+                long obs_end = t0 + cfg.obs_offset + 6 * kSegBeats - 1;
+                long e = (kind == kGap || kind == kNoSignal) ? tx_end : obs_end;
+                if (kind == kGap || kind == kObsGap) e -= 37;
+                place_event(one.s, rng, kind, p, e);
+                if (later) one.s.adv[p][e + 1] = 0;
+                long last = e + offset;  // last clock of the slot
+                long abort_clock = last + 2;
+                long next_start = last + 6;
+                one.s.abort[abort_clock] = 1;
+                one.s.start[next_start] = 1;
+                one.s.path[next_start] = uint8_t(next_path);
+
+                finish_stimulus(one.s);
+                Expect full = model(one.s, one.start_clock, p, cfg);
+                Expect next = model(one.s, next_start, next_path, cfg);
+                bench.configure(cfg);
+                bench.mark_unwritten();
+                Trace t = bench.run(one.s);
+
+                std::string name = std::string("boundary_") + kind_name(kind) + "_" +
+                                   (offset < 0 ? std::string("clock0")
+                                               : "last" + std::to_string(offset)) +
+                                   (later ? "_later_gap" : "");
+                // stimulus sanity: the placed event is the first of the capture
+                book.check(full.event_clock == e && full.outcome == expected_kind[kind],
+                           name + ".stimulus",
+                           fmt("model event at %ld, placed at %ld", full.event_clock, e));
+
+                // taken when it falls in the slot, else the drain ends with none
+                bool in_slot = e <= last;
+                long want_done = in_slot ? e + kDoneLatency : last + 7;
+                int want = in_slot ? expected_kind[kind] : kOutNone;
+                std::vector<long> dones;
+                for (long c = one.start_clock + 1; c < next_start + 4; ++c) {
+                    if (t.done[c]) dones.push_back(c);
+                }
+                book.check(dones.size() == 1 && dones[0] == want_done, name + ".done",
+                           fmt("%ld done pulses, expected one at clock %ld", long(dones.size()),
+                               want_done));
+                if (!dones.empty()) {
+                    long d = dones[0];
+                    book.check(t.result[d] == want, name + ".result",
+                               fmt("got %ld expected %ld", t.result[d], want));
+                    book.check(t.capture_index[d] == full.capture_index, name + ".capture_index",
+                               fmt("got 0x%lx expected 0x%lx", t.capture_index[d],
+                                   full.capture_index));
+                }
+                book.check(!t.busy[abort_clock + 1], name + ".abort",
+                           "busy in the clock after the abort");
+
+                // the next capture runs as if alone
+                check_capture(book, name + ".next", one.s, t, next_start, next_path, cfg, next,
+                              false, 1);
+                cases++;
+            }
+        }
+    }
+    std::printf("  %d boundary cases, each followed by a capture from clock 5\n", cases);
+}
+
 // Random configurations, stalls, swaps and faults against the model
 void test_random(Book &book, Bench &bench, std::mt19937_64 &rng, int runs) {
     std::printf(TB_NAME ": %d random captures against the model\n", runs);
@@ -816,6 +934,7 @@ int main(int argc, char **argv) {
     test_good(book, bench, rng);
     test_faults(book, bench, rng);
     test_abort_and_clear(book, bench, rng);
+    test_boundary(book, bench, rng);
     test_random(book, bench, rng, 200);
     bench.final();
 
