@@ -45,7 +45,10 @@ module hld_sched_chk (
     input logic                                        cap_busy,
     input logic                                        cap_done,
     input logic [                  `HLD_OUTCOME_W-1:0] cap_result,
+    input logic [                    `HLD_INDEX_W-1:0] cap_index,
     input logic [`HLD_NUM_PATHS*`HLD_JOB_STATUS_W-1:0] job_status,
+    input logic [     `HLD_NUM_PATHS*`HLD_INDEX_W-1:0] capture_index,
+    input logic [                  `HLD_NUM_PATHS-1:0] swap_back_ok,
     input logic                                        align_start,
     input logic                                        align_busy,
     input logic                                        acc_start,
@@ -77,6 +80,22 @@ module hld_sched_chk (
     logic [NUM_PATHS-1:0] pending_past;
     logic [NUM_PATHS-1:0] dispatch_past;
     logic [          1:0] job_age         [NUM_PATHS];
+
+    // capture owing its result, and a job cut by the boundary in capture
+    localparam int LATE_CLOCK = 7;
+
+    logic                       owed;
+    logic [`HLD_PATH_SEL_W-1:0] owed_path;
+    logic                       cut;
+    logic                       cut_waiting;
+    logic [`HLD_PATH_SEL_W-1:0] cut_path;
+    logic [ `HLD_OUTCOME_W-1:0] cut_code;
+    logic [   `HLD_INDEX_W-1:0] cut_index;
+    logic                       cut_end;
+    logic                       cut_after;
+
+    assign cut_end   = cut && (int'(count) == LATE_CLOCK);
+    assign cut_after = cut && (int'(count) == LATE_CLOCK + 1);
 
     // Release slots from the configuration alone, t = P + k*T
     function automatic logic due(input logic [31:0] slot, input logic [SLOTS_W-1:0] job_period,
@@ -221,8 +240,9 @@ module hld_sched_chk (
     else $error("hld_sched_chk: path %0d dispatched while off or quarantined", chosen);
 
     a_arm_at_boundary :
-    assert property (@(posedge clk) disable iff (!rst_n || clear) (|arm_req) |-> stage_end)
-    else $error("hld_sched_chk: swap armed outside step 1");
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        (|arm_req) |-> stage_end || (cut_end && (arm_req == (NUM_PATHS'(1) << cut_path))))
+    else $error("hld_sched_chk: swap armed outside step 1 and the end of a cut capture");
 
     a_owns_at_boundary :
     assert property (@(posedge clk) disable iff (!rst_n || clear || !run) (engine_owns != $past(
@@ -314,7 +334,7 @@ module hld_sched_chk (
             ev_complete[p] |-> (job_armed[p] ? $past(
             ev_swap_done[p]
         ) : $past(
-            stage_end
+            stage_end || (cut_end && (int'(cut_path) == p))
         )))
         else $error("hld_sched_chk: path %0d completed apart from its swap or slot end", p);
 
@@ -333,10 +353,11 @@ module hld_sched_chk (
         else $error("hld_sched_chk: set swap of path %0d armed outside its solve slot end", p);
 
         // A fault in the last clock of the dispatch slot shows on ev_fault
-        // in the arming clock.
+        // in the arming clock. A cut capture arms in the clock of its fault.
         a_arm_back_fault :
         assert property (@(posedge clk) disable iff (!rst_n || clear)
-            arm_req[p] && !in_back[p] |-> job_faulted[p] || ev_fault[p])
+            arm_req[p] && !in_back[p] |-> job_faulted[p] || ev_fault[p] ||
+            (cut_end && (int'(cut_path) == p)))
         else $error("hld_sched_chk: swap back of path %0d armed by a job with no fault", p);
     end
 
@@ -412,42 +433,56 @@ module hld_sched_chk (
     // ------------------------------------------------------------------------
     // Capture results across the boundary
     // ------------------------------------------------------------------------
-    // A capture still owing its result at step 1 may report it up to clock 6,
-    // after the next capture has started. Results come in start order.
+    // A capture still owing its result at step 1 reports it by clock 6, after
+    // the next capture may have started, as results come in start order. Its
+    // job ends in clock 7 with that result, or as an overrun when it is none.
     localparam int STATUS_W = `HLD_JOB_STATUS_W;
+    localparam int OUTCOME_W = `HLD_OUTCOME_W;
+    localparam int INDEX_W = `HLD_INDEX_W;
 
-    logic                       owed;
-    logic [`HLD_PATH_SEL_W-1:0] owed_path;
-    logic                       cut;
-    logic [`HLD_PATH_SEL_W-1:0] cut_path;
-    logic [                3:0] cut_age;
-    logic                       result_valid;
-    logic [`HLD_PATH_SEL_W-1:0] result_path;
-    logic                       result_ends;
+    logic                 result_ends;
+    logic [OUTCOME_W-1:0] cut_class;
+    logic                 cut_swap_back;
+    logic [NUM_PATHS-1:0] arm_past;
 
-    assign result_valid = cap_done && (cut || owed);
-    assign result_path = cut ? cut_path : owed_path;
-    assign result_ends  = cap_result inside {
+    always_ff @(posedge clk) arm_past <= arm_req;
+
+    assign result_ends = cap_result inside {
         `HLD_OUT_CAPTURE_GAP, `HLD_OUT_FEEDBACK, `HLD_OUT_SATURATION,
         `HLD_OUT_NO_SIGNAL
         };
+    assign cut_class = (cut_code inside {
+        `HLD_OUT_CAPTURE_GAP, `HLD_OUT_FEEDBACK, `HLD_OUT_SATURATION,
+        `HLD_OUT_NO_SIGNAL
+        }) ? cut_code : OUTCOME_W'(`HLD_OUT_OVERRUN);
+    assign cut_swap_back = (cut_code inside {
+        `HLD_OUT_CAPTURE_GAP, `HLD_OUT_FEEDBACK, `HLD_OUT_SATURATION
+        }) && swap_back_ok[cut_path];
 
     always_ff @(posedge clk) begin
         if (!rst_n || clear) begin
-            owed      <= 1'b0;
-            owed_path <= '0;
-            cut       <= 1'b0;
-            cut_path  <= '0;
-            cut_age   <= '0;
+            owed        <= 1'b0;
+            owed_path   <= '0;
+            cut         <= 1'b0;
+            cut_waiting <= 1'b0;
+            cut_path    <= '0;
+            cut_code    <= `HLD_OUT_NONE;
+            cut_index   <= '0;
         end else begin
-            if (cut) cut_age <= cut_age + 4'd1;
-            if (cut && (cap_done || cut_age == 4'd8)) cut <= 1'b0;
-            if (cap_done && !cut) owed <= 1'b0;
+            if (cap_done && cut_waiting) begin
+                cut_waiting <= 1'b0;
+                cut_code    <= cap_result;
+                cut_index   <= cap_index;
+            end else if (cap_done) begin
+                owed <= 1'b0;
+            end
+            if (cut_after || stage_end) cut <= 1'b0;
             if (stage_end && owed && !cap_done) begin
-                cut      <= 1'b1;
-                cut_path <= owed_path;
-                cut_age  <= '0;
-                owed     <= 1'b0;
+                cut         <= 1'b1;
+                cut_waiting <= 1'b1;
+                cut_path    <= owed_path;
+                cut_code    <= `HLD_OUT_NONE;
+                owed        <= 1'b0;
             end
             if (cap_start) begin
                 owed      <= 1'b1;
@@ -456,17 +491,63 @@ module hld_sched_chk (
         end
     end
 
-    // A check that fired in the slot ends the job with its own outcome
+    // A result inside the slot, or in clock 0, sets the outcome at once
     a_capture_outcome_kept :
     assert property (@(posedge clk) disable iff (!rst_n || clear)
-        result_valid && result_ends |=>
+        cap_done && owed && !cut_waiting && result_ends |=>
             job_status[STATUS_W*$past(
-        result_path
-    )+:`HLD_OUTCOME_W] != `HLD_OUT_OVERRUN)
+        owed_path
+    )+:OUTCOME_W] == $past(
+        cap_result
+    ))
+    else $error("hld_sched_chk: capture outcome of path %0d not taken", $past(owed_path));
+
+    a_cut_reported :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        cut_waiting |-> int'(count) < LATE_CLOCK)
+    else $error("hld_sched_chk: capture of path %0d cut at the boundary did not report", cut_path);
+
+    a_cut_step1 :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        stage_end && owed && !cap_done |-> !arm_req[owed_path])
+    else $error("hld_sched_chk: job of path %0d cut in capture armed a swap in step 1", owed_path);
+
+    a_cut_open :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        cut && (int'(count) >= 1) && (int'(count) <= LATE_CLOCK) |->
+            !ev_fault[cut_path] && !ev_complete[cut_path] &&
+            ((int'(count) == LATE_CLOCK) || !arm_req[cut_path]))
+    else $error("hld_sched_chk: job of path %0d cut in capture ended before clock 7", cut_path);
+
+    // The job's class is the capture's first result, or the overrun
+    a_cut_class :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        cut_after |-> (job_status[STATUS_W*cut_path+:OUTCOME_W] == cut_class) &&
+            (ev_fault[cut_path] == (cut_class != OUTCOME_W'(`HLD_OUT_NO_SIGNAL))))
     else
         $error(
-            "hld_sched_chk: capture outcome of path %0d reported as an overrun", $past(result_path)
+            "hld_sched_chk: job of path %0d cut in capture ended with %0d, capture gave %0d",
+            cut_path,
+            job_status[STATUS_W*cut_path+:OUTCOME_W],
+            cut_code
         );
+
+    a_cut_index :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        cut_after && (cut_code != `HLD_OUT_NONE) |->
+            capture_index[INDEX_W*cut_path+:INDEX_W] == cut_index)
+    else $error("hld_sched_chk: CAPTURE_INDEX of path %0d not set by its cut capture", cut_path);
+
+    a_cut_swap_back :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        cut_end |-> arm_req[cut_path] == cut_swap_back)
+    else $error("hld_sched_chk: swap back of path %0d after a cut capture in clock 7", cut_path);
+
+    a_cut_complete :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        cut_after && (cut_class != OUTCOME_W'(`HLD_OUT_OVERRUN)) |->
+            ev_complete[cut_path] == !arm_past[cut_path])
+    else $error("hld_sched_chk: job of path %0d cut in capture did not complete in clock 7", cut_path);
 
 endmodule
 
@@ -546,7 +627,15 @@ bind hld_eng_sched hld_sched_chk u_hld_sched_chk (
     .cap_busy        (cap_busy),
     .cap_done        (cap_done),
     .cap_result      (cap_result),
+    .cap_index       (cap_index),
     .job_status      (job_status),
+    .capture_index   (capture_index),
+    .swap_back_ok    ({
+        g_path[3].u_path.swap_back_allowed,
+        g_path[2].u_path.swap_back_allowed,
+        g_path[1].u_path.swap_back_allowed,
+        g_path[0].u_path.swap_back_allowed
+    }),
     .align_start     (align_start),
     .align_busy      (align_busy),
     .acc_start       (acc_start),

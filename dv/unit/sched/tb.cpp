@@ -43,6 +43,8 @@ struct Script {
     Kind kind = J_MONITOR;
     int cap_delay = 0, align_delay = 0, acc_delay = 0, sol_delay = 0;
     int cap_result = 0, align_result = 0, sol_result = 0;
+    // result drained after the boundary abort, reported in clock late_clock
+    int late_result = 0, late_clock = 6;
     int16_t nmse = 0;
     int acc_bin = 0, sol_bin = 0, acc_bin_expect = 63;
     uint16_t gain = 0;
@@ -72,6 +74,7 @@ struct PathModel {
     int16_t ref = 0;
     int outcome = O_NONE, consec = 0;
     bool quar = false;
+    bool cut = false;  // capture still checking at the end of the dispatch slot
     int min_slack = 127;
     uint32_t faults = 0, misses = 0, completes = 0;
     bool bank = false;
@@ -88,6 +91,7 @@ struct Model {
     int front = -1;  // path of the job in its dispatch slot
     int back = -1;   // path of the job in its solve slot
     std::vector<int> arms;
+    std::vector<int> late_arms;  // swaps back armed in clock 7
     int dispatched = -1;
     int held_back = 0;
     bool late_dispatch = false;
@@ -119,6 +123,7 @@ struct Model {
     // Boundary of slot t, steps 1 to 4
     void boundary(long t) {
         arms.clear();
+        late_arms.clear();
         release_drops.clear();
         slack_drops.clear();
         dispatched = -1;
@@ -129,6 +134,7 @@ struct Model {
             switch (m.state) {
                 case S_FRONT:
                 case S_SOLVE:
+                    if (m.cut) break;
                     fault(m, O_OVERRUN, false);
                     if (m.arm_pending) m.state = S_ENDED;
                     else { m.state = S_IDLE; complete(m); }
@@ -205,6 +211,25 @@ struct Model {
             front = best;
             dispatched = best;
         }
+        // clock 7, jobs cut in capture end with their drained result
+        for (int i = 0; i < kPaths; ++i) {
+            PathModel& m = p[i];
+            if (!m.cut) continue;
+            m.cut = false;
+            int code = m.script.late_result;
+            bool capture_fault = code == O_GAP || code == O_FEEDBACK || code == O_SAT;
+            if (code == O_NOSIG) clean(m, O_NOSIG);
+            else fault(m, code == O_NONE ? O_OVERRUN : code, capture_fault);
+            if (capture_fault && m.arm_pending) {
+                m.state = S_SWAP; m.armed = true; m.arm_pending = false;
+                late_arms.push_back(i);
+            } else if (m.arm_pending) {
+                m.state = S_ENDED;
+            } else {
+                m.state = S_IDLE;
+                complete(m);
+            }
+        }
     }
 
     // Swap of path i took effect
@@ -230,7 +255,7 @@ struct Model {
             return;
         }
         int used = 5 + s.cap_delay;
-        if (used > budget) return;
+        if (used > budget) { m.cut = true; return; }
         if (s.cap_result != 0) {
             m.state = S_ENDED;
             if (s.cap_result == O_NOSIG) clean(m, O_NOSIG);
@@ -306,6 +331,11 @@ class Bench {
     int miss_events[kPaths] = {};
     long cap_done_at = -1;
     std::vector<std::pair<int, long>> cap_log;  // path, clock
+    long drain_at = -1;      // done of a capture aborted at the boundary
+    int drain_result = 0;
+    long index_at = -1;      // first beat of the capture, CAPTURE_INDEX taken
+    uint32_t index_next = 0;
+    long fault_at[kPaths] = {-1, -1, -1, -1};
 
     void check(bool ok, const std::string& what) {
         if (ok) { ++passed; return; }
@@ -338,9 +368,16 @@ class Bench {
             u.busy = false;
             return true;
         };
+        // A capture cut by the abort of clock 1 reports once, in clocks 1 to 6
+        if (dut->cap_abort && cap.busy) {
+            drain_at = cycle - 1 + front_script->late_clock;
+            drain_result = front_script->late_result;
+        }
         dut->cap_busy = cap.busy; dut->align_busy = align.busy;
         dut->acc_busy = acc.busy; dut->sol_busy = sol.busy;
         if (finish(cap)) { dut->cap_done = 1; dut->cap_result = front_script->cap_result; }
+        if (drain_at == cycle) { dut->cap_done = 1; dut->cap_result = drain_result; }
+        if (index_at == cycle) dut->cap_index = index_next;
         if (finish(align)) {
             dut->align_done = 1;
             dut->align_result = front_script->align_result;
@@ -384,7 +421,7 @@ class Bench {
         if (!dut->rst_n || dut->clear) return;
         for (int i = 0; i < kPaths; ++i) {
             if ((dut->quarantine_clear >> i) & 1u) clear_at[i] = cycle;
-            if ((dut->ev_fault >> i) & 1u) ++fault_events[i];
+            if ((dut->ev_fault >> i) & 1u) { ++fault_events[i]; fault_at[i] = cycle; }
             if ((dut->ev_quarantine >> i) & 1u) ++quarantine_events[i];
             if ((dut->ev_miss >> i) & 1u) ++miss_events[i];
         }
@@ -395,6 +432,10 @@ class Bench {
             seen_cap_path = dut->cap_path;
             front_script = &model.p[dut->cap_path].script;
             cap.busy = true; cap.left = front_script->cap_delay;
+            // the capture index changes with the first beat, clock 8 at the earliest
+            index_at = cycle + 3;
+            index_next = 0x10000u * static_cast<uint32_t>(dut->cap_path + 1) +
+                         static_cast<uint32_t>(cycle & 0xFFFF);
         }
         if (dut->cap_abort) cap.busy = false;
         if (dut->align_start) {
@@ -948,6 +989,7 @@ class Bench {
     struct Coverage {
         int dispatch = 0, convert = 0, overrun = 0, rollback = 0, promote = 0, drop = 0;
         int late = 0, quar = 0, held = 0, late_dispatch = 0, swap_clock0 = 0, swap_release = 0;
+        int cut = 0, late_arm = 0;
         int release_drop = 0, slack_drop = 0, slack_drop_pair = 0, slack_drop_idle = 0;
         int slack_drop_on_release = 0;
     };
@@ -973,6 +1015,11 @@ class Bench {
         } else {
             bool over = pick(0, 99) < 4;
             s.cap_delay = over && pick(0, 2) == 0 ? kSlotLen + 300 : pick(60, 300);
+            if (s.cap_delay > kSlotLen) {
+                int d = pick(0, 9);
+                s.late_result = d < 4 ? O_NONE : d < 6 ? O_GAP : d < 7 ? O_FEEDBACK : d < 8 ? O_SAT : O_NOSIG;
+                s.late_clock = pick(1, 6);
+            }
             s.align_delay = over && pick(0, 1) == 0 ? kSlotLen + 300 : pick(40, 150);
             s.acc_delay = over ? kSlotLen + 300 : pick(40, 150);
             s.sol_delay = pick(0, 99) < 4 ? kSlotLen + 300 : pick(60, 400);
@@ -1119,6 +1166,10 @@ class Bench {
                     directed ? 400 : swap_delay(pick(0, 99) < 12 ? 1 : 0);
             }
         }
+        for (int i : model.late_arms) {
+            model.p[i].script.swap_delay = directed ? 400 : swap_delay(pick(0, 99) < 12 ? 1 : 0);
+            ++cov.late_arm;
+        }
         if (model.held_back > 0) ++cov.held;
         if (model.late_dispatch) ++cov.late_dispatch;
         bool any_release = false;
@@ -1181,10 +1232,20 @@ class Bench {
                 model.swap_done(i);
             }
         }
+        for (int i : model.late_arms) {
+            PathModel& m = model.p[i];
+            m.swap_clock = slot_start + 7 + m.script.swap_delay;
+            if (m.swap_clock < slot_end) {
+                count_edge(m.swap_clock);
+                m.swap_clock = -1;
+                model.swap_done(i);
+            }
+        }
         int f = model.front;
         bool cand_before = f >= 0 && model.cand_applied(model.p[f]);
         model.run_front(kSlotLen - 20);
         if (f >= 0 && model.p[f].outcome == O_ROLLED && model.p[f].state == S_ENDED) ++cov.rollback;
+        if (f >= 0 && model.p[f].cut) ++cov.cut;
         if (f >= 0 && cand_before && !model.cand_applied(model.p[f])) ++cov.promote;
         model.run_back(kSlotLen - 20);
 
@@ -1192,10 +1253,13 @@ class Bench {
         char name[128];
         std::vector<int> arms;
         for (auto& a : seen_arms) {
-            check(a.second == 0, "arm_req in the first clock of the slot");
+            bool late = std::find(model.late_arms.begin(), model.late_arms.end(), a.first) !=
+                        model.late_arms.end();
+            check(a.second == (late ? 7 : 0), "arm_req in clock 0, or clock 7 after a cut capture");
             arms.push_back(a.first);
         }
         std::vector<int> want_arms = model.arms;
+        want_arms.insert(want_arms.end(), model.late_arms.begin(), model.late_arms.end());
         std::sort(arms.begin(), arms.end());
         std::sort(want_arms.begin(), want_arms.end());
         std::snprintf(name, sizeof name, "%s slot %ld arms", label.c_str(), t);
@@ -1266,10 +1330,12 @@ class Bench {
         std::printf("   coverage: %d slots holding back an older job, %d older jobs dispatched, "
                     "%d swaps in clock 0, %d swaps in clocks 1 to 3\n",
                     cov.held, cov.late_dispatch, cov.swap_clock0, cov.swap_release);
+        std::printf("   coverage: %d captures cut by the boundary, %d swaps back armed in clock 7\n",
+                    cov.cut, cov.late_arm);
         print_drops();
         check(cov.convert > 2 && cov.overrun > 0 && cov.rollback > 0 && cov.promote > 0 &&
                   cov.drop > 0 && cov.held > 0 && cov.late_dispatch > 0 && cov.swap_clock0 > 0 &&
-                  cov.swap_release > 0,
+                  cov.swap_release > 0 && cov.cut > 0,
               "schedule reached the interesting cases");
     }
 
