@@ -353,10 +353,12 @@ module hld_sched_chk (
         else $error("hld_sched_chk: set swap of path %0d armed outside its solve slot end", p);
 
         // A fault in the last clock of the dispatch slot shows on ev_fault
-        // in the arming clock. A cut capture arms in the clock of its fault.
+        // in the arming clock. A capture result of clock 0, and one of a
+        // capture cut by the boundary in clock 7, arms in its own clock.
         a_arm_back_fault :
         assert property (@(posedge clk) disable iff (!rst_n || clear)
             arm_req[p] && !in_back[p] |-> job_faulted[p] || ev_fault[p] ||
+            (stage_end && cap_done && owed && (int'(owed_path) == p)) ||
             (cut_end && (int'(cut_path) == p)))
         else $error("hld_sched_chk: swap back of path %0d armed by a job with no fault", p);
     end

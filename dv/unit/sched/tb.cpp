@@ -1340,6 +1340,181 @@ class Bench {
     }
 
     // ------------------------------------------------------------------------
+    // Capture results across the slot boundary, directed
+    // ------------------------------------------------------------------------
+    // The slot 8 job of path 0 ends its capture with a check decided in clock
+    // e = L - k of the slot, k = 0 to 7, reported in e + 7. From k = 5 down the
+    // report comes after step 1, so the job ends in clock 7 of slot 9. Path 1
+    // captures in slot 9 while that result drains. The variants are ADAPT
+    // with a candidate applied and MONITOR, both with a release of path 0 at
+    // slot 9, and MONITOR with a change to OFF written in slot 8.
+    enum Variant { V_ADAPT, V_MONITOR, V_MODE };
+
+    void test_late_capture() {
+        const int kinds[] = {O_GAP, O_FEEDBACK, O_SAT, O_NOSIG};
+        const char* variant_names[] = {"ADAPT", "MONITOR", "MONITOR to OFF"};
+        const uint32_t base = 0x200u;
+        const long last = kSlotLen - 1;
+        directed = true;
+        char name[160];
+        int cases = 0;
+        for (int variant = V_ADAPT; variant <= V_MODE; ++variant) {
+            for (int kind : kinds) {
+                for (int k = 0; k <= 7; ++k) {
+                    const Plan plan = {{4, 4, 4, 4}, {4, 3, 4, 4}, {0, 9, 2, 3},
+                                       {variant == V_ADAPT ? M_ADAPT : M_MONITOR, M_MONITOR,
+                                        M_OFF, M_OFF},
+                                       -1};
+                    std::snprintf(name, sizeof name, "late capture %s, outcome %d, clock L-%d",
+                                  variant_names[variant], kind, k);
+                    label = name;
+                    start_plan(plan);
+                    for (long t = 0; t < 8; ++t) {
+                        run_slot(t, false);
+                        if (t < 7) tick();
+                    }
+                    auto expect = [&](const char* what, bool ok) {
+                        std::snprintf(name, sizeof name, "%s: %s", label.c_str(), what);
+                        check(ok, name);
+                    };
+                    expect("candidate applied before slot 8",
+                           variant != V_ADAPT || model.cand_applied(model.p[0]));
+                    // in clock L of slot 7, so the release test of slot 9 takes it
+                    if (variant == V_MODE) tick();
+                    else reg_write(base + 0x04, 1);
+
+                    uint32_t faults0 = 0, misses0 = 0, completes0 = 0, status0 = 0;
+                    reg_peek(base + 0x14, faults0);
+                    reg_peek(base + 0x18, misses0);
+                    reg_peek(base + 0x30, completes0);
+                    reg_peek(base + 0x10, status0);
+
+                    // slot 8 job of path 0, slot 9 job of path 1
+                    Script late;
+                    late.path = 0;
+                    late.cap_delay = k == 7 ? last - 5 : k == 6 ? last - 4 : kSlotLen + 300;
+                    late.cap_result = k >= 6 ? kind : 0;
+                    late.late_result = kind;
+                    late.late_clock = 6 - k;
+                    late.swap_delay = 400;
+                    model.p[0].script = late;
+                    Script next;
+                    next.path = 1;
+                    next.cap_delay = 100;
+                    next.align_delay = 60;
+                    next.expect_gain_ref = 0x8000;
+                    model.p[1].script = next;
+
+                    const bool is_fault = kind != O_NOSIG;
+                    const bool swap_back = variant == V_ADAPT && is_fault;
+                    const bool cut = k <= 5;
+                    const bool dropped = variant != V_MODE && (cut || swap_back);
+                    const long s8 = cycle, s9 = s8 + kSlotLen;
+                    fault_at[0] = -1;
+                    cap_log.clear();
+                    seen_arms.clear();
+                    slot_start = s8;
+                    while (cycle < s9) {
+                        if (variant == V_MODE && cycle == s8 + 50) reg_write(base, M_OFF);
+                        else tick();
+                    }
+                    expect("slot 8 capture of path 0", cap_log.size() == 1 && cap_log[0].first == 0);
+                    const uint32_t want_index =
+                        0x10000u + static_cast<uint32_t>(cap_log.empty() ? 0 : cap_log[0].second & 0xFFFF);
+                    expect("nothing armed in slot 8", seen_arms.empty());
+
+                    // slot 9 up to clock 12
+                    slot_start = s9;
+                    uint32_t status2 = 0, mode2 = 0, faults4 = 0, completes4 = 0, status4 = 0;
+                    uint32_t faults12 = 0, completes12 = 0, status12 = 0;
+                    while (cycle < s9 + 13) {
+                        const long clock = cycle - s9;
+                        if (clock == 2) {
+                            reg_peek(base + 0x10, status2);
+                            mode2 = (dut->mode >> 0) & 3u;
+                        }
+                        if (clock == 4) {
+                            reg_peek(base + 0x14, faults4);
+                            reg_peek(base + 0x30, completes4);
+                            reg_peek(base + 0x10, status4);
+                        }
+                        if (clock == 12) {
+                            reg_peek(base + 0x14, faults12);
+                            reg_peek(base + 0x30, completes12);
+                            reg_peek(base + 0x10, status12);
+                        }
+                        tick();
+                    }
+                    const long want_fault = !is_fault ? -1 : k == 7 ? s9 : k == 6 ? s9 + 1 : s9 + 8;
+                    std::snprintf(name, sizeof name, "%s: fault event in clock %ld of slot 9, expected %ld",
+                                  label.c_str(), fault_at[0] < 0 ? -1 : fault_at[0] - s9,
+                                  want_fault < 0 ? -1 : want_fault - s9);
+                    check(fault_at[0] == want_fault, name);
+                    if (cut) {
+                        expect("no fault and no completion by clock 4", faults4 == faults0 && completes4 == completes0);
+                        expect("outcome in clock 4 is the drop or the last one",
+                               (status4 & 0xFu) == (dropped ? static_cast<uint32_t>(O_DROPPED) : (status0 & 0xFu)));
+                    } else {
+                        expect("outcome by step 1", (status2 & 0xFu) == static_cast<uint32_t>(kind));
+                        expect("fault counted by step 1", faults4 == faults0 + (is_fault ? 1u : 0u));
+                        expect("completed in step 1 unless swapping back",
+                               completes4 == completes0 + (swap_back ? 0u : 1u));
+                    }
+                    expect("outcome in clock 12", (status12 & 0xFu) == static_cast<uint32_t>(dropped && !cut ? O_DROPPED : kind));
+                    expect("FAULT_COUNT in clock 12", faults12 == faults0 + (is_fault ? 1u : 0u));
+                    expect("COMPLETE_COUNT in clock 12", completes12 == completes0 + (swap_back ? 0u : 1u));
+                    if (variant == V_MODE) {
+                        std::snprintf(name, sizeof name, "%s: mode in clock 2 of slot 9 is %u", label.c_str(), mode2);
+                        check(mode2 == static_cast<uint32_t>(cut ? M_MONITOR : M_OFF), name);
+                    }
+
+                    // arming clock of the swap back
+                    int arms0 = 0, arm_clock0 = -1;
+                    for (auto& a : seen_arms) {
+                        if (a.first == 0) { ++arms0; arm_clock0 = a.second; }
+                    }
+                    std::snprintf(name, sizeof name, "%s: %d swaps armed on path 0, in clock %d", label.c_str(),
+                                  arms0, arm_clock0);
+                    check(swap_back ? (arms0 == 1 && arm_clock0 == (cut ? 7 : 0)) : arms0 == 0, name);
+
+                    // rest of slot 9
+                    while (cycle < s9 + last) tick();
+                    uint32_t faults = 0, misses = 0, completes = 0, status = 0, index = 0, status1 = 0;
+                    reg_peek(base + 0x14, faults);
+                    reg_peek(base + 0x18, misses);
+                    reg_peek(base + 0x30, completes);
+                    reg_peek(base + 0x10, status);
+                    reg_peek(base + 0x24, index);
+                    reg_peek(base + 0x40 + 0x10, status1);
+                    const uint32_t consec0 = (status0 >> 8) & 0xFFu;
+                    expect("release of slot 9 dropped with one miss, or kept",
+                           misses == misses0 + (dropped ? 1u : 0u));
+                    expect("JOB_STATUS at the end of slot 9",
+                           status == (((is_fault ? consec0 + 1 : 0u) << 8) |
+                                      static_cast<uint32_t>(dropped && !cut ? O_DROPPED : kind)));
+                    expect("FAULT_COUNT at the end of slot 9", faults == faults0 + (is_fault ? 1u : 0u));
+                    expect("COMPLETE_COUNT at the end of slot 9", completes == completes0 + 1);
+                    std::snprintf(name, sizeof name, "%s: CAPTURE_INDEX 0x%x expected 0x%x", label.c_str(), index,
+                                  want_index);
+                    check(index == want_index, name);
+                    expect("slot 9 capture of path 1 from clock 5",
+                           cap_log.size() == 2 && cap_log[1].first == 1 && cap_log[1].second == s9 + 5);
+                    expect("slot 9 job of path 1 committed", (status1 & 0xFu) == static_cast<uint32_t>(O_COMMITTED));
+                    if (variant == V_MODE) {
+                        tick();
+                        while (cycle < s9 + kSlotLen + 2) tick();
+                        expect("mode OFF in clock 2 of slot 10", (dut->mode & 3u) == static_cast<uint32_t>(M_OFF));
+                    }
+                    ++cases;
+                }
+            }
+        }
+        std::printf("   %d cases\n", cases);
+        directed = false;
+        label = "schedule";
+    }
+
+    // ------------------------------------------------------------------------
     // Random schedules with short deadlines
     // ------------------------------------------------------------------------
     // Each run draws its own periods, phases and deadlines, with slack of 0
@@ -1534,6 +1709,7 @@ int main(int argc, char** argv) {
                 " clocks against the model",
             &Bench::test_schedule);
     section("slack drops, directed", &Bench::test_slack_cases);
+    section("capture results across the slot boundary, directed", &Bench::test_late_capture);
     section(std::to_string(kDropRuns) + " schedules with short deadlines, " +
                 std::to_string(kDropSlots) + " slots each against the model",
             &Bench::test_drop_schedule);
