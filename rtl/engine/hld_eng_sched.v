@@ -306,13 +306,13 @@ module hld_eng_sched (
     // clock 6, apart from the next job's capture. Its job ends in clock 7
     // whatever the clock of the result, or at the end of a shorter slot. A
     // result in clock 0 still ends the job in step 1.
-    assign cap_late   = stage_end && (front_reg == FRONT_CAP) && !cap_done;
-    assign late_now   = stage_end && (front_reg == FRONT_CAP) && cap_done;
+    assign cap_late = stage_end && (front_reg == FRONT_CAP) && !cap_done;
+    assign late_now = stage_end && (front_reg == FRONT_CAP) && cap_done;
     assign late_final = late_job_reg && !stage_end && ((count_reg == CLOCK_LATE) || slot_wrap);
     assign late_event = late_now || late_final;
-    assign late_path  = stage_end ? front_path_reg : late_path_reg;
-    assign late_code  = stage_end ? cap_result : late_code_reg;
-    assign job_index  = late_final ? late_index_reg : cap_index;
+    assign late_path = stage_end ? front_path_reg : late_path_reg;
+    assign late_code = stage_end ? cap_result : late_code_reg;
+    assign job_index = late_final ? late_index_reg : cap_index;
 
     always @* begin
         late_next       = late_reg && !cap_done && !late_final;

@@ -409,6 +409,7 @@ module hld_eng_sched_path (
                         late_next = 1'b1;
                     end else begin
                         outcome_next = OUT_OVERRUN;
+                        late_next    = 1'b0;
                         record_fault;
                         if (arm_pending_next) begin
                             state_next = ST_ENDED;
