@@ -818,6 +818,48 @@ each pass of the accumulator, where a job at ``N`` basis functions needs
 function, 52,000 at 8, 157,000 at 32). ``ENG_SLOT_LEN`` must cover it, or every job
 ends as an overrun.
 
+Every write to a configuration register of the engine is accepted with
+OKAY at any time, and a read returns the value last written. The engine
+takes each register in a fixed clock, given in the table below, and work
+that has taken a value keeps it until it ends, whatever is written in the
+meantime. A job of slot ``t`` takes the job configuration in clock 5 of
+``t``, its capture start of section 6.2, so writes performed up to and
+including clock 4 count for it. It keeps that configuration through its
+solve, conversion and load in slot ``t + 1``, while the job dispatched in
+``t + 1`` runs with the values written since. A job that converts the
+starting vector takes it in the same clock.
+
++------------------------------------+-------------------------------+----------------------------+
+| Registers                          | Taken                         | Kept until                 |
++====================================+===============================+============================+
+| ``ENG_SLOT_LEN``                   | Clock 0 of every slot, as the | The end of the slot        |
+|                                    | length of that slot           |                            |
++------------------------------------+-------------------------------+----------------------------+
+| ``ENG_SETTLE``,                    | Clock 5 of the dispatch slot  | The end of the capture     |
+| ``ENG_OBS_OFFSET``,                |                               |                            |
+| ``ENG_OBS_POWER_MIN``,             |                               |                            |
+| ``ENG_SAT_LIMIT``,                 |                               |                            |
+| ``ENG_TX_POWER_MIN``               |                               |                            |
++------------------------------------+-------------------------------+----------------------------+
+| Job configuration:                 | Clock 5 of the dispatch slot  | The end of the job, its    |
+| ``ENG_NUM_BASIS``, ``ENG_BASIS``,  |                               | solve slot included        |
+| ``ENG_TERM_CFG``, ``ENG_MU``,      |                               |                            |
+| ``ENG_LAMBDA``, ``ENG_CORR_MIN``,  |                               |                            |
+| ``ENG_NMSE_MARGIN``,               |                               |                            |
+| ``ENG_NMSE_CEILING``,              |                               |                            |
+| ``ENG_FAULT_LIMIT``                |                               |                            |
++------------------------------------+-------------------------------+----------------------------+
+| ``JOB_PERIOD``, ``JOB_PHASE``      | Clock 3 of slot ``t``, for    | The release test of that   |
+|                                    | the release at the boundary   | boundary                   |
+|                                    | of slot ``t + 1``             |                            |
++------------------------------------+-------------------------------+----------------------------+
+| ``JOB_DEADLINE``                   | Clock 2, by a job released in | The end of the job         |
+|                                    | that clock                    |                            |
++------------------------------------+-------------------------------+----------------------------+
+
+``MODE``, ``GAIN_REF`` and ``QUARANTINE_CLEAR`` act by the rules of
+sections 6.8, 6.3 and 6.6.
+
 5.7 Engine windows
 ------------------
 
@@ -845,11 +887,24 @@ Reads of these windows may take up to 64 clocks, so ``rvalid`` rises
 between two and 64 clocks after the AR handshake for them. Every other read
 keeps the timing of section 5.1.
 
-The last good vector of a path changes only in the dispatch slot of one of
-its jobs, between the end of the capture and the end of the slot, when the
-health monitor judges the capture. A read of a word of that window in this
-interval returns the word of the old or of the new vector, and the words
-of one vector can therefore come from both.
+The last good vector of a path changes only in two cases. The health
+monitor changes it in the dispatch slot of an ADAPT job, between the end
+of the capture and the end of the slot, when it judges the capture. A job
+that loads the starting vector makes the starting vector the last good
+vector in its solve slot, in the clock in which its load ends without a
+fault, which is the clock in which ``JOB_STATUS`` takes the committed
+outcome. A load that ends with a fault leaves the vector unchanged. A read
+of a word of the window in the slot of a change returns the word of the
+old or of the new vector, and the words of one vector can therefore come
+from both.
+
+When the path leaves ADAPT, the window keeps the last good vector that the
+path had in its last ADAPT clock. It is kept through OFF and MONITOR and
+through an engine reset, because MONITOR jobs never change it and
+coefficient store writes only change the starting vector. When the path
+enters ADAPT again, the vector changes at the first load of the starting
+vector that ends without a fault. Until the first such load after
+``rst_n``, every word of the window reads 0.
 
 To read a whole vector, software reads every word of the window in two
 passes, one after the other, and repeats both passes until they agree. The
@@ -873,8 +928,11 @@ integers unless a rounding is written.
 
 The engine counts clocks in slots of ``ENG_SLOT_LEN`` clocks. Slot 0 starts
 in the first clock after the engine reset (or ``rst_n``) ends, and
-``ENG_SLOT_INDEX`` reads the current slot ``t``. Writes to ``ENG_SLOT_LEN``
-take effect at the next slot boundary.
+``ENG_SLOT_INDEX`` reads the current slot ``t``. Each slot takes its length
+from ``ENG_SLOT_LEN`` in its clock 0. A write performed in any clock of slot
+``t``, its last clock included, therefore sets the length of slot ``t + 1``,
+and a write performed in clock 0 of slot ``t + 1`` sets the length of slot
+``t + 2``.
 
 Each path has a period ``T``, a relative deadline ``D`` and a phase ``P``
 in slots (``JOB_PERIOD``, ``JOB_DEADLINE``, ``JOB_PHASE``). A path whose
@@ -1416,6 +1474,33 @@ in the table below with its outcome.
 |                                               | whole vector                             |
 +-----------------------------------------------+------------------------------------------+
 | Coefficient store write in ADAPT              | SLVERR, nothing changes                  |
++-----------------------------------------------+------------------------------------------+
+| Engine configuration write during a job       | Accepted. The job keeps the values that  |
+|                                               | it took in clock 5 of its dispatch slot  |
+|                                               | to its end, its solve slot included. The |
+|                                               | next job to take them gets the new value |
++-----------------------------------------------+------------------------------------------+
+| ``ENG_SLOT_LEN`` write in the last clock of   | The write of the last clock sets the     |
+| slot ``t`` or in clock 0 of slot ``t + 1``    | length of slot ``t + 1``, the write of   |
+|                                               | clock 0 that of slot ``t + 2``           |
++-----------------------------------------------+------------------------------------------+
+| ``JOB_PERIOD`` or ``JOB_PHASE`` write in      | A write in clock 2 counts for the        |
+| clock 2 or 3 of slot ``t``                    | release at the boundary of slot          |
+|                                               | ``t + 1``, a write in clock 3 from the   |
+|                                               | boundary of slot ``t + 2`` on            |
++-----------------------------------------------+------------------------------------------+
+| ``JOB_DEADLINE`` write in clock 1 or 2 of a   | A write in clock 1 sets the deadline of  |
+| slot in which the path releases a job         | that job, a write in clock 2 only those  |
+|                                               | of later releases. A released job keeps  |
+|                                               | its deadline                             |
++-----------------------------------------------+------------------------------------------+
+| Last good window after the path leaves ADAPT  | Unchanged through OFF, MONITOR and an    |
+|                                               | engine reset, until a load of the        |
+|                                               | starting vector in ADAPT ends without a  |
+|                                               | fault                                    |
++-----------------------------------------------+------------------------------------------+
+| Coefficient store write in OFF or MONITOR     | Accepted. It changes the starting vector |
+|                                               | and never the last good window           |
 +-----------------------------------------------+------------------------------------------+
 | ``QUARANTINE_CLEAR`` in the clock of a fault  | The fault is counted and quarantines the |
 | that reaches ``ENG_FAULT_LIMIT`` on the path  | path, raising ``QUARANTINE``. The clear  |
