@@ -289,6 +289,207 @@ module hld_eng_capture_chk (
 
 endmodule
 
+// ----------------------------------------------------------------------------
+// Job configuration and slot length
+// ----------------------------------------------------------------------------
+module hld_eng_config_chk #(
+    parameter int COUNT_W = `HLD_SLOT_LEN_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic engine_reset,
+
+    // registers as written
+    input logic [                               COUNT_W-1:0] slot_len,
+    input logic [                      `HLD_NUM_BASIS_W-1:0] num_basis,
+    input logic [       `HLD_MAX_BASIS*`HLD_BASIS_CFG_W-1:0] basis,
+    input logic [`HLD_DPD_NUM_TERMS*`HLD_ENG_TERM_CFG_W-1:0] term_cfg,
+    input logic [                             `HLD_MU_W-1:0] mu,
+    input logic [                         `HLD_LAMBDA_W-1:0] lambda,
+    input logic [                       `HLD_CORR_MIN_W-1:0] corr_min,
+    input logic [                     `HLD_NMSE_LIMIT_W-1:0] nmse_margin,
+    input logic [                     `HLD_NMSE_LIMIT_W-1:0] nmse_ceiling,
+    input logic [                    `HLD_FAULT_LIMIT_W-1:0] fault_limit,
+
+    // slot and job position
+    input logic [        COUNT_W-1:0] count,
+    input logic                       slot_wrap,
+    input logic                       dispatch_valid,
+    input logic [ `HLD_NUM_PATHS-1:0] job_take,
+    input logic [`HLD_PATH_SEL_W-1:0] dispatch_path,
+    input logic                       front_ready,
+    input logic [ `HLD_NUM_PATHS-1:0] in_job,
+    input logic                       nmse_event,
+
+    // what the units see
+    input logic                                              acc_busy,
+    input logic [                      `HLD_NUM_BASIS_W-1:0] acc_num_basis,
+    input logic [       `HLD_MAX_BASIS*`HLD_BASIS_CFG_W-1:0] acc_basis,
+    input logic [`HLD_DPD_NUM_TERMS*`HLD_ENG_TERM_CFG_W-1:0] acc_term_cfg,
+    input logic [                             `HLD_MU_W-1:0] acc_mu,
+    input logic                                              align_start,
+    input logic [                       `HLD_CORR_MIN_W-1:0] align_corr_min,
+    input logic [                     `HLD_NMSE_LIMIT_W-1:0] judge_margin,
+    input logic [                     `HLD_NMSE_LIMIT_W-1:0] judge_ceiling,
+    input logic [     `HLD_NUM_PATHS*`HLD_FAULT_LIMIT_W-1:0] path_fault_limit,
+    input logic                                              sol_busy,
+    input logic                                              sol_abort,
+    input logic [                       `HLD_PATH_SEL_W-1:0] sol_path,
+    input logic [                      `HLD_NUM_BASIS_W-1:0] sol_num_basis,
+    input logic [       `HLD_MAX_BASIS*`HLD_BASIS_CFG_W-1:0] sol_basis,
+    input logic [`HLD_DPD_NUM_TERMS*`HLD_ENG_TERM_CFG_W-1:0] sol_term_cfg,
+    input logic [                         `HLD_LAMBDA_W-1:0] sol_lambda
+);
+
+    localparam int NUM_PATHS = `HLD_NUM_PATHS;
+    localparam int LIMIT_W = `HLD_FAULT_LIMIT_W;
+
+    typedef struct packed {
+        logic [`HLD_PATH_SEL_W-1:0]                        path;
+        logic [`HLD_NUM_BASIS_W-1:0]                       num_basis;
+        logic [`HLD_MAX_BASIS*`HLD_BASIS_CFG_W-1:0]        basis;
+        logic [`HLD_DPD_NUM_TERMS*`HLD_ENG_TERM_CFG_W-1:0] term_cfg;
+        logic [`HLD_MU_W-1:0]                              mu;
+        logic [`HLD_LAMBDA_W-1:0]                          lambda;
+        logic [`HLD_CORR_MIN_W-1:0]                        corr_min;
+        logic [`HLD_NMSE_LIMIT_W-1:0]                      margin;
+        logic [`HLD_NMSE_LIMIT_W-1:0]                      ceiling;
+    } job_config_t;
+
+    typedef struct packed {
+        logic [`HLD_PATH_SEL_W-1:0]                        path;
+        logic [`HLD_NUM_BASIS_W-1:0]                       num_basis;
+        logic [`HLD_MAX_BASIS*`HLD_BASIS_CFG_W-1:0]        basis;
+        logic [`HLD_DPD_NUM_TERMS*`HLD_ENG_TERM_CFG_W-1:0] term_cfg;
+        logic [`HLD_LAMBDA_W-1:0]                          lambda;
+    } solve_config_t;
+
+    // ------------------------------------------------------------------------
+    // Values of clock 5 of the dispatch slot, carried to the solve slot
+    // ------------------------------------------------------------------------
+    job_config_t                           front_q;
+    solve_config_t                         back_q;
+    logic                                  taking;
+    logic          [  `HLD_PATH_SEL_W-1:0] taking_path;
+    logic          [NUM_PATHS*LIMIT_W-1:0] limit_q;
+    logic          [        NUM_PATHS-1:0] limit_known;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n || engine_reset) begin
+            taking      <= 1'b0;
+            taking_path <= '0;
+            limit_known <= '0;
+        end else begin
+            taking      <= dispatch_valid;
+            taking_path <= dispatch_path;
+            if (taking) begin
+                front_q <= '{
+                    taking_path,
+                    num_basis,
+                    basis,
+                    term_cfg,
+                    mu,
+                    lambda,
+                    corr_min,
+                    nmse_margin,
+                    nmse_ceiling
+                };
+                limit_q[taking_path*LIMIT_W+:LIMIT_W] <= fault_limit;
+                limit_known[taking_path] <= 1'b1;
+            end
+            if ((count == '0) && front_ready) begin
+                back_q <= '{
+                    front_q.path,
+                    front_q.num_basis,
+                    front_q.basis,
+                    front_q.term_cfg,
+                    front_q.lambda
+                };
+            end
+        end
+    end
+
+    a_take_clock :
+    assert property (@(posedge clk) disable iff (!rst_n || engine_reset)
+        job_take == (taking ? NUM_PATHS'(1) << taking_path : '0) && (!taking || count == 5))
+    else $error("hld_eng_config_chk: job configuration taken in clock %0d", count);
+
+    a_acc_config :
+    assert property (@(posedge clk) disable iff (!rst_n || engine_reset)
+        acc_busy |-> acc_num_basis == front_q.num_basis && acc_basis == front_q.basis &&
+        acc_term_cfg == front_q.term_cfg && acc_mu == front_q.mu)
+    else
+        $error(
+            "hld_eng_config_chk: accumulation of path %0d without its job's configuration",
+            front_q.path
+        );
+
+    a_align_config :
+    assert property (@(posedge clk) disable iff (!rst_n || engine_reset)
+        align_start |-> align_corr_min == front_q.corr_min)
+    else
+        $error(
+            "hld_eng_config_chk: alignment of path %0d without its job's ENG_CORR_MIN", front_q.path
+        );
+
+    a_judge_config :
+    assert property (@(posedge clk) disable iff (!rst_n || engine_reset)
+        nmse_event |-> judge_margin == front_q.margin && judge_ceiling == front_q.ceiling)
+    else
+        $error(
+            "hld_eng_config_chk: health judgement of path %0d without its job's limits",
+            front_q.path
+        );
+
+    // An aborted solve runs into clock 1 on registered outputs only
+    a_solve_config :
+    assert property (@(posedge clk) disable iff (!rst_n || engine_reset)
+        sol_busy && !sol_abort |-> sol_path == back_q.path && sol_num_basis == back_q.num_basis &&
+        sol_basis == back_q.basis && sol_term_cfg == back_q.term_cfg &&
+        sol_lambda == back_q.lambda)
+    else $error("hld_eng_config_chk: solve of path %0d without its job's configuration", sol_path);
+
+    genvar path;
+    generate
+        for (path = 0; path < NUM_PATHS; path++) begin : g_limit
+            a_fault_limit :
+            assert property (@(posedge clk) disable iff (!rst_n || engine_reset)
+                in_job[path] && limit_known[path] && !(taking && taking_path == path) |->
+                path_fault_limit[path*LIMIT_W+:LIMIT_W] == limit_q[path*LIMIT_W+:LIMIT_W])
+            else $error("hld_eng_config_chk: job of path %0d without its ENG_FAULT_LIMIT", path);
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------------
+    // Slot length of clock 0
+    // ------------------------------------------------------------------------
+    logic [COUNT_W-1:0] length_q;
+    logic [COUNT_W-1:0] length_now;
+
+    assign length_now = (slot_len > COUNT_W'(1)) ? slot_len : COUNT_W'(1);
+
+    always_ff @(posedge clk) if (count == '0) length_q <= length_now;
+
+    a_slot_first :
+    assert property (@(posedge clk) disable iff (!rst_n || engine_reset)
+        count == '0 |-> slot_wrap == (length_now == COUNT_W'(1)))
+    else $error("hld_eng_config_chk: slot of length %0d mis-ended in clock 0", length_now);
+
+    a_slot_last :
+    assert property (@(posedge clk) disable iff (!rst_n || engine_reset)
+        count != '0 |-> slot_wrap == (count == length_q - COUNT_W'(1)))
+    else $error("hld_eng_config_chk: slot of length %0d ended in clock %0d", length_q, count);
+
+    c_config_write_in_job :
+    cover property (@(posedge clk) disable iff (!rst_n || engine_reset)
+        acc_busy && (num_basis != front_q.num_basis || mu != front_q.mu));
+
+    c_slot_len_last_clock :
+    cover property (@(posedge clk) disable iff (!rst_n || engine_reset)
+        slot_wrap && count != '0 && slot_len != length_q);
+
+endmodule
+
 /* verilator lint_on DECLFILENAME */
 
 // ----------------------------------------------------------------------------
@@ -348,4 +549,45 @@ bind hld_eng_capture hld_eng_capture_chk u_hld_eng_capture_chk (
     .tx_open (tx_open_reg),
     .tx_addr (tx_addr_reg),
     .obs_addr(obs_addr_reg)
+);
+
+bind hld_engine hld_eng_config_chk u_hld_eng_config_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .engine_reset    (engine_reset),
+    .slot_len        (u_regs.slot_len_reg),
+    .num_basis       (u_regs.num_basis_reg),
+    .basis           (u_regs.basis_reg),
+    .term_cfg        (u_regs.term_reg),
+    .mu              (u_regs.mu_reg),
+    .lambda          (u_regs.lambda_reg),
+    .corr_min        (u_regs.corr_min_reg),
+    .nmse_margin     (u_regs.nmse_margin_reg),
+    .nmse_ceiling    (u_regs.nmse_ceiling_reg),
+    .fault_limit     (u_regs.fault_limit_reg),
+    .count           (u_sched.count_reg),
+    .slot_wrap       (u_sched.slot_wrap),
+    .dispatch_valid  (u_sched.dispatch_valid),
+    .job_take        (u_sched.job_take),
+    .dispatch_path   (u_sched.chosen),
+    .front_ready     (u_sched.front_reg == u_sched.FRONT_READY),
+    .in_job          (u_sched.in_front | u_sched.in_back),
+    .nmse_event      (u_sched.nmse_event),
+    .acc_busy        (acc_busy),
+    .acc_num_basis   (u_corr.num_basis),
+    .acc_basis       (u_corr.basis),
+    .acc_term_cfg    (u_corr.term_cfg),
+    .acc_mu          (u_corr.mu),
+    .align_start     (align_start),
+    .align_corr_min  (u_align.corr_min),
+    .judge_margin    (u_sched.nmse_margin),
+    .judge_ceiling   (u_sched.nmse_ceiling),
+    .path_fault_limit(u_sched.job_fault_limit),
+    .sol_busy        (sol_busy),
+    .sol_abort       (sol_abort),
+    .sol_path        (sol_path),
+    .sol_num_basis   (u_solver.num_basis),
+    .sol_basis       (u_solver.basis),
+    .sol_term_cfg    (u_solver.term_cfg),
+    .sol_lambda      (u_solver.lambda)
 );

@@ -2,6 +2,7 @@ rtl/engine/hld_rpow_table.v
 rtl/engine/hld_fd_table.v
 rtl/engine/hld_log_table.v
 rtl/engine/hld_eng_regs_window.v
+rtl/engine/hld_eng_regs_job.v
 rtl/engine/hld_eng_regs.v
 rtl/engine/hld_eng_sched_release.v
 rtl/engine/hld_eng_sched_store.v

@@ -22,30 +22,39 @@ module hld_eng_regs (
     output wire [`HLD_AXIL_DATA_W-1:0] reg_rd_data,
     output wire                        reg_rd_error,
 
-    // configuration
-    output wire [                       `HLD_SLOT_LEN_W-1:0] slot_len,
-    output wire [                         `HLD_SETTLE_W-1:0] settle,
-    output wire [                     `HLD_OBS_OFFSET_W-1:0] obs_offset,
-    output wire [                      `HLD_NUM_BASIS_W-1:0] num_basis,
-    output wire [                             `HLD_MU_W-1:0] mu,
-    output wire [                         `HLD_LAMBDA_W-1:0] lambda,
-    output wire [                    `HLD_FAULT_LIMIT_W-1:0] fault_limit,
-    output wire [                     `HLD_NMSE_LIMIT_W-1:0] nmse_margin,
-    output wire [                     `HLD_NMSE_LIMIT_W-1:0] nmse_ceiling,
-    output wire [                      `HLD_POWER_MIN_W-1:0] obs_power_min,
-    output wire [                      `HLD_SAT_LIMIT_W-1:0] sat_limit,
-    output wire [                       `HLD_CORR_MIN_W-1:0] corr_min,
-    output wire [                      `HLD_POWER_MIN_W-1:0] tx_power_min,
-    output wire [       `HLD_MAX_BASIS*`HLD_BASIS_CFG_W-1:0] basis,
-    output wire [`HLD_DPD_NUM_TERMS*`HLD_ENG_TERM_CFG_W-1:0] term_cfg,
-    output wire [            `HLD_NUM_PATHS*`HLD_MODE_W-1:0] mode_req,
-    output wire [       `HLD_NUM_PATHS*`HLD_JOB_SLOTS_W-1:0] period,
-    output wire [       `HLD_NUM_PATHS*`HLD_JOB_SLOTS_W-1:0] deadline,
-    output wire [       `HLD_NUM_PATHS*`HLD_JOB_SLOTS_W-1:0] phase,
-    output wire [            `HLD_NUM_PATHS*`HLD_GAIN_W-1:0] gain_ref,
-    output wire [                        `HLD_NUM_PATHS-1:0] quarantine_clear,
-    input  wire [                        `HLD_NUM_PATHS-1:0] gain_ref_wr,
-    input  wire [                           `HLD_GAIN_W-1:0] gain_ref_wdata,
+    // configuration taken by the slot counter and the capture
+    output wire [  `HLD_SLOT_LEN_W-1:0] slot_len,
+    output wire [    `HLD_SETTLE_W-1:0] settle,
+    output wire [`HLD_OBS_OFFSET_W-1:0] obs_offset,
+    output wire [ `HLD_POWER_MIN_W-1:0] obs_power_min,
+    output wire [ `HLD_SAT_LIMIT_W-1:0] sat_limit,
+    output wire [ `HLD_POWER_MIN_W-1:0] tx_power_min,
+
+    // job configuration, taken in clock 5 of the dispatch slot
+    input  wire [                        `HLD_NUM_PATHS-1:0] job_take,
+    input  wire                                              job_hand,
+    output wire [                      `HLD_NUM_BASIS_W-1:0] front_num_basis,
+    output wire [       `HLD_MAX_BASIS*`HLD_BASIS_CFG_W-1:0] front_basis,
+    output wire [`HLD_DPD_NUM_TERMS*`HLD_ENG_TERM_CFG_W-1:0] front_term_cfg,
+    output wire [                             `HLD_MU_W-1:0] front_mu,
+    output wire [                       `HLD_CORR_MIN_W-1:0] front_corr_min,
+    output wire [                     `HLD_NMSE_LIMIT_W-1:0] front_nmse_margin,
+    output wire [                     `HLD_NMSE_LIMIT_W-1:0] front_nmse_ceiling,
+    output wire [                      `HLD_NUM_BASIS_W-1:0] back_num_basis,
+    output wire [       `HLD_MAX_BASIS*`HLD_BASIS_CFG_W-1:0] back_basis,
+    output wire [`HLD_DPD_NUM_TERMS*`HLD_ENG_TERM_CFG_W-1:0] back_term_cfg,
+    output wire [                         `HLD_LAMBDA_W-1:0] back_lambda,
+    output wire [     `HLD_NUM_PATHS*`HLD_FAULT_LIMIT_W-1:0] job_fault_limit,
+
+    // path registers
+    output wire [     `HLD_NUM_PATHS*`HLD_MODE_W-1:0] mode_req,
+    output wire [`HLD_NUM_PATHS*`HLD_JOB_SLOTS_W-1:0] period,
+    output wire [`HLD_NUM_PATHS*`HLD_JOB_SLOTS_W-1:0] deadline,
+    output wire [`HLD_NUM_PATHS*`HLD_JOB_SLOTS_W-1:0] phase,
+    output wire [     `HLD_NUM_PATHS*`HLD_GAIN_W-1:0] gain_ref,
+    output wire [                 `HLD_NUM_PATHS-1:0] quarantine_clear,
+    input  wire [                 `HLD_NUM_PATHS-1:0] gain_ref_wr,
+    input  wire [                    `HLD_GAIN_W-1:0] gain_ref_wdata,
 
     // status and events from the scheduler
     input wire [                  `HLD_NUM_PATHS-1:0] engine_owns_next,
@@ -548,6 +557,37 @@ module hld_eng_regs (
     );
 
     // ------------------------------------------------------------------------
+    // Job copies
+    // ------------------------------------------------------------------------
+    hld_eng_regs_job u_job (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .take              (job_take),
+        .hand              (job_hand),
+        .num_basis         (num_basis_reg),
+        .basis             (basis_reg),
+        .term_cfg          (term_reg),
+        .mu                (mu_reg),
+        .lambda            (lambda_reg),
+        .corr_min          (corr_min_reg),
+        .nmse_margin       (nmse_margin_reg),
+        .nmse_ceiling      (nmse_ceiling_reg),
+        .fault_limit       (fault_limit_reg),
+        .front_num_basis   (front_num_basis),
+        .front_basis       (front_basis),
+        .front_term_cfg    (front_term_cfg),
+        .front_mu          (front_mu),
+        .front_corr_min    (front_corr_min),
+        .front_nmse_margin (front_nmse_margin),
+        .front_nmse_ceiling(front_nmse_ceiling),
+        .back_num_basis    (back_num_basis),
+        .back_basis        (back_basis),
+        .back_term_cfg     (back_term_cfg),
+        .back_lambda       (back_lambda),
+        .job_fault_limit   (job_fault_limit)
+    );
+
+    // ------------------------------------------------------------------------
     // Outputs
     // ------------------------------------------------------------------------
     assign reg_rd_valid     = (reg_rd && !rd_window) || answer;
@@ -557,18 +597,9 @@ module hld_eng_regs (
     assign slot_len         = slot_len_reg;
     assign settle           = settle_reg;
     assign obs_offset       = obs_offset_reg;
-    assign num_basis        = num_basis_reg;
-    assign mu               = mu_reg;
-    assign lambda           = lambda_reg;
-    assign fault_limit      = fault_limit_reg;
-    assign nmse_margin      = nmse_margin_reg;
-    assign nmse_ceiling     = nmse_ceiling_reg;
     assign obs_power_min    = obs_power_min_reg;
     assign sat_limit        = sat_limit_reg;
-    assign corr_min         = corr_min_reg;
     assign tx_power_min     = tx_power_min_reg;
-    assign basis            = basis_reg;
-    assign term_cfg         = term_reg;
     assign mode_req         = mode_req_reg;
     assign period           = period_reg;
     assign deadline         = deadline_reg;

@@ -13,7 +13,6 @@ module hld_eng_sched (
     // configuration
     input wire [                `HLD_SLOT_LEN_W-1:0] slot_len,
     input wire [               `HLD_NUM_BASIS_W-1:0] num_basis,
-    input wire [             `HLD_FAULT_LIMIT_W-1:0] fault_limit,
     input wire [              `HLD_NMSE_LIMIT_W-1:0] nmse_margin,
     input wire [              `HLD_NMSE_LIMIT_W-1:0] nmse_ceiling,
     input wire [     `HLD_NUM_PATHS*`HLD_MODE_W-1:0] mode_req,
@@ -22,6 +21,9 @@ module hld_eng_sched (
     input wire [`HLD_NUM_PATHS*`HLD_JOB_SLOTS_W-1:0] phase,
     input wire [     `HLD_NUM_PATHS*`HLD_GAIN_W-1:0] gain_ref,
     input wire [                 `HLD_NUM_PATHS-1:0] quarantine_clear,
+
+    // fault limit taken by the job of each path
+    input wire [`HLD_NUM_PATHS*`HLD_FAULT_LIMIT_W-1:0] job_fault_limit,
 
     // software access to the coefficient store, held until ack
     input  wire                         store_req,
@@ -84,6 +86,10 @@ module hld_eng_sched (
     output wire [`HLD_NUM_PATHS-1:0] engine_owns,
     output wire [`HLD_NUM_PATHS-1:0] engine_owns_next,
 
+    // clocks at which a job takes its configuration
+    output wire [`HLD_NUM_PATHS-1:0] job_take,
+    output wire                      job_hand,
+
     // status
     output wire [      `HLD_NUM_PATHS*`HLD_MODE_W-1:0] mode,
     output wire [`HLD_NUM_PATHS*`HLD_JOB_STATUS_W-1:0] job_status,
@@ -122,6 +128,7 @@ module hld_eng_sched (
     localparam STATUS_W = `HLD_JOB_STATUS_W;
     localparam SLACK_W = `HLD_SLACK_W;
     localparam ENG_STATUS_W = `HLD_ENG_STATUS_W;
+    localparam LIMIT_W = `HLD_FAULT_LIMIT_W;
     localparam ENG_PAD_W = ENG_STATUS_W - BIN_W - 3 * PATH_W - 2;
 
     localparam [COUNT_W-1:0] CLOCK_END = 0;
@@ -182,20 +189,31 @@ module hld_eng_sched (
     wire               stage_slack;
     wire               stage_dispatch;
 
-    assign slot_wrap = (count_reg == slot_last_reg);
+    // Each slot takes its length in its clock 0, so a write performed in the
+    // last clock of a slot sets the next one. The last-clock register is only
+    // valid from clock 1, and a slot of one clock ends in clock 0.
+    wire               count_first;
+    wire               len_short;
 
-    // A new slot length is taken at the boundary
+    assign count_first = (count_reg == {COUNT_W{1'b0}});
+    assign len_short   = (slot_len[COUNT_W-1:1] == {(COUNT_W - 1) {1'b0}});
+    assign slot_wrap   = count_first ? len_short : (count_reg == slot_last_reg);
+
     always @(posedge clk) begin
         if (!rst_n || clear) begin
             count_reg      <= {COUNT_W{1'b0}};
-            slot_last_reg  <= (slot_len == {COUNT_W{1'b0}}) ? {COUNT_W{1'b0}} : slot_len - 1'b1;
+            slot_last_reg  <= {COUNT_W{1'b0}};
             slot_index_reg <= {SLOT_W{1'b0}};
-        end else if (slot_wrap) begin
-            count_reg      <= {COUNT_W{1'b0}};
-            slot_last_reg  <= (slot_len == {COUNT_W{1'b0}}) ? {COUNT_W{1'b0}} : slot_len - 1'b1;
-            slot_index_reg <= slot_index_reg + 1'b1;
         end else begin
-            count_reg <= count_reg + 1'b1;
+            if (count_first) begin
+                slot_last_reg <= len_short ? {COUNT_W{1'b0}} : slot_len - 1'b1;
+            end
+            if (slot_wrap) begin
+                count_reg      <= {COUNT_W{1'b0}};
+                slot_index_reg <= slot_index_reg + 1'b1;
+            end else begin
+                count_reg <= count_reg + 1'b1;
+            end
         end
     end
 
@@ -350,7 +368,7 @@ module hld_eng_sched (
                 .period          (period[SLOTS_W*path+:SLOTS_W]),
                 .deadline        (deadline[SLOTS_W*path+:SLOTS_W]),
                 .phase           (phase[SLOTS_W*path+:SLOTS_W]),
-                .fault_limit     (fault_limit),
+                .fault_limit     (job_fault_limit[LIMIT_W*path+:LIMIT_W]),
                 .nmse_margin     (nmse_margin),
                 .nmse_ceiling    (nmse_ceiling),
                 .quarantine_clear(quarantine_clear[path]),
@@ -435,6 +453,21 @@ module hld_eng_sched (
             assign dispatch[path] = dispatch_valid && (chosen == path);
         end
     endgenerate
+
+    // The job takes its configuration in the clock after its dispatch, the
+    // capture start, and the solve copy moves on at every boundary.
+    reg [NUM_PATHS-1:0] job_take_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n || clear) begin
+            job_take_reg <= {NUM_PATHS{1'b0}};
+        end else begin
+            job_take_reg <= dispatch;
+        end
+    end
+
+    assign job_take = job_take_reg;
+    assign job_hand = stage_end;
 
     // ------------------------------------------------------------------------
     // Coefficient store

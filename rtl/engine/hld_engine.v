@@ -126,18 +126,24 @@ module hld_engine (
     wire [          SLOT_LEN_W-1:0] slot_len;
     wire [            SETTLE_W-1:0] settle;
     wire [            OFFSET_W-1:0] obs_offset;
-    wire [         NUM_BASIS_W-1:0] num_basis;
-    wire [                MU_W-1:0] mu;
-    wire [            LAMBDA_W-1:0] lambda;
-    wire [             LIMIT_W-1:0] fault_limit;
-    wire [        NMSE_LIMIT_W-1:0] nmse_margin;
-    wire [        NMSE_LIMIT_W-1:0] nmse_ceiling;
     wire [             POWER_W-1:0] obs_power_min;
     wire [               SAT_W-1:0] sat_limit;
-    wire [              CORR_W-1:0] corr_min;
     wire [             POWER_W-1:0] tx_power_min;
-    wire [         BASIS_BUS_W-1:0] basis;
-    wire [          TERM_BUS_W-1:0] term_cfg;
+
+    wire [           NUM_PATHS-1:0] job_take;
+    wire                            job_hand;
+    wire [         NUM_BASIS_W-1:0] front_num_basis;
+    wire [         BASIS_BUS_W-1:0] front_basis;
+    wire [          TERM_BUS_W-1:0] front_term_cfg;
+    wire [                MU_W-1:0] front_mu;
+    wire [              CORR_W-1:0] front_corr_min;
+    wire [        NMSE_LIMIT_W-1:0] front_nmse_margin;
+    wire [        NMSE_LIMIT_W-1:0] front_nmse_ceiling;
+    wire [         NUM_BASIS_W-1:0] back_num_basis;
+    wire [         BASIS_BUS_W-1:0] back_basis;
+    wire [          TERM_BUS_W-1:0] back_term_cfg;
+    wire [            LAMBDA_W-1:0] back_lambda;
+    wire [   NUM_PATHS*LIMIT_W-1:0] job_fault_limit;
     wire [   NUM_PATHS*SLOTS_W-1:0] period;
     wire [   NUM_PATHS*SLOTS_W-1:0] deadline;
     wire [   NUM_PATHS*SLOTS_W-1:0] phase;
@@ -351,62 +357,67 @@ module hld_engine (
     // Registers
     // ------------------------------------------------------------------------
     hld_eng_regs u_regs (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .reg_wr          (reg_wr),
-        .reg_wr_addr     (reg_wr_addr),
-        .reg_wr_data     (reg_wr_data),
-        .reg_wr_error    (reg_wr_error),
-        .reg_rd          (reg_rd),
-        .reg_rd_addr     (reg_rd_addr),
-        .reg_rd_valid    (reg_rd_valid),
-        .reg_rd_data     (reg_rd_data),
-        .reg_rd_error    (reg_rd_error),
-        .slot_len        (slot_len),
-        .settle          (settle),
-        .obs_offset      (obs_offset),
-        .num_basis       (num_basis),
-        .mu              (mu),
-        .lambda          (lambda),
-        .fault_limit     (fault_limit),
-        .nmse_margin     (nmse_margin),
-        .nmse_ceiling    (nmse_ceiling),
-        .obs_power_min   (obs_power_min),
-        .sat_limit       (sat_limit),
-        .corr_min        (corr_min),
-        .tx_power_min    (tx_power_min),
-        .basis           (basis),
-        .term_cfg        (term_cfg),
-        .mode_req        (mode_req),
-        .period          (period),
-        .deadline        (deadline),
-        .phase           (phase),
-        .gain_ref        (gain_ref),
-        .quarantine_clear(quarantine_clear),
-        .gain_ref_wr     (gain_ref_wr),
-        .gain_ref_wdata  (gain_ref_wdata),
-        .engine_owns_next(engine_owns_next),
-        .job_status      (job_status),
-        .min_slack       (min_slack),
-        .last_nmse       (last_nmse),
-        .capture_index   (capture_index),
-        .eng_status      (eng_status),
-        .slot_index      (slot_index),
-        .ev_fault        (ev_fault),
-        .ev_miss         (ev_miss),
-        .ev_complete     (ev_complete),
-        .held_delays     (held_delays),
-        .held            (held),
-        .store_req       (store_req),
-        .store_wr        (store_wr),
-        .store_addr      (store_addr),
-        .store_wdata     (store_wdata),
-        .store_ack       (store_ack),
-        .store_rdata     (store_rdata),
-        .ne_req          (ne_b_req),
-        .ne_addr         (ne_b_addr),
-        .ne_ack          (ne_b_ack),
-        .ne_data         (ne_b_data)
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .reg_wr            (reg_wr),
+        .reg_wr_addr       (reg_wr_addr),
+        .reg_wr_data       (reg_wr_data),
+        .reg_wr_error      (reg_wr_error),
+        .reg_rd            (reg_rd),
+        .reg_rd_addr       (reg_rd_addr),
+        .reg_rd_valid      (reg_rd_valid),
+        .reg_rd_data       (reg_rd_data),
+        .reg_rd_error      (reg_rd_error),
+        .slot_len          (slot_len),
+        .settle            (settle),
+        .obs_offset        (obs_offset),
+        .obs_power_min     (obs_power_min),
+        .sat_limit         (sat_limit),
+        .tx_power_min      (tx_power_min),
+        .job_take          (job_take),
+        .job_hand          (job_hand),
+        .front_num_basis   (front_num_basis),
+        .front_basis       (front_basis),
+        .front_term_cfg    (front_term_cfg),
+        .front_mu          (front_mu),
+        .front_corr_min    (front_corr_min),
+        .front_nmse_margin (front_nmse_margin),
+        .front_nmse_ceiling(front_nmse_ceiling),
+        .back_num_basis    (back_num_basis),
+        .back_basis        (back_basis),
+        .back_term_cfg     (back_term_cfg),
+        .back_lambda       (back_lambda),
+        .job_fault_limit   (job_fault_limit),
+        .mode_req          (mode_req),
+        .period            (period),
+        .deadline          (deadline),
+        .phase             (phase),
+        .gain_ref          (gain_ref),
+        .quarantine_clear  (quarantine_clear),
+        .gain_ref_wr       (gain_ref_wr),
+        .gain_ref_wdata    (gain_ref_wdata),
+        .engine_owns_next  (engine_owns_next),
+        .job_status        (job_status),
+        .min_slack         (min_slack),
+        .last_nmse         (last_nmse),
+        .capture_index     (capture_index),
+        .eng_status        (eng_status),
+        .slot_index        (slot_index),
+        .ev_fault          (ev_fault),
+        .ev_miss           (ev_miss),
+        .ev_complete       (ev_complete),
+        .held_delays       (held_delays),
+        .held              (held),
+        .store_req         (store_req),
+        .store_wr          (store_wr),
+        .store_addr        (store_addr),
+        .store_wdata       (store_wdata),
+        .store_ack         (store_ack),
+        .store_rdata       (store_rdata),
+        .ne_req            (ne_b_req),
+        .ne_addr           (ne_b_addr),
+        .ne_ack            (ne_b_ack),
+        .ne_data           (ne_b_data)
     );
 
     // ------------------------------------------------------------------------
@@ -417,10 +428,10 @@ module hld_engine (
         .rst_n           (rst_n),
         .clear           (engine_reset),
         .slot_len        (slot_len),
-        .num_basis       (num_basis),
-        .fault_limit     (fault_limit),
-        .nmse_margin     (nmse_margin),
-        .nmse_ceiling    (nmse_ceiling),
+        .num_basis       (front_num_basis),
+        .job_fault_limit (job_fault_limit),
+        .nmse_margin     (front_nmse_margin),
+        .nmse_ceiling    (front_nmse_ceiling),
         .mode_req        (mode_req),
         .period          (period),
         .deadline        (deadline),
@@ -476,6 +487,8 @@ module hld_engine (
         .arm_req         (arm_req),
         .engine_owns     (engine_owns),
         .engine_owns_next(engine_owns_next),
+        .job_take        (job_take),
+        .job_hand        (job_hand),
         .mode            (mode),
         .job_status      (job_status),
         .min_slack       (min_slack),
@@ -542,7 +555,7 @@ module hld_engine (
         .busy            (align_busy),
         .done            (align_done),
         .result          (align_result),
-        .corr_min        (corr_min),
+        .corr_min        (front_corr_min),
         .gain_ref        (align_gain_ref),
         .gain_latch      (align_gain_latch),
         .gain_out        (align_gain_out),
@@ -571,10 +584,10 @@ module hld_engine (
         .busy       (acc_busy),
         .done       (acc_done),
         .highest_bin(acc_highest_bin),
-        .num_basis  (num_basis),
-        .basis      (basis),
-        .term_cfg   (term_cfg),
-        .mu         (mu),
+        .num_basis  (front_num_basis),
+        .basis      (front_basis),
+        .term_cfg   (front_term_cfg),
+        .mu         (front_mu),
         .applied_vec(acc_vec),
         .applied_bin(acc_bin),
         .ne_a_req   (ne_a_req),
@@ -608,10 +621,10 @@ module hld_engine (
         .done         (sol_done),
         .result       (sol_result),
         .result_bin   (sol_result_bin),
-        .num_basis    (num_basis),
-        .basis        (basis),
-        .term_cfg     (term_cfg),
-        .lambda       (lambda),
+        .num_basis    (back_num_basis),
+        .basis        (back_basis),
+        .term_cfg     (back_term_cfg),
+        .lambda       (back_lambda),
         .vector_in    (sol_vec),
         .vector_valid (sol_vector_valid),
         .vector_index (sol_vector_index),

@@ -2,6 +2,7 @@
 rtl/common/hld_ram_sp.v
 rtl/regs/hld_event_counter.v
 rtl/engine/hld_eng_regs_window.v
+rtl/engine/hld_eng_regs_job.v
 rtl/engine/hld_eng_regs.v
 rtl/engine/hld_eng_sched_release.v
 rtl/engine/hld_eng_sched_path.v

@@ -84,10 +84,12 @@ module hld_sched_tb_top (
     localparam NUM_PATHS = `HLD_NUM_PATHS;
 
     wire [                                      19:0] slot_len;
-    wire [                                       5:0] num_basis;
-    wire [                                       7:0] fault_limit;
-    wire [                                      15:0] nmse_margin;
-    wire [                                      15:0] nmse_ceiling;
+    wire [                             NUM_PATHS-1:0] job_take;
+    wire                                              job_hand;
+    wire [                                       5:0] front_num_basis;
+    wire [                           NUM_PATHS*8-1:0] job_fault_limit;
+    wire [                                      15:0] front_nmse_margin;
+    wire [                                      15:0] front_nmse_ceiling;
     wire [                           NUM_PATHS*8-1:0] period;
     wire [                           NUM_PATHS*8-1:0] deadline;
     wire [                           NUM_PATHS*8-1:0] phase;
@@ -111,73 +113,81 @@ module hld_sched_tb_top (
     /* verilator lint_off UNUSEDSIGNAL */
     wire [                                      11:0] settle;
     wire [                                      11:0] obs_offset;
-    wire [                                      15:0] mu;
-    wire [                                      15:0] lambda;
     wire [                                      15:0] obs_power_min;
     wire [                                       9:0] sat_limit;
-    wire [                                      15:0] corr_min;
     wire [                                      15:0] tx_power_min;
-    wire [       `HLD_MAX_BASIS*`HLD_BASIS_CFG_W-1:0] basis;
-    wire [`HLD_DPD_NUM_TERMS*`HLD_ENG_TERM_CFG_W-1:0] term_cfg;
+    wire [       `HLD_MAX_BASIS*`HLD_BASIS_CFG_W-1:0] front_basis;
+    wire [`HLD_DPD_NUM_TERMS*`HLD_ENG_TERM_CFG_W-1:0] front_term_cfg;
+    wire [                                      15:0] front_mu;
+    wire [                                      15:0] front_corr_min;
+    wire [                                       5:0] back_num_basis;
+    wire [       `HLD_MAX_BASIS*`HLD_BASIS_CFG_W-1:0] back_basis;
+    wire [`HLD_DPD_NUM_TERMS*`HLD_ENG_TERM_CFG_W-1:0] back_term_cfg;
+    wire [                                      15:0] back_lambda;
     /* verilator lint_on UNUSEDSIGNAL */
 
     hld_eng_regs u_regs (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .reg_wr          (reg_wr),
-        .reg_wr_addr     (reg_wr_addr),
-        .reg_wr_data     (reg_wr_data),
-        .reg_wr_error    (reg_wr_error),
-        .reg_rd          (reg_rd),
-        .reg_rd_addr     (reg_rd_addr),
-        .reg_rd_valid    (reg_rd_valid),
-        .reg_rd_data     (reg_rd_data),
-        .reg_rd_error    (reg_rd_error),
-        .slot_len        (slot_len),
-        .settle          (settle),
-        .obs_offset      (obs_offset),
-        .num_basis       (num_basis),
-        .mu              (mu),
-        .lambda          (lambda),
-        .fault_limit     (fault_limit),
-        .nmse_margin     (nmse_margin),
-        .nmse_ceiling    (nmse_ceiling),
-        .obs_power_min   (obs_power_min),
-        .sat_limit       (sat_limit),
-        .corr_min        (corr_min),
-        .tx_power_min    (tx_power_min),
-        .basis           (basis),
-        .term_cfg        (term_cfg),
-        .mode_req        (mode_req),
-        .period          (period),
-        .deadline        (deadline),
-        .phase           (phase),
-        .gain_ref        (gain_ref),
-        .quarantine_clear(quarantine_clear),
-        .gain_ref_wr     (gain_ref_wr),
-        .gain_ref_wdata  (gain_ref_wdata),
-        .engine_owns_next(engine_owns_next),
-        .job_status      (job_status),
-        .min_slack       (min_slack),
-        .last_nmse       (last_nmse),
-        .capture_index   (capture_index),
-        .eng_status      (eng_status),
-        .slot_index      (slot_index),
-        .ev_fault        (ev_fault),
-        .ev_miss         (ev_miss),
-        .ev_complete     (ev_complete),
-        .held_delays     ({(`HLD_NUM_PATHS * `HLD_DELAY_W) {1'b0}}),
-        .held            ({`HLD_NUM_PATHS{1'b0}}),
-        .store_req       (store_req),
-        .store_wr        (store_wr),
-        .store_addr      (store_addr),
-        .store_wdata     (store_wdata),
-        .store_ack       (store_ack),
-        .store_rdata     (store_rdata),
-        .ne_req          (ne_req),
-        .ne_addr         (ne_addr),
-        .ne_ack          (ne_ack),
-        .ne_data         (ne_data)
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .reg_wr            (reg_wr),
+        .reg_wr_addr       (reg_wr_addr),
+        .reg_wr_data       (reg_wr_data),
+        .reg_wr_error      (reg_wr_error),
+        .reg_rd            (reg_rd),
+        .reg_rd_addr       (reg_rd_addr),
+        .reg_rd_valid      (reg_rd_valid),
+        .reg_rd_data       (reg_rd_data),
+        .reg_rd_error      (reg_rd_error),
+        .slot_len          (slot_len),
+        .settle            (settle),
+        .obs_offset        (obs_offset),
+        .obs_power_min     (obs_power_min),
+        .sat_limit         (sat_limit),
+        .tx_power_min      (tx_power_min),
+        .job_take          (job_take),
+        .job_hand          (job_hand),
+        .front_num_basis   (front_num_basis),
+        .front_basis       (front_basis),
+        .front_term_cfg    (front_term_cfg),
+        .front_mu          (front_mu),
+        .front_corr_min    (front_corr_min),
+        .front_nmse_margin (front_nmse_margin),
+        .front_nmse_ceiling(front_nmse_ceiling),
+        .back_num_basis    (back_num_basis),
+        .back_basis        (back_basis),
+        .back_term_cfg     (back_term_cfg),
+        .back_lambda       (back_lambda),
+        .job_fault_limit   (job_fault_limit),
+        .mode_req          (mode_req),
+        .period            (period),
+        .deadline          (deadline),
+        .phase             (phase),
+        .gain_ref          (gain_ref),
+        .quarantine_clear  (quarantine_clear),
+        .gain_ref_wr       (gain_ref_wr),
+        .gain_ref_wdata    (gain_ref_wdata),
+        .engine_owns_next  (engine_owns_next),
+        .job_status        (job_status),
+        .min_slack         (min_slack),
+        .last_nmse         (last_nmse),
+        .capture_index     (capture_index),
+        .eng_status        (eng_status),
+        .slot_index        (slot_index),
+        .ev_fault          (ev_fault),
+        .ev_miss           (ev_miss),
+        .ev_complete       (ev_complete),
+        .held_delays       ({(`HLD_NUM_PATHS * `HLD_DELAY_W) {1'b0}}),
+        .held              ({`HLD_NUM_PATHS{1'b0}}),
+        .store_req         (store_req),
+        .store_wr          (store_wr),
+        .store_addr        (store_addr),
+        .store_wdata       (store_wdata),
+        .store_ack         (store_ack),
+        .store_rdata       (store_rdata),
+        .ne_req            (ne_req),
+        .ne_addr           (ne_addr),
+        .ne_ack            (ne_ack),
+        .ne_data           (ne_data)
     );
 
     hld_eng_sched u_sched (
@@ -185,10 +195,10 @@ module hld_sched_tb_top (
         .rst_n           (rst_n),
         .clear           (clear),
         .slot_len        (slot_len),
-        .num_basis       (num_basis),
-        .fault_limit     (fault_limit),
-        .nmse_margin     (nmse_margin),
-        .nmse_ceiling    (nmse_ceiling),
+        .num_basis       (front_num_basis),
+        .job_fault_limit (job_fault_limit),
+        .nmse_margin     (front_nmse_margin),
+        .nmse_ceiling    (front_nmse_ceiling),
         .mode_req        (mode_req),
         .period          (period),
         .deadline        (deadline),
@@ -244,6 +254,8 @@ module hld_sched_tb_top (
         .arm_req         (arm_req),
         .engine_owns     (engine_owns),
         .engine_owns_next(engine_owns_next),
+        .job_take        (job_take),
+        .job_hand        (job_hand),
         .mode            (mode),
         .job_status      (job_status),
         .min_slack       (min_slack),
