@@ -363,11 +363,9 @@ module hld_eng_sched_path (
         if (ev_swap_done && armed_reg) begin
             armed_next = 1'b0;
             if (arm_kind_reg == ARM_START) begin
-                has_good_next   = 1'b1;
-                good_bank_next  = dpd_bank;
-                good_bin_next   = cand_bin_reg;
-                good_slot_next  = !good_slot_reg;
-                good_valid_next = 1'b1;
+                has_good_next  = 1'b1;
+                good_bank_next = dpd_bank;
+                good_bin_next  = cand_bin_reg;
             end
             if (state_reg == ST_SWAP) begin
                 state_next = ST_IDLE;
@@ -503,6 +501,13 @@ module hld_eng_sched_path (
                     state_next   = ST_SOLVED;
                     outcome_next = OUT_COMMITTED;
                     consec_next  = COUNT_ZERO;
+
+                    // The loaded starting vector is the last good vector from
+                    // here, while the health monitor waits for its swap.
+                    if (kind_reg == KIND_CONVERT) begin
+                        good_slot_next  = !good_slot_reg;
+                        good_valid_next = 1'b1;
+                    end
                 end else begin
                     state_next   = ST_ENDED;
                     outcome_next = back_fault;

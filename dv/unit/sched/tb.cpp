@@ -215,7 +215,6 @@ struct Model {
         m.armed = false;
         if (m.arm_kind == A_START) {
             m.has_good = true; m.good_bank = m.bank; m.good_bin = m.cand_bin;
-            m.good_slot = !m.good_slot; m.good_valid = true;
         }
         if (m.state == S_SWAP) { m.state = S_IDLE; complete(m); }
     }
@@ -260,8 +259,15 @@ struct Model {
         if (used > budget) return;
         m.cand_bin = s.sol_bin;
         if (m.kind != J_CONVERT) m.slot[!m.good_slot] = s.solved;
-        if (s.sol_result == 0) { m.state = S_SOLVED; clean(m, O_COMMITTED); }
-        else { m.state = S_ENDED; fault(m, s.sol_result, false); }
+        if (s.sol_result == 0) {
+            m.state = S_SOLVED;
+            clean(m, O_COMMITTED);
+            // a starting vector is the last good vector from the end of its load
+            if (m.kind == J_CONVERT) { m.good_slot = !m.good_slot; m.good_valid = true; }
+        } else {
+            m.state = S_ENDED;
+            fault(m, s.sol_result, false);
+        }
     }
 };
 
@@ -305,6 +311,7 @@ class Bench {
     int quarantine_events[kPaths] = {};
     int miss_events[kPaths] = {};
     long cap_done_at = -1;
+    long sol_done_at = -1;
     std::vector<std::pair<int, long>> cap_log;  // path, clock
 
     void check(bool ok, const std::string& what) {
@@ -357,6 +364,7 @@ class Bench {
             dut->sol_vector_data = d;
         }
         if (finish(sol)) {
+            sol_done_at = cycle;
             dut->sol_done = 1;
             dut->sol_result = back_script->sol_result;
             dut->sol_result_bin = back_script->sol_bin;
@@ -932,6 +940,215 @@ class Bench {
     }
 
     // ------------------------------------------------------------------------
+    // Configuration taken by a job and slot length, directed
+    // ------------------------------------------------------------------------
+    void start_directed() {
+        reset();
+        model = Model();
+        cap = align = acc = sol = Unit();
+        for (int i = 0; i < kPaths; ++i) {
+            swap_at[i] = -1;
+            clear_at[i] = -1;
+            fault_events[i] = 0;
+            quarantine_events[i] = 0;
+        }
+        cap_done_at = -1;
+        sol_done_at = -1;
+        cap_log.clear();
+    }
+
+    uint32_t slot_now() {
+        dut->clk = 0;
+        dut->eval();
+        return dut->slot_index;
+    }
+
+    // An ENG_SLOT_LEN write performed up to the last clock of slot 0 sets the
+    // length of slot 1, one in clock 0 of slot 1 that of slot 2.
+    void test_slot_length() {
+        constexpr int kOld = 40;
+        constexpr int kNew = 23;
+        struct LenCase {
+            const char* what;
+            int offset;
+        };
+        const std::vector<LenCase> cases = {
+            {"clock before the last", -2}, {"last clock", -1}, {"clock 0 of the next slot", 0}};
+        for (const LenCase& c : cases) {
+            start_directed();
+            for (int i = 0; i < kPaths; ++i) reg_write(0x200u + 0x40u * i + 0x0C, 255);
+            reg_write(0x100, kOld);
+            dut->clear = 1;
+            tick();
+            dut->clear = 0;
+            const long start = cycle;
+
+            uint32_t last = 0;
+            std::vector<long> begins;
+            while (begins.size() < 3 && cycle < start + 4L * kOld) {
+                const uint32_t now = slot_now();
+                if (now != last) begins.push_back(cycle);
+                last = now;
+                if (cycle == start + kOld + c.offset) {
+                    check(reg_write(0x100, kNew), "ENG_SLOT_LEN write accepted");
+                } else {
+                    tick();
+                }
+            }
+            char name[128];
+            const long first = c.offset < 0 ? kNew : kOld;
+            std::snprintf(name, sizeof name, "ENG_SLOT_LEN write in the %s: slots 0 to 2 of %d, %ld, %d",
+                          c.what, kOld, first, kNew);
+            check(begins.size() == 3 && begins[0] == start + kOld && begins[1] - begins[0] == first &&
+                      begins[2] - begins[1] == kNew,
+                  name);
+        }
+        reset();
+    }
+
+    // A MONITOR capture fault quarantines path 0 only when ENG_FAULT_LIMIT 1
+    // was written by clock 4 of its dispatch slot.
+    void test_fault_limit_take() {
+        for (int write_clock = 4; write_clock <= 5; ++write_clock) {
+            start_directed();
+            Script& s = model.p[0].script;
+            s.cap_delay = 200;
+            s.cap_result = O_GAP;
+            s.expect_gain_ref = 0x8000;
+            reg_write(0x200, M_MONITOR);
+            reg_write(0x100, kSlotLen);
+            dut->clear = 1;
+            tick();
+            dut->clear = 0;
+            const long start = cycle;
+
+            while (cycle < start + write_clock) tick();
+            check(reg_write(0x118, 1), "ENG_FAULT_LIMIT write accepted");
+            while (cycle < start + kSlotLen + 10) tick();
+
+            uint32_t status = 0, limit = 0;
+            reg_peek(0x210, status);
+            reg_peek(0x118, limit);
+            const bool quarantined = (status >> 4) & 1u;
+            char name[128];
+            std::snprintf(name, sizeof name,
+                          "ENG_FAULT_LIMIT written in clock %d: capture fault %s the path", write_clock,
+                          write_clock <= 4 ? "quarantines" : "does not quarantine");
+            check(cap_log.size() == 1 && cap_log[0].second == start + 5 && (status & 0xFu) == O_GAP &&
+                      fault_events[0] == 1 && ((status >> 8) & 0xFFu) == 1 && limit == 1 &&
+                      quarantined == (write_clock <= 4),
+                  name);
+        }
+        reset();
+        cap = align = acc = sol = Unit();
+    }
+
+    // ------------------------------------------------------------------------
+    // Last good window of a path that leaves ADAPT and enters it again
+    // ------------------------------------------------------------------------
+    Vec random_vector() {
+        Vec v{};
+        for (auto& w : v) w = bus_rng() & 0xFFFFFFu;
+        return v;
+    }
+
+    // at the register file pace of one write in three clocks
+    void write_start(int path, const Vec& v) {
+        for (int k = 0; k < 2 * kBasis; ++k) {
+            check(reg_write(0x0400u + 0x100u * path + 4u * k, v[k]), "starting vector write");
+            tick();
+            tick();
+        }
+    }
+
+    bool window_is(int path, const Vec& v, std::initializer_list<int> words) {
+        bool same = true;
+        int clocks = 0;
+        for (int k : words) {
+            uint32_t got = 0;
+            reg_read(0xA800u + 0x100u * path + 4u * k, got, clocks);
+            const uint32_t w = v[k] & 0xFFFFFFu;
+            same = same && got == ((w & 0x800000u) ? (w | 0xFF000000u) : w);
+        }
+        return same;
+    }
+
+    void test_start_window() {
+        constexpr int kPath = 0;
+        const uint32_t base = 0x200u + 0x40u * kPath;
+        const Vec zero{};
+        const Vec first = random_vector();
+        const Vec second = random_vector();
+        start_directed();
+        Script& s = model.p[kPath].script;
+        s.cap_delay = 100;
+        s.align_delay = 60;
+        s.sol_delay = 300;
+        s.swap_delay = 400;
+        s.nmse = -0x2000;
+        s.expect_gain_ref = 0x8000;
+        write_start(kPath, first);
+        model.p[kPath].start = first;
+        reg_write(base, M_ADAPT);
+        reg_write(0x100, kSlotLen);
+        dut->clear = 1;
+        tick();
+        dut->clear = 0;
+        const long start = cycle;
+        auto run_to = [&](int slot, int clock) {
+            while (cycle < start + static_cast<long>(slot) * kSlotLen + clock) tick();
+        };
+        auto run_past_load = [&](int slot) {
+            sol_done_at = -1;
+            while (sol_done_at < 0 && cycle < start + (slot + 1L) * kSlotLen) tick();
+            tick();
+        };
+        uint32_t status = 0;
+
+        // slot 0 dispatches the conversion, slot 1 converts and loads
+        run_to(1, 10);
+        check(window_is(kPath, zero, {0, 1, 63}), "last good window 0 before the first load");
+        run_past_load(1);
+        reg_peek(base + 0x10, status);
+        check((status & 0xFu) == O_COMMITTED, "load ended committed");
+        check(window_is(kPath, first, {0, 1, 2, 62, 63}),
+              "starting vector is the last good vector from the end of its load, before its swap");
+        check(swap_at[kPath] < 0, "the swap of the load is not yet armed");
+
+        // leave ADAPT once the swap has taken effect, MONITOR jobs from slot 4
+        run_to(2, 10);
+        reg_write(base, M_MONITOR);
+        run_to(4, 10);
+        write_start(kPath, second);
+        model.p[kPath].start = second;
+        run_to(5, 100);
+        reg_peek(base + 0x10, status);
+        check((dut->mode & 3u) == M_MONITOR && (status & 0xFu) == O_COMMITTED, "MONITOR job ran");
+        check(window_is(kPath, first, {0, 1, 2, 62, 63}),
+              "window keeps the last good vector through MONITOR and store writes");
+
+        // back to ADAPT, the slot 8 conversion ends with a fault
+        reg_write(base, M_ADAPT);
+        s.sol_result = O_CONVERSION;
+        run_to(9, 10);
+        check(window_is(kPath, first, {0, 63}), "window unchanged before the load of slot 9");
+        run_past_load(9);
+        reg_peek(base + 0x10, status);
+        check((status & 0xFu) == O_CONVERSION, "slot 9 load ended with a conversion fault");
+        check(window_is(kPath, first, {0, 1, 2, 62, 63}), "a faulted load leaves the window");
+
+        // the slot 12 conversion loads the new starting vector
+        s.sol_result = 0;
+        run_to(13, 10);
+        check(window_is(kPath, first, {0, 63}), "window unchanged before the load of slot 13");
+        run_past_load(13);
+        check(window_is(kPath, second, {0, 1, 2, 62, 63}),
+              "new starting vector is the last good vector from the end of its load");
+        reset();
+        cap = align = acc = sol = Unit();
+    }
+
+    // ------------------------------------------------------------------------
     // Schedules against the model
     // ------------------------------------------------------------------------
     int pick(int lo, int hi) { return lo + static_cast<int>(rng() % (hi - lo + 1)); }
@@ -1464,6 +1681,10 @@ int main(int argc, char** argv) {
     section("mode changes against swaps of the old owner, directed", &Bench::test_mode_owners);
     section("QUARANTINE_CLEAR around a capture fault of the same path",
             &Bench::test_clear_meets_fault);
+    section("ENG_SLOT_LEN writes around a slot boundary", &Bench::test_slot_length);
+    section("ENG_FAULT_LIMIT taken at the capture start", &Bench::test_fault_limit_take);
+    section("last good window through MONITOR and starting-vector loads",
+            &Bench::test_start_window);
     section("schedule, " + std::to_string(kSlots) + " slots of " + std::to_string(kSlotLen) +
                 " clocks against the model",
             &Bench::test_schedule);
