@@ -1502,6 +1502,16 @@ in the table below with its outcome.
 | Coefficient store write in OFF or MONITOR     | Accepted. It changes the starting vector |
 |                                               | and never the last good window           |
 +-----------------------------------------------+------------------------------------------+
+| Normal equation window read while a job       | Each re or im word is of the previous or |
+| accumulates                                   | of the new capture. The exp word of an   |
+|                                               | entry that is being written can join the |
+|                                               | halves of both. An overrun leaves        |
+|                                               | entries of both captures                 |
++-----------------------------------------------+------------------------------------------+
+| Last solve window read while the engine       | Each word is of the old or the new       |
+| stores a solved vector or a converted         | vector, so the words of one vector can   |
+| starting vector                               | come from both                           |
++-----------------------------------------------+------------------------------------------+
 | ``QUARANTINE_CLEAR`` in the clock of a fault  | The fault is counted and quarantines the |
 | that reaches ``ENG_FAULT_LIMIT`` on the path  | path, raising ``QUARANTINE``. The clear  |
 |                                               | then lifts the quarantine and clears the |
