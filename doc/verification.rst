@@ -1278,6 +1278,17 @@ in clocks 0 to 2 and held requests around ten ``MODE`` changes of one path
 and writes its coefficient store in clock 0, 1 or 2, with the outcomes of
 section 6.8.
 
+Three more directed cases follow sections 5.6, 5.7 and 6.1 of the interface
+specification. The first writes ``ENG_SLOT_LEN`` in the clock before the
+last clock of slot 0, in its last clock and in clock 0 of slot 1, and
+checks the lengths of slots 0 to 2. The second writes ``ENG_FAULT_LIMIT`` 1
+in clock 4 or 5 of the dispatch slot of a MONITOR job that ends with a
+capture fault, which quarantines the path only for the write of clock 4.
+The third reads the last good window of an ADAPT path before and after the
+load of its starting vector, before the swap of that load, through MONITOR
+jobs and coefficient store writes, after a load that ends with a
+conversion fault and after the load of a new starting vector.
+
 The directed cases of slack drops are listed in the table below. Their
 expected captured paths, ``JOB_STATUS``, ``MIN_SLACK``, ``MISS_COUNT``,
 ``COMPLETE_COUNT`` and event counts were worked out from section 6.1 of the
