@@ -338,7 +338,12 @@ module hld_eng_config_chk #(
     input logic [                      `HLD_NUM_BASIS_W-1:0] sol_num_basis,
     input logic [       `HLD_MAX_BASIS*`HLD_BASIS_CFG_W-1:0] sol_basis,
     input logic [`HLD_DPD_NUM_TERMS*`HLD_ENG_TERM_CFG_W-1:0] sol_term_cfg,
-    input logic [                         `HLD_LAMBDA_W-1:0] sol_lambda
+    input logic [                         `HLD_LAMBDA_W-1:0] sol_lambda,
+
+    // last good vector of each path
+    input logic [  `HLD_NUM_PATHS-1:0] good_slot,
+    input logic [  `HLD_NUM_PATHS-1:0] good_valid,
+    input logic [`HLD_NUM_PATHS*2-1:0] mode
 );
 
     localparam int NUM_PATHS = `HLD_NUM_PATHS;
@@ -461,6 +466,26 @@ module hld_eng_config_chk #(
     endgenerate
 
     // ------------------------------------------------------------------------
+    // Last good vector outside ADAPT
+    // ------------------------------------------------------------------------
+    generate
+        for (path = 0; path < NUM_PATHS; path++) begin : g_good
+            a_good_kept :
+            assert property (@(posedge clk) disable iff (!rst_n) $past(
+                mode[2*path+:2]
+            ) != 2'd2 |-> $stable(
+                good_slot[path]
+            ) && $stable(
+                good_valid[path]
+            ))
+            else
+                $error(
+                    "hld_eng_config_chk: last good vector of path %0d changed outside ADAPT", path
+                );
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------------
     // Slot length of clock 0
     // ------------------------------------------------------------------------
     logic [COUNT_W-1:0] length_q;
@@ -479,14 +504,6 @@ module hld_eng_config_chk #(
     assert property (@(posedge clk) disable iff (!rst_n || engine_reset)
         count != '0 |-> slot_wrap == (count == length_q - COUNT_W'(1)))
     else $error("hld_eng_config_chk: slot of length %0d ended in clock %0d", length_q, count);
-
-    c_config_write_in_job :
-    cover property (@(posedge clk) disable iff (!rst_n || engine_reset)
-        acc_busy && (num_basis != front_q.num_basis || mu != front_q.mu));
-
-    c_slot_len_last_clock :
-    cover property (@(posedge clk) disable iff (!rst_n || engine_reset)
-        slot_wrap && count != '0 && slot_len != length_q);
 
 endmodule
 
@@ -589,5 +606,8 @@ bind hld_engine hld_eng_config_chk u_hld_eng_config_chk (
     .sol_num_basis   (u_solver.num_basis),
     .sol_basis       (u_solver.basis),
     .sol_term_cfg    (u_solver.term_cfg),
-    .sol_lambda      (u_solver.lambda)
+    .sol_lambda      (u_solver.lambda),
+    .good_slot       (u_sched.good_slot),
+    .good_valid      (u_sched.good_valid),
+    .mode            (mode)
 );
