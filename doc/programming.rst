@@ -75,8 +75,8 @@ misses raise ``DEADLINE_MISS`` and are counted in ``MISS_COUNT``, and
 The engine settings may be written while the paths run, and every write is
 accepted. A job keeps the settings that it took at the start of its
 capture until it ends, its solve slot included, so a change reaches the
-first job dispatched after the write, and a job in flight never mixes old
-and new settings. A new ``ENG_SLOT_LEN`` sets the length of the first slot
+first job whose capture starts after the write, and a job in flight never
+mixes old and new settings. A new ``ENG_SLOT_LEN`` sets the length of the first slot
 that starts after the write.
 
 A path taken out of ADAPT keeps its last good vector in the last good
