@@ -812,11 +812,12 @@ read back sign-extended. Bits [5:0] of ``ENG_STATUS`` show unit activity for
 diagnosis only. Bits [7:6] give the path of the last solve, where the
 conversion of a starting vector counts as a solve.
 
-The work of a dispatch slot takes about 16,000 clocks plus 4,020 clocks for
-each pass of the accumulator, where a job at ``N`` basis functions needs
-``max(N + 1, ceil((N*(N+1)/2 + N) / 16))`` passes (24,000 clocks at 1 basis
-function, 52,000 at 8, 157,000 at 32). ``ENG_SLOT_LEN`` must cover it, or every job
-ends as an overrun.
+A job that solves ends the work of its dispatch slot in clock ``e + 13,628
++ C(N)`` of the slot (section 6.3), where the capture end ``e`` lies near
+clock 2,400 for a path that flows without gaps at the reset values of
+``ENG_SETTLE`` and ``ENG_OBS_OFFSET``. This is about clock 28,000 at 1 basis
+function, 52,000 at 8 and 157,000 at 32. ``ENG_SLOT_LEN`` must cover it, or
+every job ends as an overrun.
 
 5.7 Engine windows
 ------------------
@@ -973,8 +974,9 @@ table below.
 | Event                                 | Clock                                       |
 +=======================================+=============================================+
 | Capture start. ``ENG_SETTLE``,        | Clock 5 of slot ``t``                       |
-| ``ENG_OBS_OFFSET`` and the segment    |                                             |
-| limits are taken for the job          |                                             |
+| ``ENG_OBS_OFFSET``, the segment       |                                             |
+| limits and ``GAIN_REF`` are taken for |                                             |
+| the job                               |                                             |
 +---------------------------------------+---------------------------------------------+
 | ``obs_path_sel`` becomes ``p``        | Clock 6 of slot ``t``                       |
 +---------------------------------------+---------------------------------------------+
@@ -1067,10 +1069,18 @@ and ADAPT alike:
   side of the held lag, the estimate ``dl`` is taken as the new ``DH``
   (re-acquisition).
 
-``ENG_DELAY`` reads ``DH`` and ``HELD`` of each path. An acquisition
-changes it with the timing of the status registers of section 6.2, and a
-clearing write takes effect in the clock after the write. ``Li`` and ``f``
-below come from the ``dl`` that the capture uses.
+``ENG_DELAY`` reads ``DH`` and ``HELD`` of each path. A capture reads
+``HELD`` and ``DH`` of its path in its decision clock, as ``ENG_DELAY``
+shows them in that clock, and ``ENG_DELAY`` shows what it writes from the
+next clock, its write clock (see Timing below). A clearing write performed
+in clock ``w`` takes effect in clock ``w + 1``, and ``HELD`` reads 0 from
+that clock. A clear that takes effect in or before the decision clock is
+seen by the capture, which then acquires. A clear that takes effect in the
+write clock acts after the capture's write, so ``DH`` takes the value of
+the capture and ``HELD`` ends 0, and the next capture acquires again. A
+mode change cannot meet a capture of its own path, because section 6.8
+changes the mode only at a boundary with no job of the path in capture.
+``Li`` and ``f`` below come from the ``dl`` that the capture uses.
 
 Filter. The aligned observation for ``n = 0 .. 3967`` is
 
@@ -1084,12 +1094,21 @@ Gain. With ``cg = sum over n = 0..3967 of u(n) * conj(ya(n))``, the vector
 0`` that makes both components lie in [-2^17, 2^17). The loop gain
 ``g = (gr, gi)`` at scale 2^15 is the CORDIC of section 4.1 applied to
 ``I = X``, ``Q = Y`` with ``X = I``, ``Y = Q`` (no factor 4) and ``U = (G *
-39797 + 2^15) >> 16``, where ``G`` is ``GAIN_REF``, giving ``gr = U`` and
-``gi = V``. The gain therefore has the phase of ``cg`` and the magnitude
-``G``, so a drift of the loop gain shows in the error. When ``GAIN_REF`` is 0
-at an ADAPT capture, ``G = min(65535, floor(2^15 * Xm * 39797 * 2^s / (2^16
-* Eya)))`` is used and written to ``GAIN_REF``, where ``Xm`` is the final
-``X`` of the CORDIC and ``Eya`` the sum of ``|ya(n)|^2``.
+39797 + 2^15) >> 16``, giving ``gr = U`` and ``gi = V``. ``G`` is the
+``GAIN_REF`` that the job took at its capture start. The gain therefore
+has the phase of ``cg`` and the magnitude ``G``, so a drift of the loop
+gain shows in the error.
+
+Gain latch. An ADAPT job that took a ``GAIN_REF`` of 0 uses ``G =
+min(65535, floor(2^15 * Xm * 39797 * 2^s / (2^16 * Eya)))`` for its own
+gain, where ``Xm`` is the final ``X`` of the CORDIC and ``Eya`` the sum of
+``|ya(n)|^2``. It writes this ``G`` to ``GAIN_REF`` in its latch clock, the
+clock in which its alignment ends without a fault, when ``GAIN_REF`` still
+holds 0 in that clock and no ``GAIN_REF`` write is performed in that clock.
+A write performed in the latch clock therefore wins, a write of a non-zero
+value performed earlier prevents the latch, and a write performed later
+overwrites the latched value. A job that is aborted before its latch clock,
+or meets an engine reset in it, latches nothing.
 
 Error and NMSE. For ``n = 0 .. 3967``,
 
@@ -1101,6 +1120,65 @@ per component, and ``Ee``, ``Eu2`` are the sums of ``|e(n)|^2`` and
 appended when ``k < 6``) and ``LT[j] = round(256*log2(1 + j/64))``. The NMSE
 is ``LAST_NMSE = ((LOG(Ee) - LOG(Eu2)) * 771) >>> 8`` in dB at scale 2^-8
 (``Ee = 0`` counts as ``LOG = 0``).
+
+Timing. The alignment and the accumulation take a fixed number of clocks,
+whatever the data, the outcome and the reads of the engine windows. The
+clocks of a job are given in the table below relative to the capture end
+``e`` of section 6.2, with ``N`` the ``ENG_NUM_BASIS`` of the job.
+
++----------------------------------------------------+----------------------+
+| Event                                              | Clock                |
++====================================================+======================+
+| Alignment start                                    | ``e + 8``            |
++----------------------------------------------------+----------------------+
+| Held-delay decision clock, ``HELD`` and ``DH`` of  | ``e + 5,453``        |
+| the path read                                      |                      |
++----------------------------------------------------+----------------------+
+| Held-delay write clock, first clock in which       | ``e + 5,454``        |
+| ``ENG_DELAY`` shows the values of the capture      |                      |
++----------------------------------------------------+----------------------+
+| Alignment end, with or without an alignment fault, | ``e + 13,628``       |
+| and gain latch clock                               |                      |
++----------------------------------------------------+----------------------+
+| Accumulation start                                 | ``e + 13,630``       |
++----------------------------------------------------+----------------------+
+| Accumulation end                                   | ``e + 13,628 + C(N)``|
++----------------------------------------------------+----------------------+
+
+A job ends its dispatch slot at the alignment end when it does not solve,
+which is the case for an alignment fault, for MONITOR and for a candidate
+that the health monitor of section 6.6 rolls back. A job that solves ends
+it at the accumulation end. ``C(N)``, the clocks from the alignment end to
+the accumulation end, is given in the table below. It follows from the
+passes of 16 entries over the window and from the fit target, which takes
+``N`` rounded up to an even number, at least 2, clocks per sample, so it
+does not rise with every step of ``N``.
+
++-------+-----------+-------+-----------+-------+-----------+
+| N     | C(N)      | N     | C(N)      | N     | C(N)      |
++=======+===========+=======+===========+=======+===========+
+| 0     | 4,022     | 11    | 51,654    | 22    | 99,362    |
++-------+-----------+-------+-----------+-------+-----------+
+| 1     | 11,962    | 12    | 55,668    | 23    | 103,286   |
++-------+-----------+-------+-----------+-------+-----------+
+| 2     | 11,962    | 13    | 63,600    | 24    | 107,298   |
++-------+-----------+-------+-----------+-------+-----------+
+| 3     | 19,902    | 14    | 63,598    | 25    | 111,228   |
++-------+-----------+-------+-----------+-------+-----------+
+| 4     | 19,912    | 15    | 71,534    | 26    | 115,238   |
++-------+-----------+-------+-----------+-------+-----------+
+| 5     | 31,854    | 16    | 71,536    | 27    | 123,170   |
++-------+-----------+-------+-----------+-------+-----------+
+| 6     | 27,842    | 17    | 79,476    | 28    | 123,170   |
++-------+-----------+-------+-----------+-------+-----------+
+| 7     | 39,790    | 18    | 79,482    | 29    | 127,104   |
++-------+-----------+-------+-----------+-------+-----------+
+| 8     | 35,780    | 19    | 91,426    | 30    | 127,102   |
++-------+-----------+-------+-----------+-------+-----------+
+| 9     | 47,726    | 20    | 87,406    | 31    | 135,038   |
++-------+-----------+-------+-----------+-------+-----------+
+| 10    | 47,726    | 21    | 95,352    | 32    | 140,720   |
++-------+-----------+-------+-----------+-------+-----------+
 
 6.4 Normal equations
 --------------------
@@ -1223,11 +1301,20 @@ state of another path.
 ------------
 
 The outcome of each job is written to ``JOB_STATUS`` with the codes of
-section 5.6. Capture and alignment must finish in the dispatch slot and
-the solve, conversion and load in the next slot, otherwise the job is
-aborted with the overrun fault. A job with any fault raises ``JOB_FAULT``,
-quarantine raises ``QUARANTINE`` and each counted miss raises
-``DEADLINE_MISS``.
+section 5.6. The work of the dispatch slot must end by its last clock,
+clock ``L - 1`` with ``L`` the ``ENG_SLOT_LEN`` of that slot, and the
+solve, conversion and load by the last clock of the next slot. Work that is
+still running at the boundary is aborted with the overrun fault in step 1.
+
+With the timing of section 6.3, a capture that ends in clock ``e`` of its
+dispatch slot gets its alignment outcome when ``e <= L - 13,629``, and a job
+that solves also completes its accumulation when ``e <= L - 13,629 -
+C(N)``. A later capture end makes the job an overrun. An alignment aborted
+before its decision clock leaves ``DH`` and ``HELD`` unchanged, and one
+aborted before its alignment end latches no gain.
+
+A job with any fault raises ``JOB_FAULT``, quarantine raises
+``QUARANTINE`` and each counted miss raises ``DEADLINE_MISS``.
 
 6.8 Modes and ownership
 -----------------------
@@ -1286,8 +1373,8 @@ periods and phases every slot has at most one release.
 | ``JOB_PHASE``         | ``p`` (the default)                                |
 +-----------------------+----------------------------------------------------+
 | ``ENG_SLOT_LEN``      | The default, or any length that covers the work of |
-|                       | a dispatch slot in section 5.6 (116,500 clocks at  |
-|                       | 24 basis functions)                                |
+|                       | a dispatch slot in section 5.6 (about 123,400      |
+|                       | clocks at 24 basis functions)                      |
 +-----------------------+----------------------------------------------------+
 | ``GAIN_REF``          | 0 (latched at the first capture), or the value for |
 |                       | a PA in compression given below                    |
@@ -1416,6 +1503,28 @@ in the table below with its outcome.
 |                                               | whole vector                             |
 +-----------------------------------------------+------------------------------------------+
 | Coefficient store write in ADAPT              | SLVERR, nothing changes                  |
++-----------------------------------------------+------------------------------------------+
+| ``GAIN_REF`` write around the capture start   | A write performed up to and including    |
+|                                               | clock 4 of the dispatch slot is taken by |
+|                                               | the job, a later one is not              |
++-----------------------------------------------+------------------------------------------+
+| ``GAIN_REF`` write and the gain latch of a    | A write performed in the latch clock     |
+| job that took 0, latch clock ``e + 13,628``   | wins and nothing is latched. An earlier  |
+|                                               | write of a non-zero value prevents the   |
+|                                               | latch, an earlier write of 0 does not. A |
+|                                               | later write overwrites the latched value |
++-----------------------------------------------+------------------------------------------+
+| ``QUARANTINE_CLEAR`` and the held-delay       | A clear performed up to and including    |
+| decision of a capture of the path, decision   | clock ``e + 5,452`` makes the capture    |
+| clock ``e + 5,453``                           | acquire, so ``HELD`` ends 1. A clear     |
+|                                               | performed in clock ``e + 5,453`` acts    |
+|                                               | after the capture's write: ``DH`` takes  |
+|                                               | the capture's value and ``HELD`` ends 0. |
+|                                               | A later clear clears ``HELD`` alone      |
++-----------------------------------------------+------------------------------------------+
+| Mode change and the held-delay decision of a  | Cannot meet. The mode changes only at a  |
+| capture of the path                           | boundary with no job of the path in      |
+|                                               | capture                                  |
 +-----------------------------------------------+------------------------------------------+
 | ``QUARANTINE_CLEAR`` in the clock of a fault  | The fault is counted and quarantines the |
 | that reaches ``ENG_FAULT_LIMIT`` on the path  | path, raising ``QUARANTINE``. The clear  |
