@@ -5,8 +5,9 @@
 `include "hld_defs.vh"
 
 // Entry k takes RAM words 2k ({exp[3:0], re}) and 2k+1 ({exp[7:4], im}).
-// Each RAM clock goes to port a, then port b, then the store. A read port
-// holds one request at a time, so the store always gets free clocks.
+// Each RAM clock goes to the store, then port a, then port b. The store
+// writes at most 32 words in a row, so the accumulation takes the same
+// clocks whatever the reads and a read still answers within its limit.
 module hld_eng_corr_ne (
     input wire clk,
     input wire rst_n,
@@ -150,12 +151,12 @@ module hld_eng_corr_ne (
 
     wire [NUM_PORTS-1:0] req = {ne_b_req, ne_a_req};
     wire [NUM_PORTS-1:0] port_free = ~(pend_reg | flight_reg | ack_reg);
-    wire                 grant_a = pend_reg[0];
-    wire                 grant_b = pend_reg[1] && !grant_a;
+    wire                 grant_a = pend_reg[0] && !norm_valid_reg;
+    wire                 grant_b = pend_reg[1] && !norm_valid_reg && !pend_reg[0];
     wire [NUM_PORTS-1:0] grant = {grant_b, grant_a};
     wire [NUM_PORTS-1:0] last_word = grant & word_reg;
 
-    assign write_grant = norm_valid_reg && !grant_a && !grant_b;
+    assign write_grant = norm_valid_reg;
 
     // ------------------------------------------------------------------------
     // Read data tags, two clocks behind the access
