@@ -238,10 +238,8 @@ module hld_eng_sched (
     reg                         acc_abort_next;
     reg                         sol_abort_reg;
     reg                         sol_abort_next;
-    reg  [       NUM_PATHS-1:0] gain_wr_reg;
-    reg  [       NUM_PATHS-1:0] gain_wr_next;
-    reg  [          GAIN_W-1:0] gain_data_reg;
-    reg  [          GAIN_W-1:0] gain_data_next;
+    reg  [          GAIN_W-1:0] job_gain_reg;
+    reg  [          GAIN_W-1:0] job_gain_next;
 
     // ------------------------------------------------------------------------
     // Per-path state
@@ -505,8 +503,7 @@ module hld_eng_sched (
         cap_abort_next   = 1'b0;
         align_abort_next = 1'b0;
         acc_abort_next   = 1'b0;
-        gain_wr_next     = {NUM_PATHS{1'b0}};
-        gain_data_next   = gain_data_reg;
+        job_gain_next    = job_gain_reg;
 
         if (stage_end) begin
             // work left over from the dispatch slot is an overrun
@@ -528,6 +525,7 @@ module hld_eng_sched (
                     end
                     acc_bin_next    = (front_kind == KIND_CONVERT) ? BIN_TOP :
                         applied_bin[BIN_W*front_path_reg+:BIN_W];
+                    job_gain_next = gain_ref[GAIN_W*front_path_reg+:GAIN_W];
                     gain_latch_next = (front_kind == KIND_ADAPT) &&
                         (gain_ref[GAIN_W*front_path_reg+:GAIN_W] == {GAIN_W{1'b0}});
                 end
@@ -539,10 +537,6 @@ module hld_eng_sched (
                 FRONT_ALIGN_GO: front_next = FRONT_ALIGN;
                 FRONT_ALIGN: begin
                     if (align_done) begin
-                        if (nmse_event && gain_latch_reg) begin
-                            gain_wr_next[front_path_reg] = 1'b1;
-                            gain_data_next               = align_gain_out;
-                        end
                         front_next = solve_decision[front_path_reg] ? FRONT_ACC_WAIT : FRONT_END;
                     end
                 end
@@ -622,8 +616,7 @@ module hld_eng_sched (
             align_abort_reg  <= 1'b0;
             acc_abort_reg    <= 1'b0;
             sol_abort_reg    <= 1'b0;
-            gain_wr_reg      <= {NUM_PATHS{1'b0}};
-            gain_data_reg    <= {GAIN_W{1'b0}};
+            job_gain_reg     <= {GAIN_W{1'b0}};
         end else begin
             front_reg        <= front_next;
             front_path_reg   <= front_path_next;
@@ -639,8 +632,7 @@ module hld_eng_sched (
             align_abort_reg  <= align_abort_next;
             acc_abort_reg    <= acc_abort_next;
             sol_abort_reg    <= sol_abort_next;
-            gain_wr_reg      <= gain_wr_next;
-            gain_data_reg    <= gain_data_next;
+            job_gain_reg     <= job_gain_next;
         end
     end
 
@@ -664,9 +656,11 @@ module hld_eng_sched (
     assign cap_path = front_path_reg;
     assign cap_abort = cap_abort_reg;
 
+    // An alignment cut by the boundary stops in clock 0, so its held delay
+    // decision never falls in the next slot.
     assign align_start = (front_reg == FRONT_ALIGN_GO) && !stage_end;
-    assign align_abort = align_abort_reg;
-    assign align_gain_ref = gain_ref[GAIN_W*front_path_reg+:GAIN_W];
+    assign align_abort = align_abort_reg || (stage_end && (front_reg == FRONT_ALIGN));
+    assign align_gain_ref = job_gain_reg;
     assign align_gain_latch = gain_latch_reg;
 
     assign acc_start = (front_reg == FRONT_ACC_GO) && !stage_end;
@@ -679,8 +673,17 @@ module hld_eng_sched (
     assign sol_bin = back_bin_reg;
     assign sol_abort = sol_abort_reg;
 
-    assign gain_ref_wr = gain_wr_reg;
-    assign gain_ref_wdata = gain_data_reg;
+    // The gain latches in the clock the alignment ends, and only over a
+    // GAIN_REF that still holds 0. A software write of the same clock wins
+    // in the register file.
+    generate
+        for (path = 0; path < NUM_PATHS; path = path + 1) begin : g_gain
+            assign gain_ref_wr[path] = nmse_event && gain_latch_reg && front_sel[path] &&
+                !clear && (gain_ref[GAIN_W*path+:GAIN_W] == {GAIN_W{1'b0}});
+        end
+    endgenerate
+
+    assign gain_ref_wdata = align_gain_out;
 
     // ------------------------------------------------------------------------
     // Status
