@@ -40,6 +40,10 @@ module hld_align_chk (
     localparam MODE_W = `HLD_MODE_W;
     localparam DELAY_W = `HLD_DELAY_W;
 
+    // clocks after the start, the specification, section 6.3
+    localparam int DECIDE_CLOCK = 5445;
+    localparam int DONE_CLOCK = 13620;
+
     // ------------------------------------------------------------------------
     // Job shadow
     // ------------------------------------------------------------------------
@@ -54,6 +58,19 @@ module hld_align_chk (
             job_reg <= 1'b1;
         end else if (done || (abort && busy)) begin
             job_reg <= 1'b0;
+        end
+    end
+
+    // clocks since the accepted start
+    int elapsed;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n || clear) begin
+            elapsed <= 0;
+        end else if (start && !busy) begin
+            elapsed <= 1;
+        end else if (job_reg && elapsed <= DONE_CLOCK) begin
+            elapsed <= elapsed + 1;
         end
     end
 
@@ -119,6 +136,24 @@ module hld_align_chk (
     done_not_busy :
     assert property (@(posedge clk) disable iff (!rst_n) done |-> !busy)
     else $error("hld_align_chk: done while busy");
+
+    done_in_fixed_clock :
+    assert property (@(posedge clk) disable iff (!rst_n) done |-> (elapsed == DONE_CLOCK))
+    else $error("hld_align_chk: done %0d clocks after the start, not %0d", elapsed, DONE_CLOCK);
+
+    done_when_due :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        job_reg && (elapsed == DONE_CLOCK) |-> done)
+    else $error("hld_align_chk: no done %0d clocks after the start", DONE_CLOCK);
+
+    decision_in_fixed_clock :
+    assert property (@(posedge clk) disable iff (!rst_n) update |-> (elapsed == DECIDE_CLOCK))
+    else
+        $error(
+            "hld_align_chk: held delay decision %0d clocks after the start, not %0d",
+            elapsed,
+            DECIDE_CLOCK
+        );
 
     transmit_never_written :
     assert property (@(posedge clk) disable iff (!rst_n) (buf_wr[1:0] == 2'b00))
@@ -220,9 +255,11 @@ module hld_align_chk (
         update && !(path_held && in_window) |-> (delay_used == estimate))
     else $error("hld_align_chk: estimate not used without a held delay in the window");
 
+    // A clear in the write clock acts after the capture's write
     estimate_taken :
     assert property (@(posedge clk) disable iff (!rst_n)
-        acquired |-> held[decided_path] && (decided_now == decided_estimate))
+        acquired |-> (held[decided_path] || quarantine_clear[decided_path] ||
+                      mode_change[decided_path]) && (decided_now == decided_estimate))
     else $error("hld_align_chk: estimate not taken as the held delay");
 
     held_delay_kept :
@@ -265,6 +302,142 @@ module hld_align_chk (
 
 endmodule
 
+// The engine timing checker shares the file with the alignment checker
+/* verilator lint_off DECLFILENAME */
+
+// ----------------------------------------------------------------------------
+// Engine job timing
+// ----------------------------------------------------------------------------
+module hld_eng_timing_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic engine_reset,
+
+    input logic                                  cap_done,
+    input logic                                  align_start,
+    input logic                                  align_done,
+    input logic                                  acc_start,
+    input logic                                  acc_abort,
+    input logic                                  acc_done,
+    input logic [          `HLD_NUM_BASIS_W-1:0] num_basis,
+    input logic [            `HLD_NUM_PATHS-1:0] gain_ref_wr,
+    input logic [`HLD_NUM_PATHS*`HLD_GAIN_W-1:0] gain_ref
+);
+
+    localparam int NUM_PATHS = `HLD_NUM_PATHS;
+    localparam int GAIN_W = `HLD_GAIN_W;
+
+    // Accumulation clocks from its start to its done, C(N) - 2 of the
+    // specification, section 6.3
+    localparam int ACC_CLOCKS[33] = '{
+        4020,
+        11960,
+        11960,
+        19900,
+        19910,
+        31852,
+        27840,
+        39788,
+        35778,
+        47724,
+        47724,
+        51652,
+        55666,
+        63598,
+        63596,
+        71532,
+        71534,
+        79474,
+        79480,
+        91424,
+        87404,
+        95350,
+        99360,
+        103284,
+        107296,
+        111226,
+        115236,
+        123168,
+        123168,
+        127102,
+        127100,
+        135036,
+        140718
+    };
+
+    // ------------------------------------------------------------------------
+    // Hand-overs between the units
+    // ------------------------------------------------------------------------
+    align_start_after_capture :
+    assert property (@(posedge clk) disable iff (!rst_n || engine_reset) align_start |-> $past(
+        cap_done
+    ))
+    else $error("hld_eng_timing_chk: alignment started but not the clock after a capture end");
+
+    acc_start_after_alignment :
+    assert property (@(posedge clk) disable iff (!rst_n || engine_reset) acc_start |-> $past(
+        align_done, 2
+    ))
+    else $error("hld_eng_timing_chk: accumulation started but not two clocks after the alignment");
+
+    // ------------------------------------------------------------------------
+    // Accumulation length
+    // ------------------------------------------------------------------------
+    // A basis count written during the accumulation leaves its length open.
+    logic                        acc_running;
+    logic                        acc_basis_kept;
+    int                          acc_elapsed;
+    logic [`HLD_NUM_BASIS_W-1:0] acc_basis;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n || engine_reset) begin
+            acc_running    <= 1'b0;
+            acc_basis_kept <= 1'b0;
+            acc_elapsed    <= 0;
+            acc_basis      <= '0;
+        end else if (acc_start) begin
+            acc_running    <= 1'b1;
+            acc_basis_kept <= 1'b1;
+            acc_elapsed    <= 1;
+            acc_basis      <= num_basis;
+        end else if (acc_running) begin
+            if (acc_done || acc_abort) acc_running <= 1'b0;
+            if (num_basis != acc_basis) acc_basis_kept <= 1'b0;
+            acc_elapsed <= acc_elapsed + 1;
+        end
+    end
+
+    acc_done_in_fixed_clock :
+    assert property (@(posedge clk) disable iff (!rst_n || engine_reset)
+        acc_done && acc_running && acc_basis_kept && (acc_basis <= 32)
+            |-> (acc_elapsed == ACC_CLOCKS[acc_basis]))
+    else
+        $error(
+            "hld_eng_timing_chk: accumulation of %0d basis functions took %0d clocks, not %0d",
+            acc_basis,
+            acc_elapsed,
+            ACC_CLOCKS[acc_basis]
+        );
+
+    // ------------------------------------------------------------------------
+    // Gain latch
+    // ------------------------------------------------------------------------
+    for (genvar p = 0; p < NUM_PATHS; p++) begin : g_latch
+        latch_at_alignment_end :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            gain_ref_wr[p] |-> align_done && !engine_reset)
+        else $error("hld_eng_timing_chk: gain latch of path %0d outside an alignment end", p);
+
+        latch_over_zero :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            gain_ref_wr[p] |-> (gain_ref[p*GAIN_W+:GAIN_W] == '0))
+        else $error("hld_eng_timing_chk: gain latch of path %0d over a non-zero GAIN_REF", p);
+    end
+
+endmodule
+
+/* verilator lint_on DECLFILENAME */
+
 bind hld_eng_align hld_align_chk u_hld_align_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -285,4 +458,19 @@ bind hld_eng_align hld_align_chk u_hld_align_chk (
     .delay_used      (delay_used),
     .held_delays     (held_delays),
     .held            (held)
+);
+
+bind hld_engine hld_eng_timing_chk u_hld_eng_timing_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .engine_reset(engine_reset),
+    .cap_done    (cap_done),
+    .align_start (align_start),
+    .align_done  (align_done),
+    .acc_start   (acc_start),
+    .acc_abort   (acc_abort),
+    .acc_done    (acc_done),
+    .num_basis   (num_basis),
+    .gain_ref_wr (gain_ref_wr),
+    .gain_ref    (gain_ref)
 );

@@ -105,6 +105,7 @@ module hld_eng_align_seq #(
     localparam CURVE_W = CM_W + 1;
     localparam WAIT_W = 4;
     localparam NMSE_PROD_W = LOG_W + 11;
+    localparam ELAPSED_W = 14;
 
     localparam NUM_GROUP_LAGS = 1 << GROUP_SHIFT;
     localparam CM_SHIFT = 32;
@@ -129,6 +130,14 @@ module hld_eng_align_seq #(
     localparam [WAIT_W-1:0] PASS_DRAIN = 4'd10;
     localparam [WAIT_W-1:0] ERROR_DRAIN = 4'd3;
 
+    // The held delay decision and the done wait for fixed clocks after the
+    // start, so every job ends in the same clock whatever its data. Each is
+    // the clock of the slowest path: a fractional division for the decision,
+    // and for the end a latched gain after 26 scaling shifts, a late error
+    // write-back and a log of 47 shifts.
+    localparam [ELAPSED_W-1:0] DECIDE_CLOCK = 14'd5445;
+    localparam [ELAPSED_W-1:0] FINISH_CLOCK = 14'd13619;
+
     localparam STATE_W = 5;
     localparam [STATE_W-1:0] ST_IDLE = 5'd0;
     localparam [STATE_W-1:0] ST_LAG = 5'd1;
@@ -151,6 +160,7 @@ module hld_eng_align_seq #(
     localparam [STATE_W-1:0] ST_NMSE = 5'd18;
     localparam [STATE_W-1:0] ST_FINISH = 5'd19;
     localparam [STATE_W-1:0] ST_FAULT = 5'd20;
+    localparam [STATE_W-1:0] ST_DECIDE = 5'd21;
 
     // ------------------------------------------------------------------------
     // Registers
@@ -205,6 +215,8 @@ module hld_eng_align_seq #(
     reg                             late_next;
     reg        [        STEP_W-1:0] written_reg;
     reg        [        STEP_W-1:0] written_next;
+    reg        [     ELAPSED_W-1:0] elapsed_reg;
+    reg        [     ELAPSED_W-1:0] elapsed_next;
 
     // job strobes
     assign job_start  = start & ~busy_reg;
@@ -275,6 +287,7 @@ module hld_eng_align_seq #(
         nmse_product_next = nmse_product_reg;
         late_next         = late_reg;
         written_next      = written_reg;
+        elapsed_next      = elapsed_reg + 1'b1;
         mul_start         = 1'b0;
         mul_a             = {MUL_A_W{1'b0}};
         mul_b             = {MUL_B_W{1'b0}};
@@ -288,11 +301,13 @@ module hld_eng_align_seq #(
 
         case (state_reg)
             ST_IDLE: begin
+                elapsed_next = elapsed_reg;
                 if (job_start) begin
                     corr_min_next   = corr_min;
                     gain_ref_next   = gain_ref;
                     gain_latch_next = gain_latch;
                     path_next       = path;
+                    elapsed_next    = {{(ELAPSED_W - 1) {1'b0}}, 1'b1};
                     group_next      = {GROUP_W{1'b0}};
                     step_next       = {STEP_W{1'b0}};
                     state_next      = ST_LAG;
@@ -392,6 +407,13 @@ module hld_eng_align_seq #(
 
             ST_FRAC_DIV: begin
                 if (div_done || half_den_reg == {CURVE_W{1'b0}}) begin
+                    state_next = ST_DECIDE;
+                end
+            end
+
+            // the quotient holds until the decision clock
+            ST_DECIDE: begin
+                if (elapsed_reg >= DECIDE_CLOCK) begin
                     hold_update = ~job_abort;
                     whole_next  = delay_used[DELAY_W-1:FRAC_W];
                     frac_next   = delay_used[FRAC_W-1:0];
@@ -473,17 +495,22 @@ module hld_eng_align_seq #(
             end
 
             ST_FINISH: begin
-                nmse_next     = nmse_saturated;
-                gain_out_next = gain_used;
-                result_next   = `HLD_OUT_NONE;
-                done_next     = 1'b1;
-                state_next    = ST_IDLE;
+                if (elapsed_reg >= FINISH_CLOCK) begin
+                    nmse_next     = nmse_saturated;
+                    gain_out_next = gain_used;
+                    result_next   = `HLD_OUT_NONE;
+                    done_next     = 1'b1;
+                    state_next    = ST_IDLE;
+                end
             end
 
+            // a weak or misplaced peak ends in the clock of a good one
             ST_FAULT: begin
-                result_next = `HLD_OUT_ALIGNMENT;
-                done_next   = 1'b1;
-                state_next  = ST_IDLE;
+                if (elapsed_reg >= FINISH_CLOCK) begin
+                    result_next = `HLD_OUT_ALIGNMENT;
+                    done_next   = 1'b1;
+                    state_next  = ST_IDLE;
+                end
             end
 
             default: begin
@@ -527,6 +554,7 @@ module hld_eng_align_seq #(
             late_reg        <= 1'b0;
             written_reg     <= {STEP_W{1'b0}};
             path_reg        <= {PATH_W{1'b0}};
+            elapsed_reg     <= {ELAPSED_W{1'b0}};
         end else begin
             state_reg       <= state_next;
             busy_reg        <= (state_next != ST_IDLE);
@@ -542,6 +570,7 @@ module hld_eng_align_seq #(
             late_reg        <= late_next;
             written_reg     <= written_next;
             path_reg        <= path_next;
+            elapsed_reg     <= elapsed_next;
         end
     end
 

@@ -31,6 +31,11 @@ constexpr uint64_t kDataMask = (uint64_t{1} << kDataWidth) - 1;
 constexpr int kOutNone = 0;
 constexpr int kOutAlignment = 6;
 constexpr long kWatchdog = 40000;
+// The specification, section 6.3, counts from the capture end e, and the
+// alignment starts in clock e + 8: decision in e + 5,453, end in e + 13,628.
+constexpr long kStartClock = 8;
+constexpr long kDecideClock = 5453 - kStartClock;
+constexpr long kDoneClock = 13628 - kStartClock;
 constexpr int kPaths = 4;
 constexpr int kDelayWidth = 11;
 constexpr int kModeAdapt = 2;
@@ -300,6 +305,7 @@ struct Case {
     int tones;
     bool junk;
     bool periodic;
+    double level = 7000.0;
 };
 
 struct Tone {
@@ -330,7 +336,7 @@ void make_signals(const Case &c, std::mt19937_64 &rng, std::vector<Iq> *u, std::
     }
     double power = 0.0;
     for (const Tone &tone : tones) power += tone.amp * tone.amp;
-    const double scale = 7000.0 / std::sqrt(power);
+    const double scale = c.level / std::sqrt(power);
     for (Tone &tone : tones) tone.amp *= scale;
     for (Tone &tone : other) tone.amp *= scale;
 
@@ -342,7 +348,7 @@ void make_signals(const Case &c, std::mt19937_64 &rng, std::vector<Iq> *u, std::
         (*u)[n] = {quantize(x.real()), quantize(x.imag())};
         std::complex<double> d =
             c.independent ? multitone(other, n) : multitone(tones, n - c.delay);
-        const double mag2 = std::norm(d) / (7000.0 * 7000.0);
+        const double mag2 = std::norm(d) / (c.level * c.level);
         d = rot * d * (1.0 - c.distortion * mag2);
         d += std::complex<double>(normal(rng), normal(rng)) * c.noise;
         // beyond the lag search the ties must not repeat, so a tied lag shows
@@ -467,6 +473,8 @@ const Case kCases[] = {
     {"zero_gain_ref", 30.1, 0.8, 0.3, 0.02, 20.0, false, 0x4000, 0, false, 24, false, false},
     {"heavy_distortion", 47.8, 1.0, -2.5, 0.3, 300.0, false, 0x1000, 0x8000, true, 40, true, false},
     {"tie_lowest", 21.0, 0.8, 0.9, 0.02, 0.0, false, 0x4000, 0x8000, false, 5, false, true},
+    // near full scale, so the gain takes the most scaling shifts, and latched
+    {"loud_latch", 30.4, 1.2, 0.5, 0.0, 5.0, false, 0x4000, 0, true, 24, false, false, 23000.0},
 };
 
 }  // namespace
@@ -560,9 +568,13 @@ int main(int argc, char **argv) {
         bench.tick();
     };
 
-    // QUARANTINE_CLEAR of this path in the clock of the held delay decision
+    // QUARANTINE_CLEAR of this path in the clock of the held delay decision,
+    // or in the clock after it when clear_after_decision is set
     int clear_at_decision = -1;
+    bool clear_after_decision = false;
     int decision_clears = 0;
+    long decided_at = -1;
+    int decisions = 0;
 
     // runs one job, returns false on a time-out
     auto run_job = [&](const Case &c, long *clocks, int abort_at) {
@@ -575,8 +587,17 @@ int main(int argc, char **argv) {
         long count = 1;
         long accesses_idle = 0;
         decision_clears = 0;
+        decided_at = -1;
+        decisions = 0;
+        bool decided_last = false;
         while (!dut->done) {
-            const bool pulse = (clear_at_decision >= 0) && dut->decision;
+            if (dut->decision) {
+                decided_at = count;
+                ++decisions;
+            }
+            const bool due = clear_after_decision ? decided_last : dut->decision;
+            const bool pulse = (clear_at_decision >= 0) && due;
+            decided_last = dut->decision;
             if (pulse) {
                 dut->quarantine_clear = 1u << clear_at_decision;
                 dut->eval();
@@ -604,6 +625,7 @@ int main(int argc, char **argv) {
         return accesses_idle == 0;
     };
 
+    long shortest = kWatchdog;
     long longest = 0;
     int index = 0;
     bool stop = false;
@@ -643,6 +665,7 @@ int main(int argc, char **argv) {
             stop = true;
             return ref;
         }
+        shortest = std::min(shortest, clocks);
         longest = std::max(longest, clocks);
 
         const std::string name = std::string("align.") + c.name;
@@ -650,6 +673,18 @@ int main(int argc, char **argv) {
         std::snprintf(detail, sizeof detail, "result %d expected %d (peak %d)", dut->result,
                       ref.outcome, ref.peak);
         tally.check(dut->result == ref.outcome, name + ".result", detail);
+
+        // fixed end and decision clocks, whatever the data and outcome
+        std::snprintf(detail, sizeof detail, "done %ld clocks after the start, expected %ld",
+                      clocks, kDoneClock);
+        tally.check(clocks == kDoneClock, name + ".end_clock", detail);
+        const int expected_decisions = (ref.outcome == kOutNone) ? 1 : 0;
+        std::snprintf(detail, sizeof detail,
+                      "%d decisions, last %ld clocks after the start, expected %d at %ld",
+                      decisions, decided_at, expected_decisions, kDecideClock);
+        tally.check(decisions == expected_decisions &&
+                        (expected_decisions == 0 || decided_at == kDecideClock),
+                    name + ".decision_clock", detail);
 
         const auto after = bench.read_back();
         long bad_tx = 0, bad_error = 0, bad_obs = 0;
@@ -685,6 +720,7 @@ int main(int argc, char **argv) {
             tally.check(nmse == ref.nmse, name + ".nmse", detail);
         }
         model = ref.hold;
+        if (clear_after_decision && clear_at_decision == path) model.held[path] = false;
         check_hold(name + ".hold");
         std::printf(
             "align: %-24s path %d peak %2d f32 %3d %-9s delay %2d+%2d/32 s %2d g (%6ld, %6ld) "
@@ -789,6 +825,32 @@ int main(int argc, char **argv) {
         tally.check(decision_clears == 1, "align.hold_clear_at_decision.pulse",
                     std::to_string(decision_clears) + " clears at the decision");
 
+        // a clear in the write clock acts after the capture's write, so DH
+        // takes its value and HELD ends 0
+        run_delay("hold_before_write_clear", 25.1, path, HoldAction::kKeep, kNoWindow);
+        {
+            Case c = kCases[0];
+            c.name = "hold_clear_at_write";
+            c.delay = 28.6;
+            std::vector<Iq> u, y;
+            make_signals(c, rng, &u, &y);
+            const Hold before = model;
+            clear_at_decision = path;
+            clear_after_decision = true;
+            const Reference ref = run_case(c, u, y, path);
+            clear_at_decision = -1;
+            clear_after_decision = false;
+            tally.check(ref.outcome == kOutNone && ref.action == HoldAction::kReacquire &&
+                            ref.hold.delay[path] != before.delay[path],
+                        "align.hold_clear_at_write.stimulus",
+                        std::string("reference gives ") + action_name(ref.action));
+            tally.check(decision_clears == 1, "align.hold_clear_at_write.pulse",
+                        std::to_string(decision_clears) + " clears in the write clock");
+            check_hold("align.hold_clear_at_write.after");
+            run_delay("hold_after_write_clear", 28.4, path, HoldAction::kAcquire,
+                      model.delay[path]);
+        }
+
         // engine reset clears every flag and delay
         old_delay = model.delay[other];
         engine_reset();
@@ -872,7 +934,7 @@ int main(int argc, char **argv) {
 #if VM_COVERAGE
     context->coveragep()->write();
 #endif
-    std::printf("align: longest alignment %ld clocks\n", longest);
+    std::printf("align: alignment %ld to %ld clocks after the start\n", shortest, longest);
     std::printf("align: %ld passed, %ld failed\n", tally.passed, tally.failed);
     return tally.failed == 0 ? 0 : 1;
 }
