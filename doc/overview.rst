@@ -207,10 +207,10 @@ testbenches, are given in the table below against the default slot of
 |                               | plus the wait  |                             |
 |                               | for the path   |                             |
 +-------------------------------+----------------+-----------------------------+
-| Alignment                     | 13,477 to      | ``make test``, unit align   |
-|                               | 13,588         |                             |
+| Alignment                     | 13,620 for     | ``make test``, unit align,  |
+|                               | every capture  | checks ``end_clock``        |
 +-------------------------------+----------------+-----------------------------+
-| Accumulation, 32 basis        | 140,796        | ``make test``, unit corr    |
+| Accumulation, 32 basis        | 140,718        | ``make test``, unit corr    |
 | functions                     |                |                             |
 +-------------------------------+----------------+-----------------------------+
 | Solve, conversion and load,   | 34,764 with an | ``make test``, unit solver  |
@@ -218,5 +218,7 @@ testbenches, are given in the table below against the default slot of
 |                               | source         |                             |
 +-------------------------------+----------------+-----------------------------+
 
-The dispatch slot therefore needs about 157,000 of its 180,000 clocks at
-32 basis functions.
+The alignment starts 8 clocks after the capture end, so it ends in the
+same clock after it for every capture, and the accumulation takes the same
+clocks for every job of a basis count. The dispatch slot therefore needs
+about 157,000 of its 180,000 clocks at 32 basis functions.
