@@ -1301,10 +1301,11 @@ state of another path.
 ------------
 
 The outcome of each job is written to ``JOB_STATUS`` with the codes of
-section 5.6. The work of the dispatch slot must end by its last clock,
-clock ``L - 1`` with ``L`` the ``ENG_SLOT_LEN`` of that slot, and the
-solve, conversion and load by the last clock of the next slot. Work that is
-still running at the boundary is aborted with the overrun fault in step 1.
+section 5.6. The alignment and accumulation of a job must end by the last
+clock of its dispatch slot, clock ``L - 1`` with ``L`` the ``ENG_SLOT_LEN``
+of that slot, and the solve, conversion and load by the last clock of the
+next slot. Such work that is still running at the boundary is aborted with
+the overrun fault in step 1.
 
 With the timing of section 6.3, a capture that ends in clock ``e`` of its
 dispatch slot gets its alignment outcome when ``e <= L - 13,629``, and a job
