@@ -96,6 +96,11 @@ export PLACE_DENSITY       = $(HLD_PLACE_DENSITY)
 # clock tree synthesis and global routing.
 export TNS_END_PERCENT     = 100
 
+# Hold is repaired to 10 ps rather than to zero, because detailed routing can
+# take a few picoseconds off a hold slack repaired on global-route parasitics
+# (a table macro pin ended 1.3 ps short at BC).
+export HOLD_SLACK_MARGIN   = 10
+
 # Per-corner worst setup and hold slack, unrouted nets and cell counts after
 # routing, read by scripts/pnr_report.py.
 export POST_FINAL_REPORT_TCL = $(HLD_SYN_DIR)/report_pnr.tcl

@@ -47,5 +47,8 @@ PNR_DEFINES_actuator := -D HLD_DPD_NUM_TERMS=2 -D HLD_DPD_TERM_W=1
 # two units of its worst path before placement, are laid out at full size.
 PNR_TOP_cfr_gen      := hld_cfr_gen
 PNR_DEFINES_cfr_gen  :=
+# Its 3,657 ports do not fit along the edge of a 45 % core (pin placement
+# fails), so the core is sized for 20 %.
+PNR_VARS_cfr_gen     := HLD_CORE_UTILIZATION=20
 PNR_TOP_cfr_cordic   := hld_cfr_cordic
 PNR_DEFINES_cfr_cordic :=
