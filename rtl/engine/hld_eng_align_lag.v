@@ -1,11 +1,11 @@
 // ============================================================================
-// hld_eng_align_lag.v : sixteen-lag correlator and window energies
+// hld_eng_align_lag.v : lag group correlator and window energies
 // ============================================================================
 
 `include "hld_defs.vh"
 
 module hld_eng_align_lag #(
-    parameter NUM_LAGS = 16,
+    parameter NUM_LAGS = `HLD_ALIGN_GROUP_LAGS,
     parameter ACC_W    = 43,
     parameter ENERGY_W = 42
 ) (

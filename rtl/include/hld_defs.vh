@@ -130,6 +130,11 @@
 `ifndef HLD_CORR_LAGS
 `define HLD_CORR_LAGS        65
 `endif
+// Lags in flight in the alignment's correlator. The alignment sets its
+// own 16, so the size reduces only the correlator laid out on its own.
+`ifndef HLD_ALIGN_GROUP_LAGS
+`define HLD_ALIGN_GROUP_LAGS 16
+`endif
 `define HLD_CORR_LEN         1024
 
 // Alignment, capture, accumulator and solver fields
