@@ -52,3 +52,18 @@ PNR_DEFINES_cfr_gen  :=
 PNR_VARS_cfr_gen     := HLD_CORE_UTILIZATION=20
 PNR_TOP_cfr_cordic   := hld_cfr_cordic
 PNR_DEFINES_cfr_cordic :=
+
+# Correlation accumulator: its modules on their own at full size. At the
+# smallest count that elaborates, 2 of its 16 multiply-accumulators, the
+# two lanes (multiply-accumulator and two basis generators, 19,568 cells
+# each), the stream and the normal-equation store already hold 46,600
+# cells before the target unit (28,705). Cells as synthesized inside the
+# accumulator; the store holds the normal-equation RAM macro.
+PNR_TOP_corr_target  := hld_eng_corr_target
+PNR_DEFINES_corr_target :=
+PNR_TOP_corr_mac     := hld_eng_corr_mac
+PNR_DEFINES_corr_mac :=
+PNR_TOP_corr_gen     := hld_eng_corr_gen
+PNR_DEFINES_corr_gen :=
+PNR_TOP_corr_stream  := hld_eng_corr_stream
+PNR_DEFINES_corr_stream :=

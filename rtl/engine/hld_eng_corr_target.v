@@ -14,7 +14,11 @@ module hld_eng_corr_target (
     input wire clear,
 
     input  wire start,
+    // The engine interface names this port, so a lint run with this unit as
+    // the top sees a C++ word.
+    // verilator lint_off SYMRSVDWORD
     input  wire abort,
+    // verilator lint_on SYMRSVDWORD
     input  wire phase,
     output wire busy,
     output wire done,
