@@ -9,7 +9,8 @@
 # before placement.
 
 PNR_ALL_UNITS := halfband capture builder sched regfile eng_regs actuator \
-                 cfr_gen cfr_cordic
+                 cfr_gen cfr_cordic \
+                 corr_target corr_mac corr_gen corr_stream
 
 # Half-band interpolator, full size (17,783 cells)
 PNR_TOP_halfband     := hld_halfband
