@@ -54,12 +54,13 @@ PNR_VARS_cfr_gen     := HLD_CORE_UTILIZATION=20
 PNR_TOP_cfr_cordic   := hld_cfr_cordic
 PNR_DEFINES_cfr_cordic :=
 
-# Correlation accumulator: its modules on their own at full size. At the
-# smallest count that elaborates, 2 of its 16 multiply-accumulators, the
-# two lanes (multiply-accumulator and two basis generators, 19,568 cells
-# each), the stream and the normal-equation store already hold 46,600
-# cells before the target unit (28,705). Cells as synthesized inside the
-# accumulator; the store holds the normal-equation RAM macro.
+# Correlation accumulator: 126,200 cells with 4 of its 16
+# multiply-accumulators, and at 2, the fewest that elaborate, its two lanes
+# (a multiply-accumulator and two basis generators, 19,568 cells each) and
+# the stream already hold 51,695. Its modules are laid out on their own at
+# full size instead, with the cells they have inside the accumulator: target
+# unit 29,966, multiply-accumulator 10,062, basis generator 4,753, stream
+# 12,559.
 PNR_TOP_corr_target  := hld_eng_corr_target
 PNR_DEFINES_corr_target :=
 PNR_TOP_corr_mac     := hld_eng_corr_mac
