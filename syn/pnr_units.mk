@@ -10,7 +10,8 @@
 
 PNR_ALL_UNITS := halfband capture builder sched regfile eng_regs actuator \
                  cfr_gen cfr_cordic \
-                 corr_target corr_mac corr_gen corr_stream
+                 corr_target corr_mac corr_gen corr_stream \
+                 solver_front solver_conv solver_control solver_reader
 
 # Half-band interpolator, full size (17,783 cells)
 PNR_TOP_halfband     := hld_halfband
@@ -69,3 +70,17 @@ PNR_TOP_corr_gen     := hld_eng_corr_gen
 PNR_DEFINES_corr_gen :=
 PNR_TOP_corr_stream  := hld_eng_corr_stream
 PNR_DEFINES_corr_stream :=
+
+# Solver: 105,619 cells. Its datapath alone holds 74,542 and its control
+# does not elaborate with fewer basis entries, so its modules are laid out
+# on their own at full size, with the cells they have inside the solver:
+# front end 15,962 (the worst path of the design before placement),
+# conversion 13,497, control 943, normal-equation reader 634.
+PNR_TOP_solver_front := hld_eng_solver_front
+PNR_DEFINES_solver_front :=
+PNR_TOP_solver_conv  := hld_eng_solver_conv
+PNR_DEFINES_solver_conv :=
+PNR_TOP_solver_control := hld_eng_solver_control
+PNR_DEFINES_solver_control :=
+PNR_TOP_solver_reader := hld_eng_solver_reader
+PNR_DEFINES_solver_reader :=
