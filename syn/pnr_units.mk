@@ -10,7 +10,7 @@
 
 PNR_ALL_UNITS := halfband capture builder sched regfile eng_regs actuator \
                  cfr_gen cfr_cordic \
-                 corr_target corr_mac corr_gen corr_stream \
+                 corr_target corr_mac corr_gen corr_stream corr_ne \
                  solver_front solver_conv solver_control solver_reader
 
 # Half-band interpolator, full size (17,783 cells)
@@ -70,6 +70,10 @@ PNR_TOP_corr_gen     := hld_eng_corr_gen
 PNR_DEFINES_corr_gen :=
 PNR_TOP_corr_stream  := hld_eng_corr_stream
 PNR_DEFINES_corr_stream :=
+# The normal-equation store, 5,425 cells as its own top, holds the
+# accumulator's RAM macro.
+PNR_TOP_corr_ne      := hld_eng_corr_ne
+PNR_DEFINES_corr_ne  :=
 
 # Solver: 105,619 cells. Its datapath alone holds 74,542 and its control
 # does not elaborate with fewer basis entries, so its modules are laid out
