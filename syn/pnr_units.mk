@@ -11,7 +11,8 @@
 PNR_ALL_UNITS := halfband capture builder sched regfile eng_regs actuator \
                  cfr_gen cfr_cordic \
                  corr_target corr_mac corr_gen corr_stream corr_ne \
-                 solver_front solver_conv solver_control solver_reader
+                 solver_front solver_conv solver_control solver_reader \
+                 align_lag
 
 # Half-band interpolator, full size (17,783 cells)
 PNR_TOP_halfband     := hld_halfband
@@ -88,3 +89,10 @@ PNR_TOP_solver_control := hld_eng_solver_control
 PNR_DEFINES_solver_control :=
 PNR_TOP_solver_reader := hld_eng_solver_reader
 PNR_DEFINES_solver_reader :=
+
+# Alignment lag correlator, reduced to 2 of the 16 lags it works on at a
+# time (21,845 cells; 135,758 at full size). Each lag keeps its complex
+# multiply, its accumulators and its place in the unload shift, and the
+# energies do not change.
+PNR_TOP_align_lag    := hld_eng_align_lag
+PNR_DEFINES_align_lag := -D HLD_ALIGN_GROUP_LAGS=2
