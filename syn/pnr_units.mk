@@ -12,6 +12,7 @@ PNR_ALL_UNITS := halfband capture builder sched regfile eng_regs actuator \
                  cfr_gen cfr_cordic \
                  corr_target corr_mac corr_gen corr_stream corr_ne \
                  solver_front solver_conv solver_control solver_reader \
+                 solver_datapath \
                  align_lag
 
 # Half-band interpolator, full size (17,783 cells)
@@ -76,11 +77,14 @@ PNR_DEFINES_corr_stream :=
 PNR_TOP_corr_ne      := hld_eng_corr_ne
 PNR_DEFINES_corr_ne  :=
 
-# Solver: 105,619 cells. Its datapath alone holds 74,542 and its control
-# does not elaborate with fewer basis entries, so its modules are laid out
-# on their own at full size, with the cells they have inside the solver:
-# front end 15,962 (the worst path of the design before placement),
-# conversion 13,497, control 943, normal-equation reader 634.
+# Solver: 105,619 cells. Its control does not elaborate with fewer basis
+# entries, so its modules are laid out on their own, with the cells they
+# have inside the solver: front end 15,962 (the worst path of the design
+# before placement), conversion 13,497, control 943, normal-equation
+# reader 634. The datapath (74,542) is reduced to 2 of the 32 basis entries
+# (39,633 cells as its own top; 46,471 at 8): each entry adds about 1,150
+# cells of inverse and cache registers, while its two multipliers, root and
+# divider do not shrink.
 PNR_TOP_solver_front := hld_eng_solver_front
 PNR_DEFINES_solver_front :=
 PNR_TOP_solver_conv  := hld_eng_solver_conv
@@ -89,6 +93,9 @@ PNR_TOP_solver_control := hld_eng_solver_control
 PNR_DEFINES_solver_control :=
 PNR_TOP_solver_reader := hld_eng_solver_reader
 PNR_DEFINES_solver_reader :=
+PNR_TOP_solver_datapath := hld_eng_solver_datapath
+PNR_DEFINES_solver_datapath := -D HLD_MAX_BASIS=2 -D HLD_VEC_W=96 \
+                               -D HLD_NUM_BASIS_W=2 -D HLD_BASIS_INDEX_W=1
 
 # Alignment lag correlator, reduced to 2 of the 16 lags it works on at a
 # time (21,845 cells; 135,758 at full size). Each lag keeps its complex
