@@ -13,7 +13,8 @@ PNR_ALL_UNITS := halfband capture builder sched regfile eng_regs actuator \
                  corr_target corr_mac corr_gen corr_stream corr_ne \
                  solver_front solver_conv solver_control solver_reader \
                  solver_datapath \
-                 align_lag
+                 align_lag align_filter align_error align_peak align_gain \
+                 align_seq align_mul align_hold align_log
 
 # Half-band interpolator, full size (17,783 cells)
 PNR_TOP_halfband     := hld_halfband
@@ -98,8 +99,31 @@ PNR_DEFINES_solver_datapath := -D HLD_MAX_BASIS=2 -D HLD_VEC_W=96 \
                                -D HLD_NUM_BASIS_W=2 -D HLD_BASIS_INDEX_W=1
 
 # Alignment lag correlator, reduced to 2 of the 16 lags it works on at a
-# time (21,845 cells; 135,758 at full size). Each lag keeps its complex
+# time (21,845 cells; 138,536 at full size). Each lag keeps its complex
 # multiply, its accumulators and its place in the unload shift, and the
 # energies do not change.
 PNR_TOP_align_lag    := hld_eng_align_lag
 PNR_DEFINES_align_lag := -D HLD_ALIGN_GROUP_LAGS=2
+
+# The rest of the alignment holds 87,455 cells (225,991 with the correlator
+# at full size) and has no size of its own, so its modules are laid out on
+# their own at full size, with the cells they have inside the alignment:
+# filter 34,329, error 29,118, peak search 7,109, gain 6,312, sequencer
+# 5,012, multiplier 1,606, hold 488, logarithm 330. The divider's default
+# widths are not those of the alignment, so it is not laid out (1,496).
+PNR_TOP_align_filter := hld_eng_align_filter
+PNR_DEFINES_align_filter :=
+PNR_TOP_align_error  := hld_eng_align_error
+PNR_DEFINES_align_error :=
+PNR_TOP_align_peak   := hld_eng_align_peak
+PNR_DEFINES_align_peak :=
+PNR_TOP_align_gain   := hld_eng_align_gain
+PNR_DEFINES_align_gain :=
+PNR_TOP_align_seq    := hld_eng_align_seq
+PNR_DEFINES_align_seq :=
+PNR_TOP_align_mul    := hld_eng_align_mul
+PNR_DEFINES_align_mul :=
+PNR_TOP_align_hold   := hld_eng_align_hold
+PNR_DEFINES_align_hold :=
+PNR_TOP_align_log    := hld_eng_align_log
+PNR_DEFINES_align_log :=
