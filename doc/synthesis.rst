@@ -226,17 +226,19 @@ misses a criterion.
 |                        | and 40 ps minimum in, 1085 ps maximum and -20 ps  |
 |                        | minimum out; the budget is given in the SDC       |
 +------------------------+---------------------------------------------------+
-| Floorplan              | 45 % core utilization, square core, 2 um margin,  |
-|                        | placement density 0.60                            |
+| Floorplan              | 45 % core utilization (20 % for ``cfr_gen``),     |
+|                        | square core, 2 um margin, placement density 0.60  |
 +------------------------+---------------------------------------------------+
 | Timing repair          | every failing endpoint (``TNS_END_PERCENT`` 100)  |
-|                        | after placement, clock tree and global routing    |
+|                        | after placement, clock tree and global routing,   |
+|                        | hold repaired to a 10 ps margin                   |
 +------------------------+---------------------------------------------------+
 | Corners                | WC (SS) for setup and repair, BC (FF) checked     |
 |                        | too; parasitics extracted from the routed wires   |
 +------------------------+---------------------------------------------------+
-| Macros                 | ``fakeregfile_128x64``, 2 um halo, platform macro |
-|                        | placement and power grid                          |
+| Macros                 | ``fakeregfile_128x64`` and ``fakeram7_2048x39``,  |
+|                        | 2 um halo, platform macro placement and power     |
+|                        | grid                                              |
 +------------------------+---------------------------------------------------+
 
 A unit above 40,000 cells is laid out at a reduced size, chosen by the size
@@ -251,63 +253,154 @@ keeps its three adder levels and its latency.
 4.2 Units
 ---------
 
-The units laid out, their size and the reason for it are given in the
-table below. The cell counts are those of ``make synth``.
+The units laid out are given in the table below with their size defines and
+their cells in synthesis. A unit that cannot be reduced below 40,000 cells
+is split, and its modules are laid out on their own, each at full size
+unless defines are given.
 
-+----------------+------------------------+----------------------------------------+
-| Unit           | Module                 | Size, and why                          |
-+================+========================+========================================+
-| ``halfband``   | ``hld_halfband``       | Full size, 17,783 cells in synthesis   |
-+----------------+------------------------+----------------------------------------+
-| ``capture``    | ``hld_eng_capture``    | Full size, 18,092 cells                |
-+----------------+------------------------+----------------------------------------+
-| ``builder``    | ``hld_pulse_builder``  | Full size, 31,070 cells                |
-+----------------+------------------------+----------------------------------------+
-| ``sched``      | ``hld_eng_sched``      | Full size, 38,144 cells: scheduler,    |
-|                |                        | health monitor and coefficient store   |
-+----------------+------------------------+----------------------------------------+
-| ``regfile``    | ``hld_regfile``        | Full size, 33,695 cells. With the      |
-|                |                        | engine registers the unit holds 42,632 |
-|                |                        | cells, but no module holds both but    |
-|                |                        | the whole design (one sits in the top, |
-|                |                        | the other in the engine), so the two   |
-|                |                        | are laid out separately                |
-+----------------+------------------------+----------------------------------------+
-| ``eng_regs``   | ``hld_eng_regs``       | Full size, 8,937 cells: the engine     |
-|                |                        | registers and counters                 |
-+----------------+------------------------+----------------------------------------+
-| ``actuator``   | ``hld_dpd_actuator``   | 2 of its 8 terms (4 complex            |
-|                |                        | multipliers, 4 table macros), with     |
-|                |                        | ``HLD_ASAP7_MACROS``: the unit that    |
-|                |                        | holds its RAM macros. One term would   |
-|                |                        | need a 0-bit term select. At 2 terms   |
-|                |                        | the unit is estimated from the         |
-|                |                        | synthesis table at about 56,000 cells, |
-|                |                        | above 40,000, because the magnitude    |
-|                |                        | roots, the sample pipeline and the     |
-|                |                        | term sums do not shrink with the       |
-|                |                        | terms; it keeps the magnitude root,    |
-|                |                        | its worst path before placement        |
-+----------------+------------------------+----------------------------------------+
-| ``cfr_gen``    | ``hld_cfr_gen``        | Full size, 12,957 cells: one pulse     |
-|                |                        | generator of the crest-reduction       |
-|                |                        | stage. The stage (142,158 cells)       |
-|                |                        | cannot be reduced below 40,000: its    |
-|                |                        | pair sum is written for 8 generators,  |
-|                |                        | and with 2 generators its CORDIC,      |
-|                |                        | sample delay and rounding would still  |
-|                |                        | leave about 60,000 cells. The          |
-|                |                        | generator and the CORDIC hold the      |
-|                |                        | stage's worst paths before placement   |
-|                |                        | (1249.5 and 1255.8 ps)                 |
-+----------------+------------------------+----------------------------------------+
-| ``cfr_cordic`` | ``hld_cfr_cordic``     | Full size, 15,455 cells: the CORDIC of |
-|                |                        | the crest-reduction stage              |
-+----------------+------------------------+----------------------------------------+
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| Unit                | Module                      | Size defines               | Cells   | Reason                         |
++=====================+=============================+============================+=========+================================+
+| ``halfband``        | ``hld_halfband``            | none                       | 17,783  | Full size                      |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``capture``         | ``hld_eng_capture``         | none                       | 18,092  | Full size                      |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``builder``         | ``hld_pulse_builder``       | none                       | 31,070  | Full size                      |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``sched``           | ``hld_eng_sched``           | none                       | 38,144  | Full size, with the health     |
+|                     |                             |                            |         | monitor and the coefficient    |
+|                     |                             |                            |         | store                          |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``regfile``         | ``hld_regfile``             | none                       | 33,695  | Full size, apart from the      |
+|                     |                             |                            |         | engine registers               |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``eng_regs``        | ``hld_eng_regs``            | none                       | 8,937   | Full size                      |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``actuator``        | ``hld_dpd_actuator``        | ``HLD_DPD_NUM_TERMS=2``,   | 51,881  | 2 of 8 terms, with 4 table     |
+|                     |                             | ``HLD_DPD_TERM_W=1``       |         | macros. Above 40,000, and 1    |
+|                     |                             |                            |         | term does not elaborate        |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``cfr_gen``         | ``hld_cfr_gen``             | none                       | 12,957  | Stage split, one pulse         |
+|                     |                             |                            |         | generator on a 20 % core       |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``cfr_cordic``      | ``hld_cfr_cordic``          | none                       | 15,455  | Stage split, its CORDIC        |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``corr_target``     | ``hld_eng_corr_target``     | none                       | 29,966  | Accumulator split, target unit |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``corr_mac``        | ``hld_eng_corr_mac``        | none                       | 10,062  | Accumulator split, one         |
+|                     |                             |                            |         | multiply-accumulator           |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``corr_gen``        | ``hld_eng_corr_gen``        | none                       | 4,753   | Accumulator split, one basis   |
+|                     |                             |                            |         | generator                      |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``corr_stream``     | ``hld_eng_corr_stream``     | none                       | 12,559  | Accumulator split, sample      |
+|                     |                             |                            |         | stream                         |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``corr_ne``         | ``hld_eng_corr_ne``         | none                       | 5,425   | Accumulator split,             |
+|                     |                             |                            |         | normal-equation store with its |
+|                     |                             |                            |         | RAM macro                      |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``solver_front``    | ``hld_eng_solver_front``    | none                       | 15,962  | Solver split, front end        |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``solver_conv``     | ``hld_eng_solver_conv``     | none                       | 13,497  | Solver split, conversion       |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``solver_control``  | ``hld_eng_solver_control``  | none                       | 943     | Solver split, control          |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``solver_reader``   | ``hld_eng_solver_reader``   | none                       | 634     | Solver split, normal-equation  |
+|                     |                             |                            |         | reader                         |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``solver_datapath`` | ``hld_eng_solver_datapath`` | ``HLD_MAX_BASIS=2``,       | 39,633  | Solver split, datapath at 2 of |
+|                     |                             | ``HLD_VEC_W=96``,          |         | 32 basis entries (74,542 cells |
+|                     |                             | ``HLD_NUM_BASIS_W=2``,     |         | at full size)                  |
+|                     |                             | ``HLD_BASIS_INDEX_W=1``    |         |                                |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``align_lag``       | ``hld_eng_align_lag``       | ``HLD_ALIGN_GROUP_LAGS=2`` | 21,845  | Alignment split, lag           |
+|                     |                             |                            |         | correlator at 2 of 16 lags in  |
+|                     |                             |                            |         | flight (138,536 cells at full  |
+|                     |                             |                            |         | size)                          |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``align_filter``    | ``hld_eng_align_filter``    | none                       | 34,329  | Alignment split, filter        |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``align_error``     | ``hld_eng_align_error``     | none                       | 29,118  | Alignment split, error         |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``align_peak``      | ``hld_eng_align_peak``      | none                       | 7,109   | Alignment split, peak search   |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``align_gain``      | ``hld_eng_align_gain``      | none                       | 6,312   | Alignment split, gain          |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``align_seq``       | ``hld_eng_align_seq``       | none                       | 5,012   | Alignment split, sequencer     |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``align_mul``       | ``hld_eng_align_mul``       | none                       | 1,606   | Alignment split, multiplier    |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``align_hold``      | ``hld_eng_align_hold``      | none                       | 488     | Alignment split, delay hold    |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``align_log``       | ``hld_eng_align_log``       | none                       | 330     | Alignment split, logarithm     |
+|                     |                             |                            |         | (one of two)                   |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
 
-The correlation accumulator, the solver, the alignment, the
-crest-reduction stage's own logic and the input and output slices are not
-laid out (known issues).
+The cells of the first nine units were measured by ``make synth`` on the
+previous release. The others were measured on this release by a
+synthesis-only run of the flow with the settings of ``make pnr``, each with
+its submodules. ``corr_ne``, ``solver_datapath`` and ``align_lag`` were
+synthesized as their own top. The other modules of a split unit were
+counted inside a run of their parent (the accumulator with 4
+multiply-accumulators, the solver and the alignment at full size), which
+can differ by a few percent from a run of the module alone: a solver
+multiplier has 13,206 cells in the solver and 12,960 in the datapath run.
+``cfr_gen`` has 3,657 ports, which do not fit along the edge of a 45 % core
+(pin placement fails), so its core is sized for 20 %. Hold is repaired to a
+10 ps margin rather than to zero, because detailed routing can take a few
+picoseconds off a hold slack that was repaired on global-route parasitics
+(a table macro pin of the actuator ended 1.3 ps short at BC).
+
+The reductions and splits are as follows:
+
+* Predistortion actuator. At 2 of its 8 terms it holds 51,881 cells, above
+  40,000, because the magnitude roots, the sample pipeline and the term
+  sums do not shrink with the terms. It is laid out whole nonetheless, with
+  its 4 table macros. One term does not elaborate cleanly: the term
+  configuration is written at ``{bank, term}``, an index one bit wider than
+  its array of 2 entries (Verilator ``WIDTHTRUNC``). The header cannot fix
+  this, because the term select cannot be 0 bits wide. Synthesized despite
+  the warning, one term holds 33,030 cells with 2 table macros, so an index
+  that fits one term would bring the actuator below 40,000.
+* Crest-reduction stage (142,158 cells). Its pair sum adds exactly four
+  pairs, so the stage elaborates with 8 generators only (with 4 or 2 the
+  sum reads past its array, Verilator ``SELRANGE``). With 2 generators its
+  CORDIC, sample delay and rounding would still leave about 60,000 cells,
+  estimated from section 2. The generator and the CORDIC, which hold the
+  stage's worst paths before placement (1249.5 and 1255.8 ps), are laid
+  out. The stage's own logic (allocation, sample delay, contribution sum,
+  rounding, about 23,000 cells by section 2) is not.
+* Correlation accumulator (371,477 cells in section 2). With 4 of its 16
+  multiply-accumulators it holds 126,200 cells. Each lane (a
+  multiply-accumulator and two basis generators) holds 19,568, so at 2
+  lanes, the fewest that elaborate, the lanes and the stream alone hold
+  51,695. Fewer multiply-accumulators also fail lint, because the pass
+  width ``HLD_CORR_PASS_W`` has no guard while the normal-equation address
+  is built from the pass and the lane. The 4-lane count was taken with that
+  width unchanged. The accumulator's own logic (2,658 cells at 4 lanes) is
+  not laid out.
+* Solver (105,619 cells). Its control does not elaborate cleanly with 8 or
+  16 basis entries: its idle state constant takes the width of the basis
+  index, and a part select of the normal-equation address runs out of
+  range. Its datapath holds 74,542 cells, and each basis entry adds about
+  1,150 cells of inverse and cache registers (46,471 at 8 entries), while
+  its two multipliers (12,960 cells each), its root and its divider do not
+  shrink. The datapath is laid out at 2 entries and the other modules at
+  full size. The working RAM macro at the solver's top is not laid out.
+* Alignment (225,991 cells). Its lag correlator works on 16 lags at a time
+  (138,536 cells), a count that ``hld_eng_align`` sets itself, so
+  ``HLD_ALIGN_GROUP_LAGS`` sets only the default of the correlator laid out
+  on its own. The rest of the alignment holds 87,455 cells and has no size
+  of its own, so its modules are laid out at full size. The divider (1,496
+  cells) is not laid out, because its default widths are not those the
+  alignment gives it, and neither is the alignment's own logic (1,325
+  cells).
+
+The register file and the engine registers hold 42,632 cells together,
+but no module holds both but the whole design (one sits in the top, the
+other in the engine), so the two are laid out separately. The input and
+output slices are not laid out.
 
 4.3 Results
 -----------
@@ -319,29 +412,67 @@ hold slack at each corner on the extracted parasitics, violations after
 the router's last iteration and signal nets without a routed wire. A unit
 passes with every net routed, no router violation and no negative slack.
 
-+----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
-| Unit           | Cells | Area   | Util. | WNS WC | Hold   | WNS BC | Hold   | DRC | Unrouted | Status  |
-|                |       | (um^2) | (%)   | (ps)   | WC     | (ps)   | BC     |     |          |         |
-|                |       |        |       |        | (ps)   |        | (ps)   |     |          |         |
-+================+=======+========+=======+========+========+========+========+=====+==========+=========+
-| ``halfband``   |       |        |       |        |        |        |        |     |          | stopped |
-+----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``capture``    |       |        |       |        |        |        |        |     |          | stopped |
-+----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``builder``    |       |        |       |        |        |        |        |     |          | not run |
-+----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``sched``      |       |        |       |        |        |        |        |     |          | not run |
-+----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``regfile``    |       |        |       |        |        |        |        |     |          | not run |
-+----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``eng_regs``   |       |        |       |        |        |        |        |     |          | not run |
-+----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``actuator``   |       |        |       |        |        |        |        |     |          | not run |
-+----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``cfr_gen``    |       |        |       |        |        |        |        |     |          | not run |
-+----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``cfr_cordic`` |       |        |       |        |        |        |        |     |          | not run |
-+----------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+---------+
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| Unit                | Cells | Area   | Util. | WNS WC | Hold   | WNS BC | Hold   | DRC | Unrouted | Status      |
+|                     |       | (um^2) | (%)   | (ps)   | WC     | (ps)   | BC     |     |          |             |
+|                     |       |        |       |        | (ps)   |        | (ps)   |     |          |             |
++=====================+=======+========+=======+========+========+========+========+=====+==========+=============+
+| ``halfband``        |       |        |       |        |        |        |        |     |          | stopped     |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``capture``         |       |        |       |        |        |        |        |     |          | stopped     |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``builder``         |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``sched``           |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``regfile``         |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``eng_regs``        |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``actuator``        |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``cfr_gen``         |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``cfr_cordic``      |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``corr_target``     |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``corr_mac``        |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``corr_gen``        |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``corr_stream``     |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``corr_ne``         |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``solver_front``    |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``solver_conv``     |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``solver_control``  |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``solver_reader``   |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``solver_datapath`` |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``align_lag``       |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``align_filter``    |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``align_error``     |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``align_peak``      |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``align_gain``      |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``align_seq``       |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``align_mul``       |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``align_hold``      |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``align_log``       |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
 
 No unit has finished routing. The runs of the half-band interpolator and
 the capture ended in detailed routing (``stopped``), and the capture RTL

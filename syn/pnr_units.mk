@@ -41,8 +41,10 @@ PNR_TOP_eng_regs     := hld_eng_regs
 PNR_DEFINES_eng_regs :=
 
 # Predistortion actuator, reduced to 2 of its 8 terms (4 complex
-# multipliers and 4 table macros). The macros are placed with the
-# platform's macro settings. The term sum keeps its three levels.
+# multipliers and 4 table macros), 51,881 cells. The macros are placed with
+# the platform's macro settings. The term sum keeps its three levels. One
+# term does not elaborate cleanly (the term configuration index is one bit
+# wider than its array), so the unit stays above 40,000 cells.
 PNR_TOP_actuator     := hld_dpd_actuator
 PNR_DEFINES_actuator := -D HLD_DPD_NUM_TERMS=2 -D HLD_DPD_TERM_W=1
 
