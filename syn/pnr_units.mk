@@ -9,7 +9,12 @@
 # before placement.
 
 PNR_ALL_UNITS := halfband capture builder sched regfile eng_regs actuator \
-                 cfr_gen cfr_cordic
+                 cfr_gen cfr_cordic \
+                 corr_target corr_mac corr_gen corr_stream corr_ne \
+                 solver_front solver_conv solver_control solver_reader \
+                 solver_datapath \
+                 align_lag align_filter align_error align_peak align_gain \
+                 align_seq align_mul align_hold align_log
 
 # Half-band interpolator, full size (17,783 cells)
 PNR_TOP_halfband     := hld_halfband
@@ -36,8 +41,10 @@ PNR_TOP_eng_regs     := hld_eng_regs
 PNR_DEFINES_eng_regs :=
 
 # Predistortion actuator, reduced to 2 of its 8 terms (4 complex
-# multipliers and 4 table macros). The macros are placed with the
-# platform's macro settings. The term sum keeps its three levels.
+# multipliers and 4 table macros), 51,881 cells. The macros are placed with
+# the platform's macro settings. The term sum keeps its three levels. One
+# term does not elaborate cleanly (the term configuration index is one bit
+# wider than its array), so the unit stays above 40,000 cells.
 PNR_TOP_actuator     := hld_dpd_actuator
 PNR_DEFINES_actuator := -D HLD_DPD_NUM_TERMS=2 -D HLD_DPD_TERM_W=1
 
@@ -47,5 +54,78 @@ PNR_DEFINES_actuator := -D HLD_DPD_NUM_TERMS=2 -D HLD_DPD_TERM_W=1
 # two units of its worst path before placement, are laid out at full size.
 PNR_TOP_cfr_gen      := hld_cfr_gen
 PNR_DEFINES_cfr_gen  :=
+# Its 3,657 ports do not fit along the edge of a 45 % core (pin placement
+# fails), so the core is sized for 20 %.
+PNR_VARS_cfr_gen     := HLD_CORE_UTILIZATION=20
 PNR_TOP_cfr_cordic   := hld_cfr_cordic
 PNR_DEFINES_cfr_cordic :=
+
+# Correlation accumulator: 126,200 cells with 4 of its 16
+# multiply-accumulators, and at 2, the fewest that elaborate, its two lanes
+# (a multiply-accumulator and two basis generators, 19,568 cells each) and
+# the stream already hold 51,695. Its modules are laid out on their own at
+# full size instead, with the cells they have inside the accumulator: target
+# unit 29,966, multiply-accumulator 10,062, basis generator 4,753, stream
+# 12,559.
+PNR_TOP_corr_target  := hld_eng_corr_target
+PNR_DEFINES_corr_target :=
+PNR_TOP_corr_mac     := hld_eng_corr_mac
+PNR_DEFINES_corr_mac :=
+PNR_TOP_corr_gen     := hld_eng_corr_gen
+PNR_DEFINES_corr_gen :=
+PNR_TOP_corr_stream  := hld_eng_corr_stream
+PNR_DEFINES_corr_stream :=
+# The normal-equation store, 5,425 cells as its own top, holds the
+# accumulator's RAM macro.
+PNR_TOP_corr_ne      := hld_eng_corr_ne
+PNR_DEFINES_corr_ne  :=
+
+# Solver: 105,619 cells. Its control does not elaborate with fewer basis
+# entries, so its modules are laid out on their own, with the cells they
+# have inside the solver: front end 15,962 (the worst path of the design
+# before placement), conversion 13,497, control 943, normal-equation
+# reader 634. The datapath (74,542) is reduced to 2 of the 32 basis entries
+# (39,633 cells as its own top; 46,471 at 8): each entry adds about 1,150
+# cells of inverse and cache registers, while its two multipliers, root and
+# divider do not shrink.
+PNR_TOP_solver_front := hld_eng_solver_front
+PNR_DEFINES_solver_front :=
+PNR_TOP_solver_conv  := hld_eng_solver_conv
+PNR_DEFINES_solver_conv :=
+PNR_TOP_solver_control := hld_eng_solver_control
+PNR_DEFINES_solver_control :=
+PNR_TOP_solver_reader := hld_eng_solver_reader
+PNR_DEFINES_solver_reader :=
+PNR_TOP_solver_datapath := hld_eng_solver_datapath
+PNR_DEFINES_solver_datapath := -D HLD_MAX_BASIS=2 -D HLD_VEC_W=96 \
+                               -D HLD_NUM_BASIS_W=2 -D HLD_BASIS_INDEX_W=1
+
+# Alignment lag correlator, reduced to 2 of the 16 lags it works on at a
+# time (21,845 cells; 138,536 at full size). Each lag keeps its complex
+# multiply, its accumulators and its place in the unload shift, and the
+# energies do not change.
+PNR_TOP_align_lag    := hld_eng_align_lag
+PNR_DEFINES_align_lag := -D HLD_ALIGN_GROUP_LAGS=2
+
+# The rest of the alignment holds 87,455 cells (225,991 with the correlator
+# at full size) and has no size of its own, so its modules are laid out on
+# their own at full size, with the cells they have inside the alignment:
+# filter 34,329, error 29,118, peak search 7,109, gain 6,312, sequencer
+# 5,012, multiplier 1,606, hold 488, logarithm 330. The divider's default
+# widths are not those of the alignment, so it is not laid out (1,496).
+PNR_TOP_align_filter := hld_eng_align_filter
+PNR_DEFINES_align_filter :=
+PNR_TOP_align_error  := hld_eng_align_error
+PNR_DEFINES_align_error :=
+PNR_TOP_align_peak   := hld_eng_align_peak
+PNR_DEFINES_align_peak :=
+PNR_TOP_align_gain   := hld_eng_align_gain
+PNR_DEFINES_align_gain :=
+PNR_TOP_align_seq    := hld_eng_align_seq
+PNR_DEFINES_align_seq :=
+PNR_TOP_align_mul    := hld_eng_align_mul
+PNR_DEFINES_align_mul :=
+PNR_TOP_align_hold   := hld_eng_align_hold
+PNR_DEFINES_align_hold :=
+PNR_TOP_align_log    := hld_eng_align_log
+PNR_DEFINES_align_log :=
