@@ -470,7 +470,7 @@ bind hld_engine hld_eng_timing_chk u_hld_eng_timing_chk (
     .acc_start   (acc_start),
     .acc_abort   (acc_abort),
     .acc_done    (acc_done),
-    .num_basis   (num_basis),
+    .num_basis   (front_num_basis),
     .gain_ref_wr (gain_ref_wr),
     .gain_ref    (gain_ref)
 );
