@@ -107,11 +107,26 @@ module hld_sched_chk (
         return ((slot - first) % step) == 0;
     endfunction
 
+    // Period and phase taken in clock 3 for the next boundary, and in the
+    // last clock of a reset or clear for slot 0
+    localparam int TAKE_CLOCK = 3;
+
+    logic [NUM_PATHS*SLOTS_W-1:0] period_taken;
+    logic [NUM_PATHS*SLOTS_W-1:0] phase_taken;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n || clear || (int'(count) == TAKE_CLOCK)) begin
+            period_taken <= period;
+            phase_taken  <= phase;
+        end
+    end
+
     // Releases of step 2, dropped or kept
     always_comb begin
         for (int p = 0; p < NUM_PATHS; p++) begin
             release_due[p] = stage_release &&
-                due(slot_index, period[SLOTS_W*p+:SLOTS_W], phase[SLOTS_W*p+:SLOTS_W]) &&
+                due(slot_index, period_taken[SLOTS_W*p+:SLOTS_W],
+                    phase_taken[SLOTS_W*p+:SLOTS_W]) &&
                 (mode[MODE_W*p+:MODE_W] != '0) && !quarantined[p];
         end
     end
