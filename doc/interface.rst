@@ -1145,10 +1145,10 @@ clocks of a job are given in the table below relative to the capture end
 | Accumulation end                                   | ``e + 13,628 + C(N)``|
 +----------------------------------------------------+----------------------+
 
-A job ends its dispatch slot at the alignment end when it does not solve,
-which is the case for an alignment fault, for MONITOR and for a candidate
-that the health monitor of section 6.6 rolls back. A job that solves ends
-it at the accumulation end. ``C(N)``, the clocks from the alignment end to
+A job that does not solve ends the work of its dispatch slot at the
+alignment end, which is the case for an alignment fault, for MONITOR and
+for a candidate that the health monitor of section 6.6 rolls back. A job
+that solves ends it at the accumulation end. ``C(N)``, the clocks from the alignment end to
 the accumulation end, is given in the table below. It follows from the
 passes of 16 entries over the window and from the fit target, which takes
 ``N`` rounded up to an even number, at least 2, clocks per sample, so it
