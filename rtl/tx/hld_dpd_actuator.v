@@ -60,6 +60,7 @@ module hld_dpd_actuator (
     localparam RAM_ADDR_W = LUT_ADDR_W + 1;
     localparam CFG_W = `HLD_TERM_CFG_W;
     localparam DELAY_W = `HLD_DPD_DELAY_W;
+    localparam CFG_INDEX_W = (NUM_TERMS > 1) ? TERM_SEL_W + 1 : 1;
 
     localparam CFG_EN = 0;
     localparam CFG_SIG_LSB = 1;
@@ -178,21 +179,35 @@ module hld_dpd_actuator (
     // ------------------------------------------------------------------------
     // Inactive bank writes
     // ------------------------------------------------------------------------
-    wire                  write_bank = ~bank_sel_reg;
-    wire                  term_write = term_wr & ~write_blocked;
-    wire                  lut_write = lut_wr & ~write_blocked;
-    wire [RAM_ADDR_W-1:0] lut_write_addr = {write_bank, lut_idx};
+    wire                   write_bank = ~bank_sel_reg;
+    wire                   term_write = term_wr & ~write_blocked;
+    wire                   lut_write = lut_wr & ~write_blocked;
+    wire [ RAM_ADDR_W-1:0] lut_write_addr = {write_bank, lut_idx};
 
     // index {bank, term}
-    reg  [     CFG_W-1:0] term_cfg_reg                           [0:2*NUM_TERMS-1];
+    reg  [      CFG_W-1:0] term_cfg_reg                           [0:2*NUM_TERMS-1];
+    wire [CFG_INDEX_W-1:0] cfg_write_index;
+    wire                   cfg_write;
+
+    // A single term has no term field in its index, so a write to any other
+    // term is dropped as it would be past the end of the array.
+    generate
+        if (NUM_TERMS > 1) begin : g_cfg_index
+            assign cfg_write_index = {write_bank, term_sel};
+            assign cfg_write       = term_write;
+        end else begin : g_cfg_bank
+            assign cfg_write_index = write_bank;
+            assign cfg_write       = term_write & (term_sel == {TERM_SEL_W{1'b0}});
+        end
+    endgenerate
 
     always @(posedge clk) begin
         if (!rst_n) begin
             for (term = 0; term < 2 * NUM_TERMS; term = term + 1) begin
                 term_cfg_reg[term] <= {CFG_W{1'b0}};
             end
-        end else if (term_write) begin
-            term_cfg_reg[{write_bank, term_sel}] <= term_wdata;
+        end else if (cfg_write) begin
+            term_cfg_reg[cfg_write_index] <= term_wdata;
         end
     end
 
