@@ -47,7 +47,7 @@ module hld_cfr_stage (
     localparam LIMIT_W = 2 * THRESH_W;
     localparam SCALED_W = THRESH_W + SAMPLE_W;
     localparam NUM_GEN = `HLD_CFR_NUM_GEN;
-    localparam NUM_PAIRS = NUM_GEN / 2;
+    localparam NUM_PAIRS = (NUM_GEN + 1) / 2;
     localparam PROD_W = WIDE_W + `HLD_PULSE_COEF_W;
     localparam PAIR_W = PROD_W + 3;
     localparam SUM_W = PROD_W + 5;
@@ -340,12 +340,14 @@ module hld_cfr_stage (
     // Contribution sum
     // ------------------------------------------------------------------------
 
-    wire signed [PAIR_W-1:0] wide_ii    [  0:NUM_GEN-1];
-    wire signed [PAIR_W-1:0] wide_qq    [  0:NUM_GEN-1];
-    wire signed [PAIR_W-1:0] wide_iq    [  0:NUM_GEN-1];
-    wire signed [PAIR_W-1:0] wide_qi    [  0:NUM_GEN-1];
-    wire signed [ SUM_W-1:0] wide_pair_i[0:NUM_PAIRS-1];
-    wire signed [ SUM_W-1:0] wide_pair_q[0:NUM_PAIRS-1];
+    wire signed [PAIR_W-1:0] wide_ii    [0:2*NUM_PAIRS-1];
+    wire signed [PAIR_W-1:0] wide_qq    [0:2*NUM_PAIRS-1];
+    wire signed [PAIR_W-1:0] wide_iq    [0:2*NUM_PAIRS-1];
+    wire signed [PAIR_W-1:0] wide_qi    [0:2*NUM_PAIRS-1];
+    wire signed [ SUM_W-1:0] wide_pair_i[  0:NUM_PAIRS-1];
+    wire signed [ SUM_W-1:0] wide_pair_q[  0:NUM_PAIRS-1];
+    reg signed  [ SUM_W-1:0] pair_sum_i;
+    reg signed  [ SUM_W-1:0] pair_sum_q;
 
     generate
         for (gen = 0; gen < NUM_GEN; gen = gen + 1) begin : g_extend
@@ -362,9 +364,18 @@ module hld_cfr_stage (
                 {(PAIR_W - PROD_W) {gen_prod_qi[gen][PROD_W-1]}}, gen_prod_qi[gen]
             };
         end
+
+        // odd pool, the last pair is completed with zero
+        if (NUM_GEN < 2 * NUM_PAIRS) begin : g_odd
+            assign wide_ii[NUM_GEN] = {PAIR_W{1'b0}};
+            assign wide_qq[NUM_GEN] = {PAIR_W{1'b0}};
+            assign wide_iq[NUM_GEN] = {PAIR_W{1'b0}};
+            assign wide_qi[NUM_GEN] = {PAIR_W{1'b0}};
+        end
     endgenerate
 
     genvar pair;
+    integer pair_index;
     generate
         for (pair = 0; pair < NUM_PAIRS; pair = pair + 1) begin : g_pair
             always @(posedge clk) begin
@@ -388,13 +399,22 @@ module hld_cfr_stage (
         end
     endgenerate
 
+    always @* begin
+        pair_sum_i = {SUM_W{1'b0}};
+        pair_sum_q = {SUM_W{1'b0}};
+        for (pair_index = 0; pair_index < NUM_PAIRS; pair_index = pair_index + 1) begin
+            pair_sum_i = pair_sum_i + wide_pair_i[pair_index];
+            pair_sum_q = pair_sum_q + wide_pair_q[pair_index];
+        end
+    end
+
     always @(posedge clk) begin
         if (!rst_n || clear) begin
             sum_i_reg <= {SUM_W{1'b0}};
             sum_q_reg <= {SUM_W{1'b0}};
         end else if (adv) begin
-            sum_i_reg <= wide_pair_i[0] + wide_pair_i[1] + wide_pair_i[2] + wide_pair_i[3];
-            sum_q_reg <= wide_pair_q[0] + wide_pair_q[1] + wide_pair_q[2] + wide_pair_q[3];
+            sum_i_reg <= pair_sum_i;
+            sum_q_reg <= pair_sum_q;
         end
     end
 
