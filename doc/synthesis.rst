@@ -276,9 +276,8 @@ unless defines are given.
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
 | ``eng_regs``        | ``hld_eng_regs``            | none                       | 8,937   | Full size                      |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``actuator``        | ``hld_dpd_actuator``        | ``HLD_DPD_NUM_TERMS=2``,   | 51,881  | 2 of 8 terms, with 4 table     |
-|                     |                             | ``HLD_DPD_TERM_W=1``       |         | macros. Above 40,000, and 1    |
-|                     |                             |                            |         | term does not elaborate        |
+| ``actuator``        | ``hld_dpd_actuator``        | ``HLD_DPD_NUM_TERMS=1``,   | 32,993  | 1 of 8 terms, with 2 table     |
+|                     |                             | ``HLD_DPD_TERM_W=1``       |         | macros                         |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
 | ``cfr_gen``         | ``hld_cfr_gen``             | none                       | 12,957  | Stage split, one pulse         |
 |                     |                             |                            |         | generator on a 20 % core       |
@@ -337,11 +336,11 @@ unless defines are given.
 |                     |                             |                            |         | (one of two)                   |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
 
-The cells of the first nine units were measured by ``make synth`` on the
-previous release. The others were measured on this release by a
-synthesis-only run of the flow with the settings of ``make pnr``, each with
-its submodules. ``corr_ne``, ``solver_datapath`` and ``align_lag`` were
-synthesized as their own top. The other modules of a split unit were
+The cells of the first nine units apart from ``actuator`` were measured by
+``make synth`` on the previous release. The others were measured on this
+release by a synthesis-only run of the flow with the settings of ``make
+pnr``, each with its submodules. ``actuator``, ``corr_ne``,
+``solver_datapath`` and ``align_lag`` were synthesized as their own top. The other modules of a split unit were
 counted inside a run of their parent (the accumulator with 4
 multiply-accumulators, the solver and the alignment at full size), which
 can differ by a few percent from a run of the module alone: a solver
@@ -356,13 +355,10 @@ The reductions and splits are as follows:
 
 * Predistortion actuator. At 2 of its 8 terms it holds 51,881 cells, above
   40,000, because the magnitude roots, the sample pipeline and the term
-  sums do not shrink with the terms. It is laid out whole nonetheless, with
-  its 4 table macros. One term does not elaborate cleanly: the term
-  configuration is written at ``{bank, term}``, an index one bit wider than
-  its array of 2 entries (Verilator ``WIDTHTRUNC``). The header cannot fix
-  this, because the term select cannot be 0 bits wide. Synthesized despite
-  the warning, one term holds 33,030 cells with 2 table macros, so an index
-  that fits one term would bring the actuator below 40,000.
+  sums do not shrink with the terms. It is laid out at 1 term, 32,993 cells
+  with 2 table macros. With a single term the term configuration is
+  indexed by the bank alone, and a write to any term other than 0 is
+  dropped.
 * Crest-reduction stage (142,158 cells). Its pair sum adds exactly four
   pairs, so the stage elaborates with 8 generators only (with 4 or 2 the
   sum reads past its array, Verilator ``SELRANGE``). With 2 generators its

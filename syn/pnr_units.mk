@@ -40,13 +40,12 @@ PNR_DEFINES_regfile  :=
 PNR_TOP_eng_regs     := hld_eng_regs
 PNR_DEFINES_eng_regs :=
 
-# Predistortion actuator, reduced to 2 of its 8 terms (4 complex
-# multipliers and 4 table macros), 51,881 cells. The macros are placed with
-# the platform's macro settings. The term sum keeps its three levels. One
-# term does not elaborate cleanly (the term configuration index is one bit
-# wider than its array), so the unit stays above 40,000 cells.
+# Predistortion actuator, reduced to 1 of its 8 terms (2 complex
+# multipliers and 2 table macros), 32,993 cells (51,881 at 2 terms). The
+# macros are placed with the platform's macro settings. The term sum keeps
+# its three levels, the missing terms reading zero.
 PNR_TOP_actuator     := hld_dpd_actuator
-PNR_DEFINES_actuator := -D HLD_DPD_NUM_TERMS=2 -D HLD_DPD_TERM_W=1
+PNR_DEFINES_actuator := -D HLD_DPD_NUM_TERMS=1 -D HLD_DPD_TERM_W=1
 
 # Crest-reduction stage: 142,158 cells. With two of its eight generators it
 # would still hold about 60,000 (the CORDIC, the 45-advance sample delay and
