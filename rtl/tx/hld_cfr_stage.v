@@ -47,9 +47,7 @@ module hld_cfr_stage (
     localparam LIMIT_W = 2 * THRESH_W;
     localparam SCALED_W = THRESH_W + SAMPLE_W;
     localparam NUM_GEN = `HLD_CFR_NUM_GEN;
-    localparam NUM_PAIRS = (NUM_GEN + 1) / 2;
     localparam PROD_W = WIDE_W + `HLD_PULSE_COEF_W;
-    localparam PAIR_W = PROD_W + 3;
     localparam SUM_W = PROD_W + 5;
     localparam ROUND_W = SUM_W + 2;
     localparam OUT_SHIFT = 18;
@@ -57,7 +55,6 @@ module hld_cfr_stage (
     localparam LATENCY = `HLD_LAT_CFR_STAGE;
 
     localparam [SAMPLE_W-1:0] KINV = `HLD_CORDIC_KINV;
-    localparam [NUM_GEN-1:0] GEN_ONE = 1;
     localparam signed [ROUND_W-1:0] ROUND_HALF = 1 << (OUT_SHIFT - 1);
     localparam signed [SAMPLE_W-1:0] SAT_MAX = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
     localparam signed [SAMPLE_W-1:0] SAT_MIN = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
@@ -79,37 +76,31 @@ module hld_cfr_stage (
     // ------------------------------------------------------------------------
 
     // data line: x up to the allocation, then 4x less any clip excess
-    reg        [          IQ_W-1:0] narrow_reg    [          1:POS_ALLOC];
-    reg        [      2*WIDE_W-1:0] wide_reg      [     POS_WIDE:POS_SUM];
-    reg        [      2*WIDE_W-1:0] wide_next;
-    reg        [       LATENCY-1:1] real_reg;
-    reg        [       LATENCY-1:1] tag_reg;
+    reg [          IQ_W-1:0] narrow_reg    [          1:POS_ALLOC];
+    reg [      2*WIDE_W-1:0] wide_reg      [     POS_WIDE:POS_SUM];
+    reg [      2*WIDE_W-1:0] wide_next;
+    reg [       LATENCY-1:1] real_reg;
+    reg [       LATENCY-1:1] tag_reg;
 
     // detection
-    reg        [      SQUARE_W-1:0] square_i_reg;
-    reg        [      SQUARE_W-1:0] square_q_reg;
-    reg        [      THRESH_W-1:0] thresh_reg;
-    reg        [      THRESH_W-1:0] thresh_next;
-    reg        [       POWER_W-1:0] power_s3_reg;
-    reg        [       LIMIT_W-1:0] limit_reg;
-    reg        [      SCALED_W-1:0] scaled_reg;
-    reg        [       POWER_W-1:0] power_s4_reg;
-    reg                             above_reg;
-    reg                             rising_reg;
-    reg        [POS_ALLOC:POS_PEAK] peak_reg;
-    reg        [      2*WIDE_W-1:0] excess_reg    [POS_EXCESS+1:POS_WIDE];
-
-    // contribution sum
-    reg signed [        PAIR_W-1:0] pair_i_reg    [        0:NUM_PAIRS-1];
-    reg signed [        PAIR_W-1:0] pair_q_reg    [        0:NUM_PAIRS-1];
-    reg signed [         SUM_W-1:0] sum_i_reg;
-    reg signed [         SUM_W-1:0] sum_q_reg;
+    reg [      SQUARE_W-1:0] square_i_reg;
+    reg [      SQUARE_W-1:0] square_q_reg;
+    reg [      THRESH_W-1:0] thresh_reg;
+    reg [      THRESH_W-1:0] thresh_next;
+    reg [       POWER_W-1:0] power_s3_reg;
+    reg [       LIMIT_W-1:0] limit_reg;
+    reg [      SCALED_W-1:0] scaled_reg;
+    reg [       POWER_W-1:0] power_s4_reg;
+    reg                      above_reg;
+    reg                      rising_reg;
+    reg [POS_ALLOC:POS_PEAK] peak_reg;
+    reg [      2*WIDE_W-1:0] excess_reg    [POS_EXCESS+1:POS_WIDE];
 
     // output
-    reg        [          IQ_W-1:0] out_data_reg;
-    reg        [          IQ_W-1:0] out_data_next;
-    reg                             out_real_reg;
-    reg                             out_bank_reg;
+    reg [          IQ_W-1:0] out_data_reg;
+    reg [          IQ_W-1:0] out_data_next;
+    reg                      out_real_reg;
+    reg                      out_bank_reg;
 
     // ------------------------------------------------------------------------
     // Data line
@@ -262,22 +253,21 @@ module hld_cfr_stage (
     // Generator pool
     // ------------------------------------------------------------------------
 
-    wire        [NUM_GEN-1:0] gen_busy;
-    wire        [NUM_GEN-1:0] gen_active;
-    wire        [NUM_GEN-1:0] gen_bank;
-    wire        [NUM_GEN-1:0] gen_free = ~gen_busy;
-    wire        [NUM_GEN-1:0] gen_grant = gen_free & ~(gen_free - GEN_ONE);
-    wire                      any_free = |gen_free;
+    wire [       NUM_GEN-1:0] gen_busy;
+    wire [       NUM_GEN-1:0] gen_active;
+    wire [       NUM_GEN-1:0] gen_bank;
+    wire [       NUM_GEN-1:0] gen_start;
+    wire                      any_free;
+    wire                      alloc;
+    wire                      clip;
     wire                      peak_due = peak_reg[POS_ALLOC];
-    wire                      take_peak = rst_n & ~clear & adv & peak_due;
-    wire                      alloc = take_peak & any_free;
-    wire                      clip = take_peak & ~any_free;
-    wire        [NUM_GEN-1:0] gen_start = gen_grant & {NUM_GEN{alloc}};
 
-    wire signed [ PROD_W-1:0] gen_prod_ii                                  [0:NUM_GEN-1];
-    wire signed [ PROD_W-1:0] gen_prod_qq                                  [0:NUM_GEN-1];
-    wire signed [ PROD_W-1:0] gen_prod_iq                                  [0:NUM_GEN-1];
-    wire signed [ PROD_W-1:0] gen_prod_qi                                  [0:NUM_GEN-1];
+    wire [NUM_GEN*PROD_W-1:0] gen_prod_ii;
+    wire [NUM_GEN*PROD_W-1:0] gen_prod_qq;
+    wire [NUM_GEN*PROD_W-1:0] gen_prod_iq;
+    wire [NUM_GEN*PROD_W-1:0] gen_prod_qi;
+    wire [         SUM_W-1:0] pool_sum_i;
+    wire [         SUM_W-1:0] pool_sum_q;
 
     genvar gen;
     generate
@@ -295,13 +285,32 @@ module hld_cfr_stage (
                 .busy       (gen_busy[gen]),
                 .active     (gen_active[gen]),
                 .bank       (gen_bank[gen]),
-                .prod_ii    (gen_prod_ii[gen]),
-                .prod_qq    (gen_prod_qq[gen]),
-                .prod_iq    (gen_prod_iq[gen]),
-                .prod_qi    (gen_prod_qi[gen])
+                .prod_ii    (gen_prod_ii[gen*PROD_W+:PROD_W]),
+                .prod_qq    (gen_prod_qq[gen*PROD_W+:PROD_W]),
+                .prod_iq    (gen_prod_iq[gen*PROD_W+:PROD_W]),
+                .prod_qi    (gen_prod_qi[gen*PROD_W+:PROD_W])
             );
         end
     endgenerate
+
+    hld_cfr_pool u_pool (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (clear),
+        .adv      (adv),
+        .peak_due (peak_due),
+        .gen_busy (gen_busy),
+        .gen_start(gen_start),
+        .any_free (any_free),
+        .alloc    (alloc),
+        .clip     (clip),
+        .prod_ii  (gen_prod_ii),
+        .prod_qq  (gen_prod_qq),
+        .prod_iq  (gen_prod_iq),
+        .prod_qi  (gen_prod_qi),
+        .sum_i    (pool_sum_i),
+        .sum_q    (pool_sum_q)
+    );
 
     // ------------------------------------------------------------------------
     // Clip
@@ -337,88 +346,6 @@ module hld_cfr_stage (
     end
 
     // ------------------------------------------------------------------------
-    // Contribution sum
-    // ------------------------------------------------------------------------
-
-    wire signed [PAIR_W-1:0] wide_ii    [0:2*NUM_PAIRS-1];
-    wire signed [PAIR_W-1:0] wide_qq    [0:2*NUM_PAIRS-1];
-    wire signed [PAIR_W-1:0] wide_iq    [0:2*NUM_PAIRS-1];
-    wire signed [PAIR_W-1:0] wide_qi    [0:2*NUM_PAIRS-1];
-    wire signed [ SUM_W-1:0] wide_pair_i[  0:NUM_PAIRS-1];
-    wire signed [ SUM_W-1:0] wide_pair_q[  0:NUM_PAIRS-1];
-    reg signed  [ SUM_W-1:0] pair_sum_i;
-    reg signed  [ SUM_W-1:0] pair_sum_q;
-
-    generate
-        for (gen = 0; gen < NUM_GEN; gen = gen + 1) begin : g_extend
-            assign wide_ii[gen] = {
-                {(PAIR_W - PROD_W) {gen_prod_ii[gen][PROD_W-1]}}, gen_prod_ii[gen]
-            };
-            assign wide_qq[gen] = {
-                {(PAIR_W - PROD_W) {gen_prod_qq[gen][PROD_W-1]}}, gen_prod_qq[gen]
-            };
-            assign wide_iq[gen] = {
-                {(PAIR_W - PROD_W) {gen_prod_iq[gen][PROD_W-1]}}, gen_prod_iq[gen]
-            };
-            assign wide_qi[gen] = {
-                {(PAIR_W - PROD_W) {gen_prod_qi[gen][PROD_W-1]}}, gen_prod_qi[gen]
-            };
-        end
-
-        // odd pool, the last pair is completed with zero
-        if (NUM_GEN < 2 * NUM_PAIRS) begin : g_odd
-            assign wide_ii[NUM_GEN] = {PAIR_W{1'b0}};
-            assign wide_qq[NUM_GEN] = {PAIR_W{1'b0}};
-            assign wide_iq[NUM_GEN] = {PAIR_W{1'b0}};
-            assign wide_qi[NUM_GEN] = {PAIR_W{1'b0}};
-        end
-    endgenerate
-
-    genvar pair;
-    integer pair_index;
-    generate
-        for (pair = 0; pair < NUM_PAIRS; pair = pair + 1) begin : g_pair
-            always @(posedge clk) begin
-                if (!rst_n || clear) begin
-                    pair_i_reg[pair] <= {PAIR_W{1'b0}};
-                    pair_q_reg[pair] <= {PAIR_W{1'b0}};
-                end else if (adv) begin
-                    pair_i_reg[pair] <= wide_ii[2*pair] - wide_qq[2*pair]
-                        + wide_ii[2*pair+1] - wide_qq[2*pair+1];
-                    pair_q_reg[pair] <= wide_iq[2*pair] + wide_qi[2*pair]
-                        + wide_iq[2*pair+1] + wide_qi[2*pair+1];
-                end
-            end
-
-            assign wide_pair_i[pair] = {
-                {(SUM_W - PAIR_W) {pair_i_reg[pair][PAIR_W-1]}}, pair_i_reg[pair]
-            };
-            assign wide_pair_q[pair] = {
-                {(SUM_W - PAIR_W) {pair_q_reg[pair][PAIR_W-1]}}, pair_q_reg[pair]
-            };
-        end
-    endgenerate
-
-    always @* begin
-        pair_sum_i = {SUM_W{1'b0}};
-        pair_sum_q = {SUM_W{1'b0}};
-        for (pair_index = 0; pair_index < NUM_PAIRS; pair_index = pair_index + 1) begin
-            pair_sum_i = pair_sum_i + wide_pair_i[pair_index];
-            pair_sum_q = pair_sum_q + wide_pair_q[pair_index];
-        end
-    end
-
-    always @(posedge clk) begin
-        if (!rst_n || clear) begin
-            sum_i_reg <= {SUM_W{1'b0}};
-            sum_q_reg <= {SUM_W{1'b0}};
-        end else if (adv) begin
-            sum_i_reg <= pair_sum_i;
-            sum_q_reg <= pair_sum_q;
-        end
-    end
-
-    // ------------------------------------------------------------------------
     // Output rounding and saturation
     // ------------------------------------------------------------------------
 
@@ -431,8 +358,8 @@ module hld_cfr_stage (
         {(ROUND_W - WIDE_W - WIDE_SHIFT) {last_q[WIDE_W-1]}}, last_q, {WIDE_SHIFT{1'b0}}
     };
 
-    wire signed [ROUND_W-1:0] sum_i = {{(ROUND_W - SUM_W) {sum_i_reg[SUM_W-1]}}, sum_i_reg};
-    wire signed [ROUND_W-1:0] sum_q = {{(ROUND_W - SUM_W) {sum_q_reg[SUM_W-1]}}, sum_q_reg};
+    wire signed [ROUND_W-1:0] sum_i = {{(ROUND_W - SUM_W) {pool_sum_i[SUM_W-1]}}, pool_sum_i};
+    wire signed [ROUND_W-1:0] sum_q = {{(ROUND_W - SUM_W) {pool_sum_q[SUM_W-1]}}, pool_sum_q};
 
     // verilator lint_off UNUSEDSIGNAL
     // The rounding bits below OUT_SHIFT are dropped

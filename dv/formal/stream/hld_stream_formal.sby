@@ -34,6 +34,7 @@ rtl/tx/hld_halfband.v
 rtl/tx/hld_tx_path.v
 rtl/tx/hld_cfr_cordic.v
 rtl/tx/hld_cfr_gen.v
+rtl/tx/hld_cfr_pool.v
 rtl/tx/hld_cfr_stage.v
 rtl/tx/hld_dpd_isqrt.v
 rtl/tx/hld_dpd_cmul.v
@@ -54,6 +55,7 @@ hld_halfband.v
 hld_tx_path.v
 hld_cfr_cordic.v
 hld_cfr_gen.v
+hld_cfr_pool.v
 hld_cfr_stage.v
 hld_dpd_isqrt.v
 hld_dpd_cmul.v
