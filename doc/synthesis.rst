@@ -248,7 +248,9 @@ reaches 40,000 cells. The normal build is unchanged (``make lint`` and
 ``make elab`` pass), and each reduced configuration passes Verilator lint
 (``make lint-pnr``). The term sum of the actuator now takes 1, 2, 4 or 8
 terms, the missing tree inputs reading zero, so that a reduced actuator
-keeps its three adder levels and its latency.
+keeps its three adder levels and its latency. The pair sum of the
+crest-reduction stage takes any generator count, an odd count completing
+its last pair with zero.
 
 4.2 Units
 ---------
@@ -283,6 +285,14 @@ unless defines are given.
 |                     |                             |                            |         | generator on a 20 % core       |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
 | ``cfr_cordic``      | ``hld_cfr_cordic``          | none                       | 15,455  | Stage split, its CORDIC        |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``cfr_pool``        | ``hld_cfr_pool``            | none                       | 7,166   | Stage split, pulse pool        |
+|                     |                             |                            |         | (allocation and contribution   |
+|                     |                             |                            |         | sum)                           |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``cfr_stage``       | ``hld_cfr_stage``           | ``HLD_CFR_NUM_GEN=1``,     | 41,124  | Stage split, the rest of the   |
+|                     |                             | ``HLD_CFR_GEN_W=1``        |         | stage at 1 of 8 generators.    |
+|                     |                             |                            |         | Above 40,000                   |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
 | ``corr_target``     | ``hld_eng_corr_target``     | none                       | 29,966  | Accumulator split, target unit |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
@@ -339,8 +349,9 @@ unless defines are given.
 The cells of the first nine units apart from ``actuator`` were measured by
 ``make synth`` on the previous release. The others were measured on this
 release by a synthesis-only run of the flow with the settings of ``make
-pnr``, each with its submodules. ``actuator``, ``corr_ne``,
-``solver_datapath`` and ``align_lag`` were synthesized as their own top. The other modules of a split unit were
+pnr``, each with its submodules. ``actuator``, ``cfr_pool``,
+``cfr_stage``, ``corr_ne``, ``solver_datapath`` and ``align_lag`` were
+synthesized as their own top. The other modules of a split unit were
 counted inside a run of their parent (the accumulator with 4
 multiply-accumulators, the solver and the alignment at full size), which
 can differ by a few percent from a run of the module alone: a solver
@@ -359,14 +370,16 @@ The reductions and splits are as follows:
   with 2 table macros. With a single term the term configuration is
   indexed by the bank alone, and a write to any term other than 0 is
   dropped.
-* Crest-reduction stage (142,158 cells). Its pair sum adds exactly four
-  pairs, so the stage elaborates with 8 generators only (with 4 or 2 the
-  sum reads past its array, Verilator ``SELRANGE``). With 2 generators its
-  CORDIC, sample delay and rounding would still leave about 60,000 cells,
-  estimated from section 2. The generator and the CORDIC, which hold the
-  stage's worst paths before placement (1249.5 and 1255.8 ps), are laid
-  out. The stage's own logic (allocation, sample delay, contribution sum,
-  rounding, about 23,000 cells by section 2) is not.
+* Crest-reduction stage (142,158 cells). With 2 of its 8 generators it
+  holds 58,995 cells and with 1 still 41,124, because its CORDIC (15,651
+  cells in that run), a generator (12,771) and its sample delay (2,093
+  registers) do not shrink. The generator and the CORDIC, which hold the
+  stage's worst paths before placement (1249.5 and 1255.8 ps), and the
+  pulse pool (``hld_cfr_pool``, the allocation and the contribution sum of
+  all 8 generators) are laid out at full size. The rest of the stage
+  (sample delay, detection, clip and output rounding) is laid out in the
+  stage at 1 generator, the only unit above 40,000 cells, because no
+  reduction of the stage reaches that figure.
 * Correlation accumulator (371,477 cells in section 2). With 4 of its 16
   multiply-accumulators it holds 126,200 cells. Each lane (a
   multiply-accumulator and two basis generators) holds 19,568, so at 2
@@ -430,6 +443,10 @@ passes with every net routed, no router violation and no negative slack.
 | ``cfr_gen``         |       |        |       |        |        |        |        |     |          | not yet run |
 +---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
 | ``cfr_cordic``      |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``cfr_pool``        |       |        |       |        |        |        |        |     |          | not yet run |
++---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
+| ``cfr_stage``       |       |        |       |        |        |        |        |     |          | not yet run |
 +---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
 | ``corr_target``     |       |        |       |        |        |        |        |     |          | not yet run |
 +---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+

@@ -9,7 +9,7 @@
 # before placement.
 
 PNR_ALL_UNITS := halfband capture builder sched regfile eng_regs actuator \
-                 cfr_gen cfr_cordic \
+                 cfr_gen cfr_cordic cfr_pool cfr_stage \
                  corr_target corr_mac corr_gen corr_stream corr_ne \
                  solver_front solver_conv solver_control solver_reader \
                  solver_datapath \
@@ -47,10 +47,9 @@ PNR_DEFINES_eng_regs :=
 PNR_TOP_actuator     := hld_dpd_actuator
 PNR_DEFINES_actuator := -D HLD_DPD_NUM_TERMS=1 -D HLD_DPD_TERM_W=1
 
-# Crest-reduction stage: 142,158 cells. With two of its eight generators it
-# would still hold about 60,000 (the CORDIC, the 45-advance sample delay and
-# the output rounding do not shrink), so its generator and its CORDIC, the
-# two units of its worst path before placement, are laid out at full size.
+# Crest-reduction stage: 142,158 cells. With 2 of its 8 generators it holds
+# 58,995 and with 1 still 41,124 (CORDIC 15,651, generator 12,771), so its
+# generator, its CORDIC and its pulse pool are laid out at full size.
 PNR_TOP_cfr_gen      := hld_cfr_gen
 PNR_DEFINES_cfr_gen  :=
 # Its 3,657 ports do not fit along the edge of a 45 % core (pin placement
@@ -58,6 +57,15 @@ PNR_DEFINES_cfr_gen  :=
 PNR_VARS_cfr_gen     := HLD_CORE_UTILIZATION=20
 PNR_TOP_cfr_cordic   := hld_cfr_cordic
 PNR_DEFINES_cfr_cordic :=
+# Pulse pool (allocation and contribution sum of all 8 generators), 7,166
+# cells.
+PNR_TOP_cfr_pool     := hld_cfr_pool
+PNR_DEFINES_cfr_pool :=
+# The rest of the stage (sample delay, detection, clip and rounding) is laid
+# out in the stage reduced to 1 generator, 41,124 cells, above 40,000
+# because the CORDIC, the generator and the sample delay do not shrink.
+PNR_TOP_cfr_stage    := hld_cfr_stage
+PNR_DEFINES_cfr_stage := -D HLD_CFR_NUM_GEN=1 -D HLD_CFR_GEN_W=1
 
 # Correlation accumulator: 126,200 cells with 4 of its 16
 # multiply-accumulators, and at 2, the fewest that elaborate, its two lanes
