@@ -571,6 +571,11 @@ void HldEngineModel::rst() {
     complete_count_[p] = 0;
     mode_[p] = 0;
   }
+  for (int p = 0; p < kHldEngPaths; p++) {
+    kept_good_[p].assign(kHldEngMaxBasis, HldEngCoef());
+    health_[p] = Health();
+  }
+  take_release_rule();
   for (HldEngEntry& e : ne_window_) e = HldEngEntry();
   for (HldEngCoef& c : cn_window_) c = HldEngCoef();
   last_solve_path_ = 0;
@@ -613,8 +618,11 @@ void HldEngineModel::clear_runtime() {
     armed_at_mode_[p] = false;
     mode_due_[p] = -1;
     if (paths_[p]) paths_[p]->set_engine_owned(mode_[p] == 2);
+    keep_good_window(p);
     health_[p] = Health();
     good_moving_[p] = false;
+    start_moving_[p] = false;
+    gain_latch_clock_[p] = -1;
     outcome_[p] = 0;
     min_slack_[p] = 127;
     last_nmse_[p] = 0;
@@ -703,7 +711,7 @@ bool HldEngineModel::reg_read(uint32_t addr, uint32_t* data) const {
       int p = (int)((addr - 0xA800) >> 8);
       int j = (int)((addr & 0xFF) >> 3);
       const Health& h = health_[p];
-      HldEngCoef c = h.have_good ? h.good[j] : HldEngCoef();
+      HldEngCoef c = h.have_good ? h.good[j] : kept_good_[p][j];
       value = (uint32_t)((addr & 4) ? c.im : c.re);
     } else {
       return false;
@@ -769,6 +777,11 @@ bool HldEngineModel::good_word_before(uint32_t addr, uint32_t* value) const {
   addr &= 0xFFFC;
   if (addr < 0xA800 || addr >= 0xAC00) return false;
   int p = (int)((addr - 0xA800) >> 8);
+  if (start_moving_[p]) {
+    const HldEngCoef& c = start_vector_[p][(addr & 0xFF) >> 3];
+    *value = (uint32_t)((addr & 4) ? c.im : c.re);
+    return true;
+  }
   if (!good_moving_[p]) return false;
   const HldEngCoef& c = good_before_[p][(addr & 0xFF) >> 3];
   *value = (uint32_t)((addr & 4) ? c.im : c.re);
@@ -839,7 +852,10 @@ void HldEngineModel::apply_write(const PendingWrite& write) {
           held_[p].held = false;
         }
         break;
-      case 0x2C: gain_ref_[p] = data & 0xFFFF; break;
+      case 0x2C:
+        gain_ref_[p] = data & 0xFFFF;
+        gain_written_[p] = true;
+        break;
       case 0x30: complete_count_[p] = 0; break;
       default: break;
     }
@@ -892,7 +908,7 @@ void HldEngineModel::record_outcome(int path, int outcome) {
     ev_fault_[path] = true;
     irq_events_ |= 1u << (16 + path);
     h.consecutive++;
-    if (h.consecutive >= fault_limit_ && !h.quarantined) {
+    if (h.consecutive >= job_config(path).fault_limit && !h.quarantined) {
       h.quarantined = true;
       irq_events_ |= 1u << (20 + path);
       // Quarantine leaves the last good set applied even after a fault that arms no swap back
@@ -1097,7 +1113,8 @@ void HldEngineModel::analyse(int path) {
   job.captured = true;
 
   bool adapt = job.kind == kAdapt;
-  align_ = hld_eng_align(c.u, c.y, corr_min_, gain_ref_[path], adapt, &held_[path]);
+  const JobConfig& config = job_config(path);
+  align_ = hld_eng_align(c.u, c.y, config.corr_min, config.gain_ref, adapt, &held_[path]);
   if (align_.outcome != kHldOutNone) {
     job.ended = true;
     job.outcome = align_.outcome;
@@ -1106,7 +1123,10 @@ void HldEngineModel::analyse(int path) {
   }
   job.have_nmse = true;
   job.nmse = align_.nmse;
-  if (align_.latched) job.latched_gain = (int32_t)align_.gain_ref;
+  if (align_.latched) {
+    job.latched_gain = (int32_t)align_.gain_ref;
+    schedule_gain_latch(path, (int64_t)clock_ + kGainLatchDelay, align_.gain_ref);
+  }
 
   if (!adapt) {
     job.ended = true;
@@ -1117,8 +1137,8 @@ void HldEngineModel::analyse(int path) {
   // Health
   if (h.applied == kAppliedCandidate) {
     int32_t nmse = align_.nmse;
-    int32_t ceiling = hld_sext(nmse_ceiling_, 16);
-    if (nmse - h.reference > (int32_t)nmse_margin_ || nmse > ceiling) {
+    int32_t ceiling = hld_sext(config.nmse_ceiling, 16);
+    if (nmse - h.reference > (int32_t)config.nmse_margin || nmse > ceiling) {
       job.ended = true;
       job.outcome = kHldOutRolledBack;
       job.roll_back = true;
@@ -1134,8 +1154,8 @@ void HldEngineModel::analyse(int path) {
   h.reference = align_.nmse;
 
   // Normal equations of the set applied during the capture
-  HldEngBasis basis = make_basis();
-  job.normal = hld_eng_accumulate(c.u, align_.error, basis, h.good.data(), h.good_bin, mu_);
+  HldEngBasis basis = config_basis(config);
+  job.normal = hld_eng_accumulate(c.u, align_.error, basis, h.good.data(), h.good_bin, config.mu);
   job.solve = true;
 }
 
@@ -1148,6 +1168,8 @@ void HldEngineModel::end_capture_slot(int path) {
 
   if (job.kind == kStart) {
     job.state = kSolve;
+    start_moving_[path] = true;
+    start_vector_[path].assign(store_[path], store_[path] + kHldEngMaxBasis);
     return;
   }
 
@@ -1185,7 +1207,6 @@ void HldEngineModel::publish_capture(int path) {
     last_nmse_[path] = std::max(-32768, std::min(32767, job.nmse));
     if (job.record >= 0) jobs_[job.record].nmse = last_nmse_[path];
   }
-  if (job.latched_gain >= 0) gain_ref_[path] = (uint32_t)job.latched_gain;
   if (job.record >= 0) {
     JobRecord& rec = jobs_[job.record];
     rec.captured = job.captured;
@@ -1210,8 +1231,10 @@ void HldEngineModel::end_solve_slot(int path) {
   Job& job = job_[path];
   Health& h = health_[path];
   int last = job.slot + 1;
-  HldEngBasis basis = make_basis();
+  const JobConfig& config = job_config(path);
+  HldEngBasis basis = config_basis(config);
   HldEngTables tables_out;
+  start_moving_[path] = false;
   std::vector<HldEngCoef> vector(kHldEngMaxBasis);
   int bin = 63;
   last_solve_path_ = path;
@@ -1223,7 +1246,7 @@ void HldEngineModel::end_solve_slot(int path) {
       return;
     }
   } else {
-    HldEngSolve solve = hld_eng_solve(job.normal, lambda_, h.good.data());
+    HldEngSolve solve = hld_eng_solve(job.normal, config.lambda, h.good.data());
     if (job.record >= 0) jobs_[job.record].solved = true;
     if (solve.fault) {
       finish_job(path, kHldOutSolver, last);
@@ -1238,7 +1261,7 @@ void HldEngineModel::end_solve_slot(int path) {
     bin = hld_eng_fill_bin(job.normal.highest_bin);
   }
 
-  if (!hld_eng_convert(vector.data(), basis, term_cfg_, bin, &tables_out)) {
+  if (!hld_eng_convert(vector.data(), basis, config.term_cfg, bin, &tables_out)) {
     finish_job(path, kHldOutConversion, last);
     return;
   }
@@ -1295,6 +1318,7 @@ void HldEngineModel::update_modes() {
     mode_due_[p] = -1;
     if (requested < 0) continue;
     if (mode_[p] == 2) {
+      keep_good_window(p);
       health_[p] = Health();
       good_moving_[p] = false;
     }
@@ -1335,8 +1359,8 @@ void HldEngineModel::boundary(int next_slot) {
 void HldEngineModel::release_jobs() {
   for (int p = 0; p < kHldEngPaths; p++) {
     if (mode_[p] == 0 || health_[p].quarantined) continue;
-    uint32_t period = period_[p] == 0 ? 1 : period_[p];
-    if (slot_ < phase_[p] || (slot_ - phase_[p]) % period != 0) continue;
+    uint32_t period = period_taken_[p] == 0 ? 1 : period_taken_[p];
+    if (slot_ < phase_taken_[p] || (slot_ - phase_taken_[p]) % period != 0) continue;
     // a dropped release still closes the slot to older pending jobs
     released_ = true;
     if (busy_at_release_[p] || job_[p].state != kIdle) {
@@ -1423,12 +1447,14 @@ void HldEngineModel::begin_capture() {
 // ----------------------------------------------------------------------------
 void HldEngineModel::clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1) {
   irq_events_ = 0;
+  for (bool& written : gain_written_) written = false;
   for (int p = 0; p < kHldEngPaths; p++) ev_fault_[p] = ev_miss_[p] = ev_complete_[p] = false;
 
   // No slot runs while the engine reset is held, so slot 0 begins in the first clock after it
   if (engine_reset_) {
     for (const PendingWrite& write : pending_) apply_write(write);
     pending_.clear();
+    take_release_rule();
     // A job that ended with a fault in its dispatch slot is no longer in flight, so the fault still
     // counts. The model decides alignment faults and roll-backs at the capture end, which matches the
     // design only for a reset after the work of the slot.
@@ -1454,9 +1480,15 @@ void HldEngineModel::clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1
   switch (slot_clock_) {
     case kModeClock: update_modes(); break;
     case kReleaseClock: release_jobs(); break;
-    case kSlackClock: check_slack(); break;
+    case kSlackClock:
+      check_slack();
+      take_release_rule();
+      break;
     case kDispatchClock: dispatch(); break;
-    case kCaptureClock: begin_capture(); break;
+    case kCaptureClock:
+      begin_capture();
+      take_job_config();
+      break;
     default: break;
   }
 
@@ -1483,6 +1515,7 @@ void HldEngineModel::clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1
   }
 
   capture_step(record_clock(obs_tvalid, obs0, obs1), slot_clock_);
+  latch_gain();
 
   // Requests performed from clock 6 on are held, and obs_path_sel shows the path from clock 6
   if (slot_clock_ == kCaptureClock && capture_.active) {
@@ -1495,4 +1528,88 @@ void HldEngineModel::clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1
   clock_++;
   slot_clock_++;
   if (slot_clock_ >= slot_len_active_) boundary((int)slot_ + 1);
+}
+
+// ----------------------------------------------------------------------------
+// Job configuration
+// ----------------------------------------------------------------------------
+HldEngineModel::JobConfig HldEngineModel::register_config() const {
+  JobConfig config;
+  config.num_basis = num_basis_;
+  for (int j = 0; j < kHldEngMaxBasis; j++) config.basis[j] = basis_cfg_[j];
+  for (int t = 0; t < kHldDpdTerms; t++) config.term_cfg[t] = term_cfg_[t];
+  config.mu = mu_;
+  config.lambda = lambda_;
+  config.corr_min = corr_min_;
+  config.nmse_margin = nmse_margin_;
+  config.nmse_ceiling = nmse_ceiling_;
+  config.fault_limit = fault_limit_;
+  return config;
+}
+
+// A job without a configuration of its own reads the registers
+const HldEngineModel::JobConfig& HldEngineModel::job_config(int path) {
+  if (job_[path].have_config) return job_[path].config;
+  config_scratch_ = register_config();
+  config_scratch_.gain_ref = gain_ref_[path];
+  return config_scratch_;
+}
+
+HldEngBasis HldEngineModel::config_basis(const JobConfig& config) {
+  HldEngBasis basis;
+  basis.count = (int)std::min<uint32_t>(config.num_basis, kHldEngMaxBasis);
+  for (int j = 0; j < kHldEngMaxBasis; j++) {
+    basis.term[j] = (int)(config.basis[j] & 7);
+    basis.power[j] = (int)((config.basis[j] >> 3) & 7);
+  }
+  for (int t = 0; t < kHldDpdTerms; t++) {
+    basis.sig_delay[t] = (int)((config.term_cfg[t] >> 1) & 3);
+    basis.env_delay[t] = (int)((config.term_cfg[t] >> 3) & 3);
+  }
+  return basis;
+}
+
+// Clock 5, before the writes of this clock: the job dispatched in clock 4, a starting-vector job included
+void HldEngineModel::take_job_config() {
+  for (int p = 0; p < kHldEngPaths; p++) {
+    Job& job = job_[p];
+    if (job.state != kCapture || job.slot != (int)slot_ || job.have_config) continue;
+    job.config = register_config();
+    job.config.gain_ref = gain_ref_[p];
+    job.have_config = true;
+  }
+}
+
+// ----------------------------------------------------------------------------
+// GAIN_REF latch
+// ----------------------------------------------------------------------------
+void HldEngineModel::schedule_gain_latch(int path, int64_t clock, uint32_t value) {
+  gain_latch_clock_[path] = clock;
+  gain_latch_value_[path] = value;
+}
+
+// A write performed in the latch clock wins, and a non-zero GAIN_REF is never replaced
+void HldEngineModel::latch_gain() {
+  for (int p = 0; p < kHldEngPaths; p++) {
+    if (gain_latch_clock_[p] < 0 || gain_latch_clock_[p] > (int64_t)clock_) continue;
+    gain_latch_clock_[p] = -1;
+    if (!gain_written_[p] && gain_ref_[p] == 0) gain_ref_[p] = gain_latch_value_[p];
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Last good window and release rule
+// ----------------------------------------------------------------------------
+// Called before the health state of a path is cleared, on leaving ADAPT and at an engine reset
+void HldEngineModel::keep_good_window(int path) {
+  const Health& h = health_[path];
+  if (h.have_good) kept_good_[path] = h.good;
+}
+
+// JOB_PERIOD and JOB_PHASE as written up to the clock before, for the release at the next boundary
+void HldEngineModel::take_release_rule() {
+  for (int p = 0; p < kHldEngPaths; p++) {
+    period_taken_[p] = period_[p];
+    phase_taken_[p] = phase_[p];
+  }
 }

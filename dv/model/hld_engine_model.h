@@ -234,6 +234,9 @@ class HldEngineModel {
   static constexpr int kHandOverDelay = 7;
   static constexpr int kAbortHandOver = 2;
 
+  // Clocks from a capture end to the GAIN_REF latch of a job that took 0
+  static constexpr int kGainLatchDelay = 0;
+
  private:
   enum JobState { kIdle = 0, kPending, kCapture, kSolve, kWaitSwap };
   enum Applied { kAppliedOther = 0, kAppliedGood, kAppliedCandidate };
@@ -242,6 +245,20 @@ class HldEngineModel {
   struct PendingWrite {
     uint32_t addr;
     uint32_t data;
+  };
+
+  // Engine configuration that a job takes in clock 5 of its dispatch slot
+  struct JobConfig {
+    uint32_t num_basis = 0;
+    uint32_t basis[kHldEngMaxBasis] = {};
+    uint32_t term_cfg[kHldDpdTerms] = {};
+    uint32_t mu = 0x8000;
+    uint32_t lambda = 0;
+    uint32_t corr_min = 0x4000;
+    uint32_t nmse_margin = 0x300;
+    uint32_t nmse_ceiling = 0xF600;
+    uint32_t fault_limit = 4;
+    uint32_t gain_ref = 0x8000;
   };
 
   struct Job {
@@ -265,6 +282,8 @@ class HldEngineModel {
     int32_t nmse = 0;
     int32_t latched_gain = -1;
     HldEngNormal normal;
+    bool have_config = false;
+    JobConfig config;
   };
 
   // Beat at the actuator input of one path in one clock
@@ -344,6 +363,16 @@ class HldEngineModel {
   void set_hold(int path, bool hold);
   int basis_count() const;
   HldEngBasis make_basis() const;
+
+  // Job configuration, GAIN_REF latch and last good window outside ADAPT
+  JobConfig register_config() const;
+  const JobConfig& job_config(int path);
+  static HldEngBasis config_basis(const JobConfig& config);
+  void take_job_config();
+  void schedule_gain_latch(int path, int64_t clock, uint32_t value);
+  void latch_gain();
+  void keep_good_window(int path);
+  void take_release_rule();
   uint32_t eng_status() const;
 
   HldTxPathModel* paths_[kHldEngPaths];
@@ -411,6 +440,21 @@ class HldEngineModel {
   std::vector<HldEngCoef> good_before_[kHldEngPaths];
   HldEngHeldDelay held_[kHldEngPaths];
   HldEngNormal normal_;
+
+  // Configuration of a path's job before its dispatch, taken from the registers
+  JobConfig config_scratch_;
+  // GAIN_REF latch: clock and value, -1 without one, and GAIN_REF writes of this clock
+  int64_t gain_latch_clock_[kHldEngPaths] = {-1, -1, -1, -1};
+  uint32_t gain_latch_value_[kHldEngPaths] = {};
+  bool gain_written_[kHldEngPaths] = {};
+  // Last good window while the path has no last good set of its own
+  std::vector<HldEngCoef> kept_good_[kHldEngPaths];
+  // Starting vector of a load in this solve slot, which the window may already show
+  bool start_moving_[kHldEngPaths] = {};
+  std::vector<HldEngCoef> start_vector_[kHldEngPaths];
+  // JOB_PERIOD and JOB_PHASE taken in clock 3 for the next release
+  uint32_t period_taken_[kHldEngPaths] = {4, 4, 4, 4};
+  uint32_t phase_taken_[kHldEngPaths] = {0, 1, 2, 3};
 
   // Events of the current clock, for the counters and the interrupt flags
   uint32_t irq_events_ = 0;

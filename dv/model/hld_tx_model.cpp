@@ -657,10 +657,15 @@ void HldTxPathModel::apply_write(const PendingWrite& write) {
     case 0x044: shadow_.thresh[1] = data & 0x7FFF; return;
     case 0x048:
       if (data & 1) {
-        pulse_bank_[cfr_bank_ ^ 1] = std::make_shared<const HldPulseBank>(hld_build_pulse_bank(shadow_));
-        commit_pending_ = true;
         commit_switch_ = write.index + kHldSwitchDelay;
         switch_index_ = commit_switch_;
+        // A commit written in a path reset is cancelled at once, its bank null
+        if (path_reset_) {
+          pulse_bank_[cfr_bank_ ^ 1] = std::make_shared<const HldPulseBank>();
+          return;
+        }
+        pulse_bank_[cfr_bank_ ^ 1] = std::make_shared<const HldPulseBank>(hld_build_pulse_bank(shadow_));
+        commit_pending_ = true;
       }
       return;
     case 0x240: lut_stage_ = data & 0x3FFFF; return;

@@ -245,13 +245,11 @@ class HldEngineModelRef : public HldEngineRef {
   bool window_defined(uint32_t addr) const {
     bool ne = addr >= HLD_NE_WINDOW(0) && addr < HLD_SOLVE_WINDOW(0);
     bool solve = addr >= HLD_SOLVE_WINDOW(0) && addr < HLD_GOOD_WINDOW(0, 0);
-    bool good = addr >= HLD_GOOD_WINDOW(0, 0) && addr < 0xC000;
-    if (!ne && !solve && !good) return true;
-    int path = int((addr - HLD_GOOD_WINDOW(0, 0)) >> 8);
+    // the last good window reads 0 until the first starting-vector load after rst_n
+    if (!ne && !solve) return true;
     for (const auto& job : model_.jobs()) {
       if (ne && job.captured) return true;
       if (solve && job.solved) return true;
-      if (good && job.path == path && job.kind == HldEngineModel::kStart && job.outcome == kHldOutCommitted) return true;
     }
     return false;
   }
