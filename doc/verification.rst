@@ -712,6 +712,49 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | single pass mixes both, which the method  |                  |        |
 |                             | would not return                          |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_slot_len_write``      | ``ENG_SLOT_LEN`` written in the clock     | 6.1, 7           | 1      |
+|                             | before the last of a slot, in its last    |                  |        |
+|                             | clock and in clock 0 of the next.         |                  |        |
+|                             | ``ENG_SLOT_INDEX`` sampled 5 clocks on    |                  |        |
+|                             | both sides of the next four boundaries:   |                  |        |
+|                             | a write in slot ``t`` sets ``t + 1``,     |                  |        |
+|                             | a write in clock 0 sets ``t + 2``         |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``cfr_commit_switch``       | ``CFR_COMMIT``, ``CFR_THRESH1`` and       | 4.2, 3.1, 7      | 1      |
+|                             | ``CAR_WEIGHT`` written in the clock       |                  |        |
+|                             | before the switch clock of a pending      |                  |        |
+|                             | commit, in it and in the clock after:     |                  |        |
+|                             | SLVERR and nothing changed, then OKAY     |                  |        |
+|                             | with the new ``SWITCH_INDEX`` or value.   |                  |        |
+|                             | A commit in a path reset is accepted,     |                  |        |
+|                             | leaves nothing pending and the active     |                  |        |
+|                             | bank in place, ``SWITCH_INDEX`` 512       |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_config_take``         | Three ADAPT paths, one dispatch in every  | 5.6, 6.4, 6.5, 7 | 1      |
+|                             | slot. ``ENG_NUM_BASIS``, ``ENG_BASIS``,   |                  |        |
+|                             | ``ENG_TERM_CFG``, ``ENG_MU`` and          |                  |        |
+|                             | ``ENG_LAMBDA`` each changed in clock 4, 5 |                  |        |
+|                             | or 6 of a dispatch slot and changed back  |                  |        |
+|                             | inside the solve of the job before.       |                  |        |
+|                             | Solve window, status and every DAC beat   |                  |        |
+|                             | against the model, whose jobs keep the    |                  |        |
+|                             | values of clock 5 to their end            |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_good_window_modes``   | Last good window of path 0 from ADAPT to  | 5.7, 6.8, 7      | 1      |
+|                             | MONITOR, OFF, an engine reset and ADAPT   |                  |        |
+|                             | again, with a coefficient store write in  |                  |        |
+|                             | MONITOR. 0 before the first load, the     |                  |        |
+|                             | committed candidate kept unchanged until  |                  |        |
+|                             | the new starting-vector load, then the    |                  |        |
+|                             | new store vector                          |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_load_path_reset``     | Path reset beginning inside the engine    | 3.1, 6.1, 7      | 1      |
+|                             | load, ending inside it, and held over the |                  |        |
+|                             | whole load past the deadline. The load    |                  |        |
+|                             | completes, the swap takes the first beat  |                  |        |
+|                             | after the reset (``SWAP_INDEX``), the job |                  |        |
+|                             | commits, two misses for the late case     |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_no_signal``           | Zero-valued traffic: no-signal outcomes,  | 6.2, DR-14       | 1      |
 |                             | no fault, commits when traffic returns    |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+

@@ -1535,6 +1535,7 @@ const std::vector<HldTestInfo>& hld_tests() {
     hld_add_unit_tests(&list);
     hld_add_engine_tests(&list);
     hld_add_lin_tests(&list);
+    hld_add_meeting_tests(&list);
     hld_add_coverage_tests(&list);
     return list;
   }();

@@ -34,5 +34,7 @@ void hld_add_lin_tests(std::vector<HldTestInfo>* list);
 void hld_add_unit_tests(std::vector<HldTestInfo>* list);
 // coverage tests, appended to the list
 void hld_add_coverage_tests(std::vector<HldTestInfo>* list);
+// register meetings at their deciding clocks, appended to the list
+void hld_add_meeting_tests(std::vector<HldTestInfo>* list);
 
 #endif

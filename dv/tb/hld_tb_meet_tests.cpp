@@ -1,0 +1,690 @@
+// ============================================================================
+// hld_tb_meet_tests.cpp : register meetings at their deciding clocks
+// ============================================================================
+
+#include <algorithm>
+#include <cmath>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "hld_engine_model.h"
+#include "hld_tb_tests.h"
+
+namespace {
+
+const int kPaths = 4;
+const double kFsIn = 368.64e6;
+const int kRecordLen = 8192;
+
+// slot clocks of the boundary steps and the capture start
+const int64_t kDispatchClock = 4;
+const int64_t kCaptureClock = 5;
+const int64_t kSelectClock = 6;
+
+// one basis function covers the work of a dispatch slot, two need more
+const uint32_t kSlotOne = 29000;
+const uint32_t kSlotTwo = 33000;
+
+std::string num(int64_t v) { return std::to_string(v); }
+
+std::string path_name(int p) { return "path " + num(p); }
+
+// ============================================================================
+// Engine set-up
+// ============================================================================
+struct Meet {
+  HldEnv& env;
+  uint32_t slot_len = kSlotOne;
+  int num_basis = 1;
+  uint32_t settle = 256;
+  uint32_t fault_limit = 4;
+  uint32_t lambda = 0;
+  uint32_t mode[kPaths] = {0, 0, 0, 0};
+  uint32_t period[kPaths] = {4, 4, 4, 4};
+  uint32_t deadline[kPaths] = {4, 4, 4, 4};
+  uint32_t phase[kPaths] = {0, 1, 2, 3};
+  uint32_t gain_ref[kPaths] = {0x8000, 0x8000, 0x8000, 0x8000};
+  int64_t slot0 = 0;
+  std::vector<HldIq> record;
+
+  explicit Meet(HldEnv& e) : env(e) {}
+  int64_t slot_start(int slot) const { return slot0 + int64_t(slot) * slot_len; }
+};
+
+bool engine_ready(HldEnv& env) {
+  bool ok = true;
+  if (!env.engine_model()) ok = env.check(false, "the engine model is not built into this testbench");
+  if (!env.obs.available()) ok = env.check(false, "the PA model is not built into this testbench") && ok;
+  return ok;
+}
+
+// term 0, powers 0 and 1
+uint32_t basis_word(int j) { return uint32_t(j & 1) << 3; }
+
+void drive_record(Meet& m, int p) {
+  auto record = std::make_shared<std::vector<HldIq>>(m.record);
+  auto next = std::make_shared<size_t>(0);
+  m.env.tx[p].source = [record, next]() { return (*record)[(*next)++ % record->size()]; };
+  m.env.tx[p].enabled = true;
+  m.env.tx[p].gap = 0.0;
+  m.env.dac[p].ready = 1.0;
+  m.env.dac[p].stalled = false;
+}
+
+// configuration in the engine reset, slot 0 starts after its release
+void start(Meet& m) {
+  HldEnv& env = m.env;
+  m.record = hld_tb_multitone(env.seed * 7919 + 1, kRecordLen, kFsIn, 36e6, 8000.0);
+  env.obs.setup(false, 120.0);
+  for (int p = 0; p < kPaths; p++) drive_record(m, p);
+
+  env.wr_ok(HLD_CTRL, HLD_CTRL_ENGINE_RESET);
+  env.wr_ok(HLD_ENG_SLOT_LEN, m.slot_len);
+  env.wr_ok(HLD_ENG_SETTLE, m.settle);
+  env.wr_ok(HLD_ENG_NUM_BASIS, uint32_t(m.num_basis));
+  env.wr_ok(HLD_ENG_LAMBDA, m.lambda);
+  env.wr_ok(HLD_ENG_FAULT_LIMIT, m.fault_limit);
+  for (int j = 0; j < 2; j++) env.wr_ok(HLD_ENG_BASIS(j), basis_word(j));
+  for (int t = 0; t < 8; t++) env.wr_ok(HLD_ENG_TERM_CFG(t), 0);
+  for (int p = 0; p < kPaths; p++) {
+    env.wr_ok(HLD_JOB_PERIOD(p), m.period[p]);
+    env.wr_ok(HLD_JOB_DEADLINE(p), m.deadline[p]);
+    env.wr_ok(HLD_JOB_PHASE(p), m.phase[p]);
+    env.wr_ok(HLD_GAIN_REF(p), m.gain_ref[p]);
+    for (int j = 0; j < 2; j++) {
+      env.wr_ok(HLD_COEF_STORE(p, j), j == 0 ? 65536 : 0);
+      env.wr_ok(HLD_COEF_STORE(p, j) + 4, 0);
+    }
+    env.wr_ok(HLD_MODE(p), m.mode[p]);
+  }
+  env.wr_ok(HLD_IRQ_ENABLE, HLD_IRQ_ALL_MASK);
+  auto release = env.post_write(HLD_CTRL, 0);
+  env.wait(release);
+  m.slot0 = release->perform + 1;
+}
+
+void run_to(Meet& m, int slot, int64_t offset) {
+  int64_t target = m.slot_start(slot) + offset;
+  if (target > m.env.now()) m.env.run(target - m.env.now());
+}
+
+// Write performed in clock aim, with both channels handshaken in the clock
+// before. Returns the response.
+uint32_t write_at(HldEnv& env, uint32_t addr, uint32_t data, int64_t aim, const std::string& tag) {
+  if (aim - 20 > env.now()) env.run(aim - 20 - env.now());
+  auto op = env.post_write(addr, data, aim - 1, true);
+  env.wait(op, 40000);
+  env.check(op->perform == aim, tag + ": write of " + hld_hex(data) + " to " + hld_hex(addr) + " performed " +
+                                    num(op->perform - aim) + " clocks from its aim");
+  return op->resp;
+}
+
+// Read sampled in clock aim. The scoreboard compares it with the model,
+// and the value seen and the model's value are returned.
+uint32_t read_at(HldEnv& env, uint32_t addr, int64_t aim, uint32_t* expected, const std::string& tag) {
+  if (aim - 20 > env.now()) env.run(aim - 20 - env.now());
+  auto op = env.post_read(addr, aim - 1, true);
+  env.wait(op, 40000);
+  env.check(op->ar_hs + 1 == aim && op->resp == HLD_RESP_OKAY,
+            tag + ": read of " + hld_hex(addr) + " sampled " + num(op->ar_hs + 1 - aim) + " clocks from its aim, response " +
+                num(op->resp));
+  if (expected) *expected = op->exp_data;
+  return op->rdata;
+}
+
+// read compared by the scoreboard, returning the model's value
+uint32_t rd_model(HldEnv& env, uint32_t addr, uint32_t* seen = nullptr) {
+  auto op = env.post_read(addr);
+  bool done = env.wait(op) && op->state == HldAxiOp::DONE;
+  env.check(done && op->resp == HLD_RESP_OKAY, "read of " + hld_hex(addr) + " answered " + num(done ? op->resp : 0xFF));
+  if (seen) *seen = op->rdata;
+  return op->exp_data;
+}
+
+std::string response_name(uint32_t resp) {
+  return resp == HLD_RESP_OKAY ? "OKAY" : resp == HLD_RESP_SLVERR ? "SLVERR" : num(resp);
+}
+
+// capture end e of a capture that starts at once: settling from clock 6,
+// every observed beat valid, the path advancing in every clock
+int64_t capture_end_clock(const Meet& m) { return kSelectClock + int64_t(m.settle) + 64 + 2047; }
+
+void stop_traffic(HldEnv& env) {
+  for (int p = 0; p < kPaths; p++) {
+    env.tx[p].enabled = false;
+    env.dac[p].ready = 1.0;
+  }
+  env.run(400);
+}
+
+// ============================================================================
+// ENG_SLOT_LEN written at the end of a slot
+// ============================================================================
+struct SlotLenCase {
+  const char* name;
+  // clock of the write from the first clock of the slot after the one that ends
+  int64_t offset;
+  uint32_t length;
+};
+
+void test_eng_slot_len_write(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  Meet m(env);
+  m.slot_len = 3000;
+  start(m);
+
+  // slot starts as the specification places them
+  std::vector<int64_t> starts = {m.slot0};
+  std::vector<uint32_t> lengths = {m.slot_len};
+  auto extend = [&](size_t count) {
+    while (starts.size() < count) {
+      starts.push_back(starts.back() + lengths.back());
+      lengths.push_back(lengths.back());
+    }
+  };
+  const std::vector<SlotLenCase> cases = {{"clock before the last", -2, 2000},
+                                          {"last clock", -1, 2600},
+                                          {"clock 0 of the next slot", 0, 3400},
+                                          {"last clock, back", -1, 3000}};
+  size_t slot = 2;
+  for (const SlotLenCase& c : cases) {
+    extend(slot + 6);
+    int64_t aim = starts[slot + 1] + c.offset;
+    std::string tag = std::string("ENG_SLOT_LEN ") + num(c.length) + " in the " + c.name + " of slot " + num(int64_t(slot));
+    uint32_t resp = write_at(env, HLD_ENG_SLOT_LEN, c.length, aim, tag);
+    env.check(resp == HLD_RESP_OKAY, tag + ": answered " + response_name(resp));
+
+    // a write in slot t sets slot t + 1, a write in clock 0 of t + 1 sets t + 2
+    size_t first = c.offset < 0 ? slot + 1 : slot + 2;
+    for (size_t k = first; k < lengths.size(); k++) lengths[k] = c.length;
+    starts.resize(first + 1);
+    lengths.resize(first + 1);
+    extend(slot + 6);
+
+    // ENG_SLOT_INDEX on both sides of each boundary, beyond its three clocks of lag
+    for (size_t k = slot + 1; k <= slot + 4; k++) {
+      for (int64_t side : {-5, 5}) {
+        uint32_t expected = 0;
+        uint32_t seen = read_at(env, HLD_ENG_SLOT_INDEX, starts[k] + side, &expected, tag);
+        uint32_t wanted = uint32_t(side < 0 ? k - 1 : k);
+        env.check(seen == wanted, tag + ": ENG_SLOT_INDEX sampled " + num(side) + " clocks from the start of slot " +
+                                      num(int64_t(k)) + " reads " + num(seen) + ", " + num(wanted) + " expected");
+        env.check(expected == wanted, tag + ": the model's slot " + num(expected) + " differs from slot " + num(wanted) +
+                                          " of the specification");
+      }
+    }
+    slot += 5;
+  }
+  env.check(env.rd(HLD_ENG_SLOT_LEN) == cases.back().length, "ENG_SLOT_LEN does not read the last value written");
+  stop_traffic(env);
+}
+
+// ============================================================================
+// Carrier commit meeting its switch clock
+// ============================================================================
+// Path 0 advances in every clock, so the advance that takes sample
+// s_sw - 1, the switch clock, follows from one sampled SAMPLE_INDEX read.
+void cfr_setup(HldEnv& env, int p, uint32_t thresh) {
+  env.wr_ok(HLD_CFR_THRESH1(p), thresh);
+  env.wr_ok(HLD_CFR_THRESH2(p), thresh);
+  const double centre[2] = {-15.0, 15.0};
+  for (uint32_t c = 0; c < 2; c++) {
+    env.wr_ok(HLD_CAR_CTRL(p, c), HLD_CAR_CTRL_ENABLE);
+    env.wr_ok(HLD_CAR_FREQ(p, c), uint16_t(int16_t(std::lround(centre[c] * 65536.0 / 368.64))));
+    env.wr_ok(HLD_CAR_WEIGHT(p, c), 3500 + 500 * c);
+    double fc = 0.5 * 40.0 / 368.64;
+    for (uint32_t d = 0; d < HLD_PROTO_LEN; d++) {
+      double x = 2.0 * fc * d;
+      double sinc = d == 0 ? 1.0 : std::sin(M_PI * x) / (M_PI * x);
+      double window = 0.5 + 0.5 * std::cos(M_PI * d / 25.0);
+      env.wr_ok(HLD_CAR_PROTO(p, c, d), uint16_t(int16_t(std::lround(32767.0 * sinc * window))));
+    }
+  }
+}
+
+struct CommitCase {
+  const char* name;
+  bool commit;
+  int64_t offset;
+};
+
+void test_cfr_commit_switch(HldEnv& env) {
+  const int p = 0;
+  env.tx[p].gap = 0.0;
+  env.dac[p].ready = 1.0;
+  cfr_setup(env, p, 12000);
+  env.run(200);
+
+  const std::vector<CommitCase> cases = {{"CFR_COMMIT", true, -1},        {"CFR_COMMIT", true, 0},
+                                         {"CFR_COMMIT", true, 1},         {"CFR_THRESH1 write", false, -1},
+                                         {"CFR_THRESH1 write", false, 0}, {"CFR_THRESH1 write", false, 1},
+                                         {"CAR_WEIGHT write", false, 0},  {"CAR_WEIGHT write", false, 1}};
+  uint32_t thresh = 12000;
+  int accepted = 0, refused = 0;
+  for (const CommitCase& c : cases) {
+    std::string tag = std::string(c.name) + " " + num(c.offset) + " clocks from the switch clock";
+    env.run_until([&]() { return env.axi_idle(); }, 1000, "idle register port");
+    env.run_until([&]() { return (env.rd(HLD_PATH_STATUS(p)) & HLD_PATH_STATUS_COMMIT_PENDING) == 0; }, 4000,
+                  "end of the pending commit");
+    int64_t commit = env.now() + 30;
+    uint32_t resp = write_at(env, HLD_CFR_COMMIT(p), 1, commit, tag);
+    env.check(resp == HLD_RESP_OKAY, tag + ": first commit answered " + response_name(resp));
+    uint32_t switch_index = env.rd(HLD_SWITCH_INDEX(p));
+    int64_t sampled = env.now() + 30;
+    uint32_t index = read_at(env, HLD_SAMPLE_INDEX(p), sampled, nullptr, tag);
+    int64_t switch_clock = sampled + int64_t(int32_t(switch_index - 1 - index));
+    env.check(switch_clock > env.now() + 40, tag + ": switch clock " + num(switch_clock) + " too close to place the write");
+
+    uint32_t addr = HLD_CFR_COMMIT(p), data = 1;
+    if (!c.commit) {
+      thresh = thresh == 12000 ? 10000 : 12000;
+      addr = std::string(c.name) == "CFR_THRESH1 write" ? HLD_CFR_THRESH1(p) : HLD_CAR_WEIGHT(p, 1);
+      data = addr == HLD_CFR_THRESH1(p) ? thresh : 3000 + 250 * uint32_t(accepted);
+    }
+    uint32_t before = env.rd(addr);
+    resp = write_at(env, addr, data, switch_clock + c.offset, tag);
+    uint32_t wanted = c.offset <= 0 ? HLD_RESP_SLVERR : HLD_RESP_OKAY;
+    env.check(resp == wanted, tag + ": answered " + response_name(resp) + ", " + response_name(wanted) + " expected");
+    if (resp == HLD_RESP_OKAY) accepted++;
+    else refused++;
+
+    // a refused write changes nothing, an accepted commit switches 512 samples on
+    uint32_t after_switch = env.rd(HLD_SWITCH_INDEX(p));
+    if (c.commit) {
+      uint32_t expect = wanted == HLD_RESP_OKAY ? switch_index + HLD_CFR_SWITCH_DELAY : switch_index;
+      env.check(after_switch == expect, tag + ": SWITCH_INDEX " + num(after_switch) + ", " + num(expect) + " expected");
+    } else {
+      uint32_t now = env.rd(addr);
+      env.check(wanted == HLD_RESP_OKAY ? now == data : now == before,
+                tag + ": register reads " + hld_hex(now) + " after the write");
+    }
+  }
+
+  // A commit written in a path reset is cancelled at once and switches nothing
+  env.run_until([&]() { return (env.rd(HLD_PATH_STATUS(p)) & HLD_PATH_STATUS_COMMIT_PENDING) == 0; }, 4000,
+                "end of the pending commit");
+  uint32_t active = env.rd(HLD_PATH_STATUS(p)) & (HLD_PATH_STATUS_CFR_BANK | HLD_PATH_STATUS_CFR_ACTIVE);
+  env.wr_ok(HLD_PATH_CTRL(p), HLD_PATH_CTRL_RESET);
+  env.wr_ok(HLD_CFR_THRESH1(p), 9000);
+  uint32_t resp = env.write(HLD_CFR_COMMIT(p), 1);
+  env.check(resp == HLD_RESP_OKAY, "CFR_COMMIT in a path reset answered " + response_name(resp));
+  uint32_t status = env.rd(HLD_PATH_STATUS(p));
+  env.check((status & HLD_PATH_STATUS_COMMIT_PENDING) == 0, "CFR_COMMIT in a path reset left a commit pending");
+  env.check(env.rd(HLD_SWITCH_INDEX(p)) == HLD_CFR_SWITCH_DELAY, "SWITCH_INDEX after a commit in a path reset");
+  env.run(100);
+  env.wr_ok(HLD_PATH_CTRL(p), 0);
+  env.run(1500);
+  status = env.rd(HLD_PATH_STATUS(p));
+  env.check((status & (HLD_PATH_STATUS_CFR_BANK | HLD_PATH_STATUS_CFR_ACTIVE)) == active,
+            "active pulse bank changed by a commit in a path reset, PATH_STATUS " + hld_hex(status));
+  env.check(refused == 5 && accepted == 3, num(refused) + " writes refused and " + num(accepted) + " accepted, 5 and 3 expected");
+  uint32_t pulses = env.rd(HLD_CFR1_PULSE_COUNT(p));
+  env.check(pulses > 0, "no pulse allocated in stage 1, the banks were never used");
+  env.note("stage 1 pulses " + num(pulses));
+}
+
+// ============================================================================
+// Engine configuration written around the capture start
+// ============================================================================
+// Paths 0 to 2 in ADAPT with a period of three slots dispatch one job in
+// every slot, so each slot is the dispatch slot of one job and the solve
+// slot of the one before. A register is toggled in clock 4, 5 or 6 of the
+// slot and toggled back in mid-slot, inside the solve of the job before.
+// The job dispatched takes the toggled value only from the write of clock
+// 4, and the job that solves keeps its own values throughout.
+struct ConfigToggle {
+  const char* name;
+  uint32_t addr;
+  uint32_t base;
+  uint32_t changed;
+};
+
+const int64_t kToggleBackClock = 12000;
+
+void test_eng_config_take(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  Meet m(env);
+  m.slot_len = kSlotTwo;
+  for (int p = 0; p < 3; p++) {
+    m.mode[p] = HLD_MODE_ADAPT;
+    m.period[p] = 3;
+    m.deadline[p] = 3;
+    m.phase[p] = uint32_t(p);
+  }
+  m.lambda = 16;
+  start(m);
+
+  const std::vector<ConfigToggle> toggles = {{"ENG_NUM_BASIS", HLD_ENG_NUM_BASIS, 1, 2},
+                                             {"ENG_BASIS[0]", HLD_ENG_BASIS(0), basis_word(0), basis_word(1)},
+                                             {"ENG_TERM_CFG[0]", HLD_ENG_TERM_CFG(0), 0, HLD_TERM_CFG(0, 1, 1)},
+                                             {"ENG_MU", HLD_ENG_MU, 0x8000, 0x4000},
+                                             {"ENG_LAMBDA", HLD_ENG_LAMBDA, 16, 400}};
+  const int64_t clocks[3] = {kDispatchClock, kCaptureClock, kSelectClock};
+  const int first = 4;
+  int slot = first;
+  for (const ConfigToggle& t : toggles) {
+    for (int64_t clock : clocks) {
+      std::string tag = std::string(t.name) + " in clock " + num(clock) + " of slot " + num(slot);
+
+      // the vector solved in the slot before, compared with the model
+      run_to(m, slot, 60);
+      for (uint32_t word = 0; word < 4; word++) rd_model(env, HLD_SOLVE_WINDOW(0) + 4 * word);
+
+      uint32_t resp = write_at(env, t.addr, t.changed, m.slot_start(slot) + clock, tag);
+      env.check(resp == HLD_RESP_OKAY, tag + ": answered " + response_name(resp));
+      env.check(env.rd(t.addr) == t.changed, tag + ": the register does not read the value written");
+      resp = write_at(env, t.addr, t.base, m.slot_start(slot) + kToggleBackClock, tag + ", back");
+      env.check(resp == HLD_RESP_OKAY, tag + ", back: answered " + response_name(resp));
+      slot++;
+    }
+  }
+
+  // the last jobs solve and swap, every path is read
+  run_to(m, slot + 2, 60);
+  for (uint32_t word = 0; word < 4; word++) rd_model(env, HLD_SOLVE_WINDOW(0) + 4 * word);
+  int committed = 0;
+  for (int p = 0; p < 3; p++) {
+    uint32_t status = rd_model(env, HLD_JOB_STATUS(p));
+    rd_model(env, HLD_LAST_NMSE(p));
+    uint32_t completes = rd_model(env, HLD_COMPLETE_COUNT(p));
+    rd_model(env, HLD_FAULT_COUNT(p));
+    for (uint32_t word = 0; word < 4; word++) rd_model(env, HLD_GOOD_WINDOW(p, 0) + 4 * word);
+    if ((status & 0xF) == kHldOutCommitted) committed++;
+    env.note(path_name(p) + ": JOB_STATUS " + hld_hex(status) + ", COMPLETE_COUNT " + num(completes));
+    env.check(completes >= 6, path_name(p) + ": only " + num(completes) + " jobs completed");
+  }
+  env.check(committed > 0, "no path ended with a committed job");
+  env.check(env.compared_beats() > 0, "no DAC beat compared with the model");
+  stop_traffic(env);
+}
+
+// ============================================================================
+// Last good window outside ADAPT
+// ============================================================================
+// Path 0 commits its first candidate in slot 6, leaves ADAPT for MONITOR,
+// takes a new starting vector in the coefficient store, goes OFF, passes an
+// engine reset and enters ADAPT again. The window keeps the candidate until
+// the starting-vector load of the new ADAPT epoch.
+std::vector<uint32_t> window_words(HldEnv& env, int p, int words) {
+  std::vector<uint32_t> seen;
+  for (int k = 0; k < words; k++) {
+    uint32_t value = 0;
+    rd_model(env, HLD_GOOD_WINDOW(p, 0) + 4u * uint32_t(k), &value);
+    seen.push_back(value & 0xFFFFFFu);
+  }
+  return seen;
+}
+
+std::string words_text(const std::vector<uint32_t>& words) {
+  std::string s;
+  for (uint32_t w : words) s += (s.empty() ? "" : " ") + hld_hex(w);
+  return s;
+}
+
+void test_eng_good_window_modes(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  Meet m(env);
+  m.mode[0] = HLD_MODE_ADAPT;
+  m.period[0] = 3;
+  m.deadline[0] = 3;
+  m.num_basis = 2;
+  m.slot_len = kSlotTwo;
+  m.gain_ref[0] = 0;
+  start(m);
+  const int words = 4;
+
+  run_to(m, 0, 100);
+  std::vector<uint32_t> zero = window_words(env, 0, words);
+  env.check(zero == std::vector<uint32_t>(words, 0), "window before the first load reads " + words_text(zero));
+
+  // starting vector, then the first candidate judged in slot 6
+  run_to(m, 2, 100);
+  std::vector<uint32_t> start_vector = window_words(env, 0, words);
+  run_to(m, 7, 100);
+  std::vector<uint32_t> good = window_words(env, 0, words);
+  env.note("last good vector after slot 6: " + words_text(good));
+  env.check(good != start_vector, "the first candidate did not become the last good vector");
+
+  // MONITOR from the boundary after the swap of the job of slot 6
+  env.wr_ok(HLD_MODE(0), HLD_MODE_MONITOR);
+  run_to(m, 9, 100);
+  uint32_t status = env.rd(HLD_PATH_STATUS(0));
+  env.check(((status >> HLD_PATH_STATUS_MODE_SHIFT) & 3) == HLD_MODE_MONITOR, "path 0 not in MONITOR in slot 9");
+  std::vector<uint32_t> seen = window_words(env, 0, words);
+  env.check(seen == good, "window after the change to MONITOR reads " + words_text(seen));
+
+  // a MONITOR capture and a new starting vector leave it
+  run_to(m, 10, 100);
+  const int32_t next_start[2] = {60000, -3000};
+  for (uint32_t j = 0; j < 2; j++) {
+    env.wr_ok(HLD_COEF_STORE(0, j), uint32_t(next_start[j]) & 0xFFFFFFu);
+    env.wr_ok(HLD_COEF_STORE(0, j) + 4, j == 0 ? 0 : 1200);
+  }
+  seen = window_words(env, 0, words);
+  env.check(seen == good, "window after a MONITOR capture and a store write reads " + words_text(seen));
+  env.wr_ok(HLD_MODE(0), HLD_MODE_OFF);
+  run_to(m, 11, 100);
+  status = env.rd(HLD_PATH_STATUS(0));
+  env.check(((status >> HLD_PATH_STATUS_MODE_SHIFT) & 3) == HLD_MODE_OFF, "path 0 not OFF in slot 11");
+  seen = window_words(env, 0, words);
+  env.check(seen == good, "window in OFF reads " + words_text(seen));
+
+  // through an engine reset, and into ADAPT again
+  env.wr_ok(HLD_CTRL, HLD_CTRL_ENGINE_RESET);
+  env.run(200);
+  seen = window_words(env, 0, words);
+  env.check(seen == good, "window in the engine reset reads " + words_text(seen));
+  env.wr_ok(HLD_MODE(0), HLD_MODE_ADAPT);
+  auto release = env.post_write(HLD_CTRL, 0);
+  env.wait(release);
+  m.slot0 = release->perform + 1;
+  run_to(m, 0, 3000);
+  seen = window_words(env, 0, words);
+  env.check(seen == good, "window after the engine reset, before the load, reads " + words_text(seen));
+
+  // the load of the solve slot may change it at any clock, the next slot shows the new vector
+  run_to(m, 1, 200);
+  window_words(env, 0, words);
+  run_to(m, 2, 100);
+  seen = window_words(env, 0, words);
+  std::vector<uint32_t> wanted = {uint32_t(next_start[0]) & 0xFFFFFFu, 0, uint32_t(next_start[1]) & 0xFFFFFFu, 1200};
+  env.check(seen == wanted, "window after the new starting vector reads " + words_text(seen) + ", " + words_text(wanted) +
+                                " expected");
+  env.check((env.rd(HLD_JOB_STATUS(0)) & 0xF) == kHldOutCommitted, "starting-vector job of the new epoch not committed");
+  stop_traffic(env);
+}
+
+// ============================================================================
+// Engine load into a path held in reset
+// ============================================================================
+// Path 0 in ADAPT with a period of three slots. The solve of the job of
+// slot 3 gives the end of the solve work, the load running just before it.
+// A path reset then begins inside that load, ends inside it, and holds the
+// path from the dispatch slot to past the deadline of the job.
+struct LoadReset {
+  const char* name;
+  int job_slot;
+  int from_slot;
+  int64_t from_clock;
+  int to_slot;
+  int64_t to_clock;
+  bool late;
+};
+
+void test_eng_load_path_reset(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  Meet m(env);
+  m.mode[0] = HLD_MODE_ADAPT;
+  m.period[0] = 3;
+  m.deadline[0] = 3;
+  m.gain_ref[0] = 0x8000;
+  start(m);
+  env.mark_unhealthy(0);
+
+  // solve busy of path 0 in slot 4
+  int64_t solve_first = -1, solve_end = -1;
+  run_to(m, 4, 0);
+  while (env.now() < m.slot_start(4) + int64_t(m.slot_len) - 2000) {
+    uint32_t status = env.rd(HLD_ENG_STATUS);
+    if (((status >> 5) & 1) && ((status >> 3) & 3) == 0) {
+      if (solve_first < 0) solve_first = env.now() - m.slot_start(4);
+      solve_end = env.now() - m.slot_start(4);
+    }
+    env.run(10);
+  }
+  env.note("solve of path 0 busy from slot clock " + num(solve_first) + " to " + num(solve_end));
+  if (!env.check(solve_end > 100, "no solve of path 0 seen in slot 4")) return;
+  const int64_t inside = std::max<int64_t>(solve_end - 40, solve_first);
+
+  const std::vector<LoadReset> cases = {
+      {"reset begins inside the load", 6, 7, inside, 8, 3000, false},
+      {"reset ends inside the load", 9, 9, 12000, 10, inside, false},
+      {"reset over the whole load and past the deadline", 12, 12, 12000, 16, 1000, true}};
+  for (const LoadReset& c : cases) {
+    std::string tag = std::string(c.name) + ", job of slot " + num(c.job_slot);
+    uint32_t misses = env.rd(HLD_MISS_COUNT(0)), completes = env.rd(HLD_COMPLETE_COUNT(0));
+    write_at(env, HLD_PATH_CTRL(0), HLD_PATH_CTRL_RESET, m.slot_start(c.from_slot) + c.from_clock - 1, tag);
+    int64_t reset_end = m.slot_start(c.to_slot) + c.to_clock;
+    write_at(env, HLD_PATH_CTRL(0), 0, reset_end, tag);
+
+    // the swap armed in clock 0 after the solve slot takes the first beat it meets
+    int arm_slot = c.job_slot + 2;
+    int64_t arm = m.slot_start(arm_slot);
+    int64_t beat = std::max(arm + 1, reset_end + 1);
+    int check_slot = int((beat - m.slot0) / int64_t(m.slot_len)) + 1;
+    run_to(m, check_slot, 100);
+    uint32_t status = 0;
+    rd_model(env, HLD_PATH_STATUS(0), &status);
+    env.check((status & HLD_PATH_STATUS_SWAP_ARMED) == 0 && (status & HLD_PATH_STATUS_DPD_VALID) != 0,
+              tag + ": PATH_STATUS " + hld_hex(status) + " after the swap");
+    uint32_t swap_index = 0;
+    rd_model(env, HLD_SWAP_INDEX(0), &swap_index);
+    if (reset_end >= arm) {
+      uint32_t wanted = uint32_t(0) - HLD_DPD_INDEX_OFFSET;
+      env.check(swap_index == wanted, tag + ": SWAP_INDEX " + hld_hex(swap_index) + ", the first beat after the reset " +
+                                          hld_hex(wanted) + " expected");
+    }
+    uint32_t job_status = rd_model(env, HLD_JOB_STATUS(0));
+    uint32_t seen_completes = env.rd(HLD_COMPLETE_COUNT(0)), seen_misses = env.rd(HLD_MISS_COUNT(0));
+    env.check((job_status & 0xF) == kHldOutCommitted, tag + ": JOB_STATUS " + hld_hex(job_status));
+    env.check(seen_completes >= completes + 1, tag + ": COMPLETE_COUNT " + num(seen_completes) + " after " + num(completes));
+    // the late completion is a miss, and so is the release that found it still running
+    uint32_t extra = c.late ? 2 : 0;
+    env.check(seen_misses == misses + extra, tag + ": MISS_COUNT " + num(seen_misses) + ", " + num(misses + extra) + " expected");
+  }
+  stop_traffic(env);
+}
+
+// ============================================================================
+// GAIN_REF written around the capture start and the latch
+// ============================================================================
+// Paths 0 to 2 in ADAPT with a period of three slots, so one ADAPT capture
+// starts in every slot from slot 3 on. Each case takes the capture of one
+// slot. A job takes GAIN_REF in clock 5, and one that took 0 latches its
+// own value in clock e + latch delay unless GAIN_REF is no longer 0 there
+// or is written in that clock.
+enum GainWrite { kGainAtStart, kGainZeroAtLatch, kGainAfterLatch };
+
+struct GainCase {
+  const char* name;
+  GainWrite kind;
+  // clock of the write from the capture start (clock 5) or from the latch clock
+  int64_t offset;
+};
+
+const uint32_t kGainValue = 0x7400;
+const uint32_t kGainOther = 0x6000;
+
+void test_eng_gain_ref_latch(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  Meet m(env);
+  for (int p = 0; p < 3; p++) {
+    m.mode[p] = HLD_MODE_ADAPT;
+    m.period[p] = 3;
+    m.deadline[p] = 3;
+    m.phase[p] = uint32_t(p);
+    m.gain_ref[p] = 0;
+  }
+  start(m);
+  const int64_t latch = capture_end_clock(m) + HldEngineModel::kGainLatchDelay;
+
+  const std::vector<GainCase> cases = {{"write in clock 4", kGainAtStart, -1},
+                                       {"write in clock 5", kGainAtStart, 0},
+                                       {"write in clock 6", kGainAtStart, 1},
+                                       {"0 written in the clock before the latch", kGainZeroAtLatch, -1},
+                                       {"0 written in the latch clock", kGainZeroAtLatch, 0},
+                                       {"write in the clock after the latch", kGainAfterLatch, 1}};
+  int slot = 3;
+  for (const GainCase& c : cases) {
+    int p = slot % 3;
+    std::string tag = std::string(c.name) + ", " + path_name(p) + " slot " + num(slot);
+    const int64_t base = m.slot_start(slot);
+
+    uint32_t wanted = kGainValue;
+    bool latched = false;
+    if (c.kind == kGainAtStart) {
+      uint32_t resp = write_at(env, HLD_GAIN_REF(p), kGainValue, base + kCaptureClock + c.offset, tag);
+      env.check(resp == HLD_RESP_OKAY, tag + ": answered " + response_name(resp));
+    } else if (c.kind == kGainZeroAtLatch) {
+      write_at(env, HLD_GAIN_REF(p), kGainOther, base + 100, tag);
+      write_at(env, HLD_GAIN_REF(p), 0, base + latch + c.offset, tag);
+      latched = c.offset < 0;
+      wanted = 0;
+    } else {
+      write_at(env, HLD_GAIN_REF(p), kGainValue, base + latch + c.offset, tag);
+    }
+
+    // in the clock after the latch GAIN_REF shows the latch or what stopped it
+    uint32_t model_next = 0;
+    uint32_t next = read_at(env, HLD_GAIN_REF(p), base + latch + 1, &model_next, tag);
+    env.check(next == model_next, tag + ": GAIN_REF sampled in the clock after the latch reads " + hld_hex(next) +
+                                      ", the model " + hld_hex(model_next));
+    if (c.kind == kGainAfterLatch)
+      env.check(model_next != 0 && model_next != kGainValue, tag + ": the model latched nothing before the write");
+
+    run_to(m, slot, latch + 200);
+    uint32_t model_end = 0;
+    uint32_t seen = read_at(env, HLD_GAIN_REF(p), env.now() + 25, &model_end, tag);
+    env.check(seen == model_end, tag + ": GAIN_REF reads " + hld_hex(seen) + ", the model " + hld_hex(model_end));
+    if (latched)
+      env.check(model_end != 0 && model_end != kGainOther, tag + ": the model's latch " + hld_hex(model_end));
+    else
+      env.check(model_end == wanted, tag + ": the model's GAIN_REF " + hld_hex(model_end) + ", " + hld_hex(wanted) +
+                                         " expected");
+    rd_model(env, HLD_LAST_NMSE(p));
+
+    // GAIN_REF of the next case's path 0 from well before its capture start
+    int q = (slot + 1) % 3;
+    write_at(env, HLD_GAIN_REF(q), 0, base + std::max<int64_t>(20000, latch + 400), tag + ", clear for the next case");
+    slot++;
+  }
+
+  // the gains used show in the solved vectors and the tables
+  run_to(m, slot + 1, 60);
+  for (int p = 0; p < 3; p++) {
+    rd_model(env, HLD_LAST_NMSE(p));
+    rd_model(env, HLD_JOB_STATUS(p));
+    rd_model(env, HLD_GAIN_REF(p));
+  }
+  for (uint32_t word = 0; word < 2; word++) rd_model(env, HLD_SOLVE_WINDOW(0) + 4 * word);
+  env.check(env.compared_beats() > 0, "no DAC beat compared with the model");
+  stop_traffic(env);
+}
+
+}  // namespace
+
+// ============================================================================
+// Test list
+// ============================================================================
+void hld_add_meeting_tests(std::vector<HldTestInfo>* list) {
+  const std::vector<HldTestInfo> tests = {
+      {"eng_slot_len_write",  test_eng_slot_len_write,  true, false, {1}, 200000},
+      {"cfr_commit_switch",   test_cfr_commit_switch,   true, false, {1}, 200000},
+      {"eng_config_take",     test_eng_config_take,     true, false, {1}, 900000},
+      {"eng_good_window_modes", test_eng_good_window_modes, true, false, {1}, 700000},
+      {"eng_load_path_reset", test_eng_load_path_reset, true, false, {1}, 700000},
+      {"eng_gain_ref_latch",  test_eng_gain_ref_latch,  true, false, {1}, 500000},
+  };
+  list->insert(list->end(), tests.begin(), tests.end());
+}
