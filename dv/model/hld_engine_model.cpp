@@ -628,6 +628,8 @@ void HldEngineModel::clear_runtime() {
     last_nmse_[p] = 0;
     capture_index_[p] = 0;
     held_[p] = HldEngHeldDelay();
+    held_read_clock_[p] = -1;
+    held_write_clock_[p] = -1;
     if (mode_[p] != 0) {
       mode_[p] = 0;
       if (paths_[p]) {
@@ -850,6 +852,7 @@ void HldEngineModel::apply_write(const PendingWrite& write) {
           health_[p].quarantined = false;
           health_[p].consecutive = 0;
           held_[p].held = false;
+          held_cleared_[p] = true;
         }
         break;
       case 0x2C:
@@ -1090,8 +1093,7 @@ void HldEngineModel::capture_step(const ClockRecord& record, uint32_t clock) {
 
   if (k >= kHldEngBeats - 1 && ko >= kHldEngBeats - 1) {
     capture_end(kHldOutNone, hand_over_clock);
-    analyse(p);
-    publish_capture(p);
+    capture_analysed(p);
   }
 }
 
@@ -1114,7 +1116,9 @@ void HldEngineModel::analyse(int path) {
 
   bool adapt = job.kind == kAdapt;
   const JobConfig& config = job_config(path);
-  align_ = hld_eng_align(c.u, c.y, config.corr_min, config.gain_ref, adapt, &held_[path]);
+  // the decision works on HELD and DH as read in its clock, and the capture writes them later
+  held_next_[path] = held_seen_[path];
+  align_ = hld_eng_align(c.u, c.y, config.corr_min, config.gain_ref, adapt, &held_next_[path]);
   if (align_.outcome != kHldOutNone) {
     job.ended = true;
     job.outcome = align_.outcome;
@@ -1448,6 +1452,10 @@ void HldEngineModel::begin_capture() {
 void HldEngineModel::clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1) {
   irq_events_ = 0;
   for (bool& written : gain_written_) written = false;
+  for (int p = 0; p < kHldEngPaths; p++) {
+    held_start_[p] = held_[p];
+    held_cleared_[p] = false;
+  }
   for (int p = 0; p < kHldEngPaths; p++) ev_fault_[p] = ev_miss_[p] = ev_complete_[p] = false;
 
   // No slot runs while the engine reset is held, so slot 0 begins in the first clock after it
@@ -1515,6 +1523,7 @@ void HldEngineModel::clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1
   }
 
   capture_step(record_clock(obs_tvalid, obs0, obs1), slot_clock_);
+  held_delay_step();
   latch_gain();
 
   // Requests performed from clock 6 on are held, and obs_path_sel shows the path from clock 6
@@ -1611,5 +1620,35 @@ void HldEngineModel::take_release_rule() {
   for (int p = 0; p < kHldEngPaths; p++) {
     period_taken_[p] = period_[p];
     phase_taken_[p] = phase_[p];
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Held delay against QUARANTINE_CLEAR
+// ----------------------------------------------------------------------------
+// Capture end e: the decision reads HELD and DH in clock e + kHeldReadDelay, and the analysis waits for it
+void HldEngineModel::capture_analysed(int path) {
+  held_read_clock_[path] = (int64_t)clock_ + kHeldReadDelay;
+  held_write_clock_[path] = (int64_t)clock_ + kHeldWriteDelay;
+  held_delay_step();
+}
+
+// A clear performed in the write clock acts after the capture's write, so DH keeps the capture's value
+// and HELD ends 0
+void HldEngineModel::held_delay_step() {
+  for (int p = 0; p < kHldEngPaths; p++) {
+    if (held_read_clock_[p] >= 0 && job_[p].state != kCapture) held_read_clock_[p] = held_write_clock_[p] = -1;
+    if (held_read_clock_[p] == (int64_t)clock_) {
+      held_read_clock_[p] = -1;
+      held_seen_[p] = held_start_[p];
+      held_next_[p] = held_seen_[p];
+      analyse(p);
+      publish_capture(p);
+    }
+    if (held_write_clock_[p] == (int64_t)clock_ && held_read_clock_[p] < 0) {
+      held_write_clock_[p] = -1;
+      held_[p] = held_next_[p];
+      if (held_cleared_[p]) held_[p].held = false;
+    }
   }
 }

@@ -237,6 +237,11 @@ class HldEngineModel {
   // Clocks from a capture end to the GAIN_REF latch of a job that took 0
   static constexpr int kGainLatchDelay = 0;
 
+  // Clocks from a capture end to the held-delay decision, which reads HELD and DH as they stand at the
+  // start of that clock, and to the clock in which the capture writes them
+  static constexpr int kHeldReadDelay = 0;
+  static constexpr int kHeldWriteDelay = 0;
+
  private:
   enum JobState { kIdle = 0, kPending, kCapture, kSolve, kWaitSwap };
   enum Applied { kAppliedOther = 0, kAppliedGood, kAppliedCandidate };
@@ -373,6 +378,8 @@ class HldEngineModel {
   void latch_gain();
   void keep_good_window(int path);
   void take_release_rule();
+  void capture_analysed(int path);
+  void held_delay_step();
   uint32_t eng_status() const;
 
   HldTxPathModel* paths_[kHldEngPaths];
@@ -452,6 +459,13 @@ class HldEngineModel {
   // Starting vector of a load in this solve slot, which the window may already show
   bool start_moving_[kHldEngPaths] = {};
   std::vector<HldEngCoef> start_vector_[kHldEngPaths];
+  // Held delay: state at the start of this clock, clears of this clock, the decision of each capture
+  HldEngHeldDelay held_start_[kHldEngPaths];
+  bool held_cleared_[kHldEngPaths] = {};
+  int64_t held_read_clock_[kHldEngPaths] = {-1, -1, -1, -1};
+  int64_t held_write_clock_[kHldEngPaths] = {-1, -1, -1, -1};
+  HldEngHeldDelay held_seen_[kHldEngPaths];
+  HldEngHeldDelay held_next_[kHldEngPaths];
   // JOB_PERIOD and JOB_PHASE taken in clock 3 for the next release
   uint32_t period_taken_[kHldEngPaths] = {4, 4, 4, 4};
   uint32_t phase_taken_[kHldEngPaths] = {0, 1, 2, 3};

@@ -38,7 +38,7 @@ HldEngineRead plain(uint32_t value) {
 // ============================================================================
 void HldEngineRegsRef::rst() {
   engine_reset_ = false;
-  slot_len_ = slot_len_active_ = 180000;
+  slot_len_ = slot_len_taken_ = slot_len_active_ = 180000;
   slot_position_ = -1;
   slot_ = 0;
   for (auto& h : slot_history_) h = 0;
@@ -73,15 +73,16 @@ void HldEngineRegsRef::clock(const HldObsPortsIn&) {
   if (engine_reset_) {
     slot_position_ = -1;
     slot_ = 0;
-    slot_len_active_ = slot_len_;
+    slot_len_active_ = slot_len_taken_ = slot_len_;
     return;
   }
   slot_position_++;
   if (slot_position_ >= int64_t(slot_len_active_)) {
     slot_position_ = 0;
     slot_++;
-    slot_len_active_ = slot_len_;
+    slot_len_active_ = slot_len_taken_;
   }
+  slot_len_taken_ = slot_len_;
 }
 
 bool HldEngineRegsRef::reg_write(uint32_t addr, uint32_t data) {

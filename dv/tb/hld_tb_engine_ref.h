@@ -40,6 +40,8 @@ class HldEngineRegsRef : public HldEngineRef {
 
   // slot counter
   uint32_t slot_len_ = 180000;
+  // ENG_SLOT_LEN before the writes of this clock, which a slot takes in its clock 0
+  uint32_t slot_len_taken_ = 180000;
   uint32_t slot_len_active_ = 180000;
   int64_t slot_position_ = -1;
   uint32_t slot_ = 0;

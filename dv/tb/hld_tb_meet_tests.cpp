@@ -205,6 +205,8 @@ void test_eng_slot_len_write(HldEnv& env) {
     // ENG_SLOT_INDEX on both sides of each boundary, beyond its three clocks of lag
     for (size_t k = slot + 1; k <= slot + 4; k++) {
       for (int64_t side : {-5, 5}) {
+        // the write itself falls within the 5 clocks before the first boundary
+        if (k == slot + 1 && side < 0 && c.offset < 0) continue;
         uint32_t expected = 0;
         uint32_t seen = read_at(env, HLD_ENG_SLOT_INDEX, starts[k] + side, &expected, tag);
         uint32_t wanted = uint32_t(side < 0 ? k - 1 : k);
@@ -672,6 +674,104 @@ void test_eng_gain_ref_latch(HldEnv& env) {
   stop_traffic(env);
 }
 
+// ============================================================================
+// QUARANTINE_CLEAR around the held-delay decision
+// ============================================================================
+// Paths 0 to 2 in MONITOR with a period of three slots, one capture in
+// every slot. After the first captures the loop delay grows by half a
+// sample, so a capture that holds keeps DH and one that acquires moves it
+// by about 16/32. Each case writes QUARANTINE_CLEAR in one clock around the
+// decision clock e + R or the write clock e + W of a held capture.
+struct DelayCase {
+  const char* name;
+  bool from_write;
+  int64_t offset;
+};
+
+void test_eng_delay_clear(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  Meet m(env);
+  for (int p = 0; p < 3; p++) {
+    m.mode[p] = HLD_MODE_MONITOR;
+    m.period[p] = 3;
+    m.deadline[p] = 3;
+    m.phase[p] = uint32_t(p);
+  }
+  start(m);
+  const int64_t end = capture_end_clock(m);
+  const int64_t read = end + HldEngineModel::kHeldReadDelay;
+  const int64_t write = end + HldEngineModel::kHeldWriteDelay;
+
+  std::vector<DelayCase> cases = {{"clear in the clock before the decision clock", false, -1},
+                                  {"clear in the decision clock", false, 0},
+                                  {"clear in the clock after the decision clock", false, 1}};
+  if (write != read)
+    for (int64_t offset : {-1, 0, 1}) cases.push_back({"clear around the write clock", true, offset});
+
+  // first acquisitions, then half a sample more loop delay on every path
+  run_to(m, 2, end + 200);
+  uint32_t first[3];
+  for (int p = 0; p < 3; p++) {
+    first[p] = env.rd(HLD_ENG_DELAY(p));
+    env.check((first[p] & HLD_ENG_DELAY_HELD) != 0, path_name(p) + ": HELD not set after the first capture");
+    env.obs.delay_step[p] = 0.5;
+    env.obs.set_pa(p, false);
+  }
+
+  // three cases in three consecutive slots, then three slots in which the cleared paths acquire
+  int slot = 3;
+  for (size_t k = 0; k < cases.size(); k++) {
+    if (k == 3) {
+      slot += 3;
+      run_to(m, slot - 1, end + 200);
+      for (int p = 0; p < 3; p++) {
+        env.obs.delay_step[p] = 0.0;
+        env.obs.set_pa(p, false);
+      }
+    }
+    const DelayCase& c = cases[k];
+    int p = slot % 3;
+    std::string tag = std::string(c.name) + " (" + num(c.offset) + "), " + path_name(p) + " slot " + num(slot);
+    const int64_t base = m.slot_start(slot);
+    uint32_t before = env.rd(HLD_ENG_DELAY(p));
+    env.check((before & HLD_ENG_DELAY_HELD) != 0, tag + ": HELD not set before the case, ENG_DELAY " + hld_hex(before));
+
+    int64_t clear = (c.from_write ? write : read) + c.offset;
+    uint32_t resp = write_at(env, HLD_QUARANTINE_CLEAR(p), 1, base + clear, tag);
+    env.check(resp == HLD_RESP_OKAY, tag + ": answered " + response_name(resp));
+
+    // ENG_DELAY in the clock after the capture's write and after both writes
+    uint32_t model_next = 0, model_end = 0;
+    uint32_t next = read_at(env, HLD_ENG_DELAY(p), base + write + 1, &model_next, tag);
+    env.check(next == model_next, tag + ": ENG_DELAY sampled in the clock after the write clock reads " + hld_hex(next) +
+                                      ", the model " + hld_hex(model_next));
+    uint32_t after = read_at(env, HLD_ENG_DELAY(p), base + std::max(write, clear) + 8, &model_end, tag);
+    env.check(after == model_end, tag + ": ENG_DELAY reads " + hld_hex(after) + ", the model " + hld_hex(model_end));
+
+    // a clear that lands before the decision makes the capture acquire, one that lands with or after the write leaves HELD 0
+    uint32_t old_dh = before & HLD_ENG_DELAY_VALUE_MASK, new_dh = model_end & HLD_ENG_DELAY_VALUE_MASK;
+    bool acquired = new_dh != old_dh;
+    if (!c.from_write && c.offset < 0)
+      env.check(acquired && (model_end & HLD_ENG_DELAY_HELD), tag + ": the model did not acquire, ENG_DELAY " + hld_hex(model_end));
+    if (clear >= write)
+      env.check(!acquired && !(model_end & HLD_ENG_DELAY_HELD),
+                tag + ": the model's ENG_DELAY " + hld_hex(model_end) + ", DH " + hld_hex(old_dh) + " without HELD expected");
+    env.note(tag + ": ENG_DELAY " + hld_hex(before) + " before, " + hld_hex(after) + " after");
+    slot++;
+  }
+
+  // the next captures of the cleared paths acquire
+  run_to(m, slot + 3, 100);
+  for (int p = 0; p < 3; p++) {
+    uint32_t delay = 0;
+    rd_model(env, HLD_ENG_DELAY(p), &delay);
+    env.check((delay & HLD_ENG_DELAY_HELD) != 0, path_name(p) + ": HELD not set again, ENG_DELAY " + hld_hex(delay));
+    uint32_t faults = env.rd(HLD_FAULT_COUNT(p));
+    env.check(faults == 0, path_name(p) + ": " + num(faults) + " faults");
+  }
+  stop_traffic(env);
+}
+
 }  // namespace
 
 // ============================================================================
@@ -685,6 +785,7 @@ void hld_add_meeting_tests(std::vector<HldTestInfo>* list) {
       {"eng_good_window_modes", test_eng_good_window_modes, true, false, {1}, 700000},
       {"eng_load_path_reset", test_eng_load_path_reset, true, false, {1}, 700000},
       {"eng_gain_ref_latch",  test_eng_gain_ref_latch,  true, false, {1}, 500000},
+      {"eng_delay_clear",     test_eng_delay_clear,     true, false, {1}, 600000},
   };
   list->insert(list->end(), tests.begin(), tests.end());
 }
