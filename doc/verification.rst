@@ -755,6 +755,27 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | after the reset (``SWAP_INDEX``), the job |                  |        |
 |                             | commits, two misses for the late case     |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_gain_ref_latch``      | ``GAIN_REF`` 0 at the capture start of    | 6.3, 7           | 1      |
+|                             | three ADAPT paths. A value written in     |                  |        |
+|                             | clock 4, 5 or 6 of the dispatch slot, 0   |                  |        |
+|                             | written in the clock before the latch     |                  |        |
+|                             | clock or in it, and a value written in    |                  |        |
+|                             | the clock after it. ``GAIN_REF`` sampled  |                  |        |
+|                             | in the clock after the latch and at the   |                  |        |
+|                             | end, ``LAST_NMSE``, solve window and DAC  |                  |        |
+|                             | beats against the model                   |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_delay_clear``         | Three MONITOR paths holding their delay   | 6.3, 7           | 1      |
+|                             | after a step of half a sample.            |                  |        |
+|                             | ``QUARANTINE_CLEAR`` in the clock before, |                  |        |
+|                             | in and after the held-delay decision      |                  |        |
+|                             | clock and the write clock of a capture.   |                  |        |
+|                             | ``ENG_DELAY`` sampled in the clock after  |                  |        |
+|                             | the write: a clear before the decision    |                  |        |
+|                             | acquires, one with or after the write     |                  |        |
+|                             | leaves ``DH`` and ``HELD`` 0, and the     |                  |        |
+|                             | next capture acquires                     |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_no_signal``           | Zero-valued traffic: no-signal outcomes,  | 6.2, DR-14       | 1      |
 |                             | no fault, commits when traffic returns    |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
