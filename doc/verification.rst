@@ -776,6 +776,15 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | leaves ``DH`` and ``HELD`` 0, and the     |                  |        |
 |                             | next capture acquires                     |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_release_rule_write``  | MONITOR path with a period of two slots.  | 6.1, 7           | 1      |
+|                             | ``JOB_PHASE`` written in clock 2 and in   |                  |        |
+|                             | clock 3 of a slot, ``JOB_DEADLINE`` 1     |                  |        |
+|                             | written in clock 1 and in clock 2 of a    |                  |        |
+|                             | release slot. The slots whose job         |                  |        |
+|                             | completes and the single miss of the      |                  |        |
+|                             | release with negative slack checked       |                  |        |
+|                             | against section 5.6                       |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_no_signal``           | Zero-valued traffic: no-signal outcomes,  | 6.2, DR-14       | 1      |
 |                             | no fault, commits when traffic returns    |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+

@@ -772,6 +772,73 @@ void test_eng_delay_clear(HldEnv& env) {
   stop_traffic(env);
 }
 
+// ============================================================================
+// Release rule written around the clocks that take it
+// ============================================================================
+// Path 1 in MONITOR with a period of two slots. JOB_PHASE written in clock
+// 2 of slot t counts for the release at slot t + 1, written in clock 3 from
+// slot t + 2 on. JOB_DEADLINE written in clock 1 of a release slot sets the
+// deadline of that job, in clock 2 only those of later jobs.
+struct RuleWrite {
+  const char* name;
+  uint32_t addr;
+  uint32_t data;
+  int slot;
+  int64_t clock;
+};
+
+void test_eng_release_rule_write(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  Meet m(env);
+  const int p = 1;
+  m.mode[p] = HLD_MODE_MONITOR;
+  m.period[p] = 2;
+  m.phase[p] = 0;
+  start(m);
+  env.mark_unhealthy(p);
+
+  const std::vector<RuleWrite> writes = {{"JOB_PHASE 1 in clock 2", HLD_JOB_PHASE(p), 1, 3, 2},
+                                         {"JOB_PHASE 0 in clock 3", HLD_JOB_PHASE(p), 0, 8, 3},
+                                         {"JOB_DEADLINE 1 in clock 1", HLD_JOB_DEADLINE(p), 1, 12, 1},
+                                         {"JOB_DEADLINE 4", HLD_JOB_DEADLINE(p), 4, 12, 200},
+                                         {"JOB_DEADLINE 1 in clock 2", HLD_JOB_DEADLINE(p), 1, 14, 2},
+                                         {"JOB_DEADLINE 4", HLD_JOB_DEADLINE(p), 4, 14, 200}};
+  // slots whose job completes, and the dropped release of slot 12
+  const std::vector<int> jobs = {0, 2, 5, 7, 9, 10, 14};
+  const int last = 16;
+
+  size_t next = 0;
+  uint32_t completes = env.rd(HLD_COMPLETE_COUNT(p));
+  std::string seen_jobs;
+  auto perform = [&](int slot, bool early) {
+    for (; next < writes.size() && writes[next].slot == slot && (writes[next].clock < 100) == early; next++) {
+      const RuleWrite& w = writes[next];
+      uint32_t resp = write_at(env, w.addr, w.data, m.slot_start(w.slot) + w.clock, w.name);
+      env.check(resp == HLD_RESP_OKAY, std::string(w.name) + ": answered " + response_name(resp));
+    }
+  };
+  for (int slot = 1; slot <= last; slot++) {
+    perform(slot, true);
+    // a MONITOR job completes in clock 0 after its dispatch slot
+    run_to(m, slot, 100);
+    uint32_t now = 0;
+    rd_model(env, HLD_COMPLETE_COUNT(p), &now);
+    rd_model(env, HLD_MISS_COUNT(p));
+    rd_model(env, HLD_MIN_SLACK(p));
+    bool ran = now != completes;
+    bool wanted = std::find(jobs.begin(), jobs.end(), slot - 1) != jobs.end();
+    if (ran) seen_jobs += " " + num(slot - 1);
+    env.check(ran == wanted, "slot " + num(slot - 1) + ": " + (ran ? "a job completed" : "no job completed") + ", " +
+                                 (wanted ? "one" : "none") + " expected by the release rule");
+    completes = now;
+    perform(slot, false);
+  }
+  uint32_t misses = env.rd(HLD_MISS_COUNT(p));
+  env.check(misses == 1, "MISS_COUNT " + num(misses) + ", 1 expected for the release of slot 12 with deadline 13");
+  env.note("jobs completed after slots" + seen_jobs);
+  stop_traffic(env);
+}
+
 }  // namespace
 
 // ============================================================================
@@ -786,6 +853,7 @@ void hld_add_meeting_tests(std::vector<HldTestInfo>* list) {
       {"eng_load_path_reset", test_eng_load_path_reset, true, false, {1}, 700000},
       {"eng_gain_ref_latch",  test_eng_gain_ref_latch,  true, false, {1}, 500000},
       {"eng_delay_clear",     test_eng_delay_clear,     true, false, {1}, 600000},
+      {"eng_release_rule_write", test_eng_release_rule_write, true, false, {1}, 600000},
   };
   list->insert(list->end(), tests.begin(), tests.end());
 }
