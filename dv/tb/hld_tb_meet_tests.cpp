@@ -709,7 +709,7 @@ void test_eng_delay_clear(HldEnv& env) {
     for (int64_t offset : {-1, 0, 1}) cases.push_back({"clear around the write clock", true, offset});
 
   // first acquisitions, then half a sample more loop delay on every path
-  run_to(m, 2, end + 200);
+  run_to(m, 2, write + 200);
   uint32_t first[3];
   for (int p = 0; p < 3; p++) {
     first[p] = env.rd(HLD_ENG_DELAY(p));
@@ -723,7 +723,7 @@ void test_eng_delay_clear(HldEnv& env) {
   for (size_t k = 0; k < cases.size(); k++) {
     if (k == 3) {
       slot += 3;
-      run_to(m, slot - 1, end + 200);
+      run_to(m, slot - 1, write + 200);
       for (int p = 0; p < 3; p++) {
         env.obs.delay_step[p] = 0.0;
         env.obs.set_pa(p, false);
