@@ -369,13 +369,13 @@ void test_eng_config_take(HldEnv& env) {
     for (int64_t clock : clocks) {
       std::string tag = std::string(t.name) + " in clock " + num(clock) + " of slot " + num(slot);
 
-      // the vector solved in the slot before, compared with the model
-      run_to(m, slot, 60);
-      for (uint32_t word = 0; word < 4; word++) rd_model(env, HLD_SOLVE_WINDOW(0) + 4 * word);
-
       uint32_t resp = write_at(env, t.addr, t.changed, m.slot_start(slot) + clock, tag);
       env.check(resp == HLD_RESP_OKAY, tag + ": answered " + response_name(resp));
       env.check(env.rd(t.addr) == t.changed, tag + ": the register does not read the value written");
+
+      // the vector solved in the slot before, compared with the model before this slot's solve ends
+      for (uint32_t word = 0; word < 4; word++) rd_model(env, HLD_SOLVE_WINDOW(0) + 4 * word);
+
       resp = write_at(env, t.addr, t.base, m.slot_start(slot) + kToggleBackClock, tag + ", back");
       env.check(resp == HLD_RESP_OKAY, tag + ", back: answered " + response_name(resp));
       slot++;
@@ -567,9 +567,12 @@ void test_eng_load_path_reset(HldEnv& env) {
       env.check(swap_index == wanted, tag + ": SWAP_INDEX " + hld_hex(swap_index) + ", the first beat after the reset " +
                                           hld_hex(wanted) + " expected");
     }
+    // the release that found the late job still running reports the drop
     uint32_t job_status = rd_model(env, HLD_JOB_STATUS(0));
     uint32_t seen_completes = env.rd(HLD_COMPLETE_COUNT(0)), seen_misses = env.rd(HLD_MISS_COUNT(0));
-    env.check((job_status & 0xF) == kHldOutCommitted, tag + ": JOB_STATUS " + hld_hex(job_status));
+    int outcome = c.late ? kHldOutDropped : kHldOutCommitted;
+    env.check(int(job_status & 0xF) == outcome, tag + ": JOB_STATUS " + hld_hex(job_status) + ", outcome " + num(outcome) +
+                                                   " expected");
     env.check(seen_completes >= completes + 1, tag + ": COMPLETE_COUNT " + num(seen_completes) + " after " + num(completes));
     // the late completion is a miss, and so is the release that found it still running
     uint32_t extra = c.late ? 2 : 0;
