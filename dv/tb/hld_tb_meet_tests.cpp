@@ -133,6 +133,25 @@ uint32_t read_at(HldEnv& env, uint32_t addr, int64_t aim, uint32_t* expected, co
   return op->rdata;
 }
 
+// Write performed in clock write_aim beside a read sampled in clock read_aim,
+// both posted ahead. Returns the data read, with the model's in *expected.
+uint32_t write_read_at(HldEnv& env, uint32_t waddr, uint32_t wdata, int64_t write_aim, uint32_t raddr, int64_t read_aim,
+                       uint32_t* expected, const std::string& tag) {
+  int64_t first = std::min(write_aim, read_aim);
+  if (first - 20 > env.now()) env.run(first - 20 - env.now());
+  auto w = env.post_write(waddr, wdata, write_aim - 1, true);
+  auto r = env.post_read(raddr, read_aim - 1, true);
+  env.wait(w, 40000);
+  env.wait(r, 40000);
+  env.check(w->perform == write_aim && w->resp == HLD_RESP_OKAY,
+            tag + ": write of " + hld_hex(wdata) + " to " + hld_hex(waddr) + " performed " + num(w->perform - write_aim) +
+                " clocks from its aim, response " + num(w->resp));
+  env.check(r->ar_hs + 1 == read_aim && r->resp == HLD_RESP_OKAY,
+            tag + ": read of " + hld_hex(raddr) + " sampled " + num(r->ar_hs + 1 - read_aim) + " clocks from its aim");
+  if (expected) *expected = r->exp_data;
+  return r->rdata;
+}
+
 // read compared by the scoreboard, returning the model's value
 uint32_t rd_model(HldEnv& env, uint32_t addr, uint32_t* seen = nullptr) {
   auto op = env.post_read(addr);
@@ -626,23 +645,23 @@ void test_eng_gain_ref_latch(HldEnv& env) {
     std::string tag = std::string(c.name) + ", " + path_name(p) + " slot " + num(slot);
     const int64_t base = m.slot_start(slot);
 
-    uint32_t wanted = kGainValue;
+    // GAIN_REF sampled in the clock after the latch shows the latch or what stopped it
+    uint32_t wanted = kGainValue, model_next = 0, next = 0;
     bool latched = false;
     if (c.kind == kGainAtStart) {
       uint32_t resp = write_at(env, HLD_GAIN_REF(p), kGainValue, base + kCaptureClock + c.offset, tag);
       env.check(resp == HLD_RESP_OKAY, tag + ": answered " + response_name(resp));
-    } else if (c.kind == kGainZeroAtLatch) {
-      write_at(env, HLD_GAIN_REF(p), kGainOther, base + 100, tag);
-      write_at(env, HLD_GAIN_REF(p), 0, base + latch + c.offset, tag);
-      latched = c.offset < 0;
-      wanted = 0;
+      next = read_at(env, HLD_GAIN_REF(p), base + latch + 1, &model_next, tag);
     } else {
-      write_at(env, HLD_GAIN_REF(p), kGainValue, base + latch + c.offset, tag);
+      uint32_t data = kGainValue;
+      if (c.kind == kGainZeroAtLatch) {
+        write_at(env, HLD_GAIN_REF(p), kGainOther, base + 100, tag);
+        latched = c.offset < 0;
+        wanted = data = 0;
+      }
+      next = write_read_at(env, HLD_GAIN_REF(p), data, base + latch + c.offset, HLD_GAIN_REF(p), base + latch + 1,
+                           &model_next, tag);
     }
-
-    // in the clock after the latch GAIN_REF shows the latch or what stopped it
-    uint32_t model_next = 0;
-    uint32_t next = read_at(env, HLD_GAIN_REF(p), base + latch + 1, &model_next, tag);
     env.check(next == model_next, tag + ": GAIN_REF sampled in the clock after the latch reads " + hld_hex(next) +
                                       ", the model " + hld_hex(model_next));
     if (c.kind == kGainAfterLatch)
