@@ -758,13 +758,11 @@ void test_eng_delay_clear(HldEnv& env) {
     uint32_t before = env.rd(HLD_ENG_DELAY(p));
     env.check((before & HLD_ENG_DELAY_HELD) != 0, tag + ": HELD not set before the case, ENG_DELAY " + hld_hex(before));
 
+    // ENG_DELAY sampled in the clock after the capture's write, and after both writes
     int64_t clear = (c.from_write ? write : read) + c.offset;
-    uint32_t resp = write_at(env, HLD_QUARANTINE_CLEAR(p), 1, base + clear, tag);
-    env.check(resp == HLD_RESP_OKAY, tag + ": answered " + response_name(resp));
-
-    // ENG_DELAY in the clock after the capture's write and after both writes
     uint32_t model_next = 0, model_end = 0;
-    uint32_t next = read_at(env, HLD_ENG_DELAY(p), base + write + 1, &model_next, tag);
+    uint32_t next = write_read_at(env, HLD_QUARANTINE_CLEAR(p), 1, base + clear, HLD_ENG_DELAY(p), base + write + 1,
+                                  &model_next, tag);
     env.check(next == model_next, tag + ": ENG_DELAY sampled in the clock after the write clock reads " + hld_hex(next) +
                                       ", the model " + hld_hex(model_next));
     uint32_t after = read_at(env, HLD_ENG_DELAY(p), base + std::max(write, clear) + 8, &model_end, tag);
