@@ -630,6 +630,7 @@ void HldEngineModel::clear_runtime() {
     held_[p] = HldEngHeldDelay();
     held_read_clock_[p] = -1;
     held_write_clock_[p] = -1;
+    analysis_clock_[p] = -1;
     if (mode_[p] != 0) {
       mode_[p] = 0;
       if (paths_[p]) {
@@ -1116,9 +1117,9 @@ void HldEngineModel::analyse(int path) {
 
   bool adapt = job.kind == kAdapt;
   const JobConfig& config = job_config(path);
-  // the decision works on HELD and DH as read in its clock, and the capture writes them later
-  held_next_[path] = held_seen_[path];
-  align_ = hld_eng_align(c.u, c.y, config.corr_min, config.gain_ref, adapt, &held_next_[path]);
+  // the held-delay decision of this capture, made on HELD and DH as read in its clock
+  HldEngHeldDelay decided = held_seen_[path];
+  align_ = hld_eng_align(c.u, c.y, config.corr_min, config.gain_ref, adapt, &decided);
   if (align_.outcome != kHldOutNone) {
     job.ended = true;
     job.outcome = align_.outcome;
@@ -1129,7 +1130,7 @@ void HldEngineModel::analyse(int path) {
   job.nmse = align_.nmse;
   if (align_.latched) {
     job.latched_gain = (int32_t)align_.gain_ref;
-    schedule_gain_latch(path, (int64_t)clock_ + kGainLatchDelay, align_.gain_ref);
+    schedule_gain_latch(path, held_capture_end_[path] + kGainLatchDelay, align_.gain_ref);
   }
 
   if (!adapt) {
@@ -1600,6 +1601,7 @@ void HldEngineModel::schedule_gain_latch(int path, int64_t clock, uint32_t value
 // A write performed in the latch clock wins, and a non-zero GAIN_REF is never replaced
 void HldEngineModel::latch_gain() {
   for (int p = 0; p < kHldEngPaths; p++) {
+    if (gain_latch_clock_[p] >= 0 && job_[p].state != kCapture) gain_latch_clock_[p] = -1;
     if (gain_latch_clock_[p] < 0 || gain_latch_clock_[p] > (int64_t)clock_) continue;
     gain_latch_clock_[p] = -1;
     if (!gain_written_[p] && gain_ref_[p] == 0) gain_ref_[p] = gain_latch_value_[p];
@@ -1626,29 +1628,37 @@ void HldEngineModel::take_release_rule() {
 // ----------------------------------------------------------------------------
 // Held delay against QUARANTINE_CLEAR
 // ----------------------------------------------------------------------------
-// Capture end e: the decision reads HELD and DH in clock e + kHeldReadDelay, and the analysis waits for it
+// Capture end e: the decision reads HELD and DH in clock e + kHeldReadDelay and writes them in clock
+// e + kHeldWriteDelay. The analysis of the capture waits for the decision.
 void HldEngineModel::capture_analysed(int path) {
+  held_capture_end_[path] = (int64_t)clock_;
   held_read_clock_[path] = (int64_t)clock_ + kHeldReadDelay;
   held_write_clock_[path] = (int64_t)clock_ + kHeldWriteDelay;
+  analysis_clock_[path] = (int64_t)clock_ + std::max(kHeldReadDelay, kHeldWriteDelay);
   held_delay_step();
 }
 
 // A clear performed in the write clock acts after the capture's write, so DH keeps the capture's value
-// and HELD ends 0
+// and HELD ends 0. A job aborted before these clocks leaves DH and HELD as they are.
 void HldEngineModel::held_delay_step() {
   for (int p = 0; p < kHldEngPaths; p++) {
-    if (held_read_clock_[p] >= 0 && job_[p].state != kCapture) held_read_clock_[p] = held_write_clock_[p] = -1;
+    if (job_[p].state != kCapture) held_read_clock_[p] = held_write_clock_[p] = analysis_clock_[p] = -1;
     if (held_read_clock_[p] == (int64_t)clock_) {
       held_read_clock_[p] = -1;
       held_seen_[p] = held_start_[p];
       held_next_[p] = held_seen_[p];
-      analyse(p);
-      publish_capture(p);
+      const JobConfig& config = job_config(p);
+      hld_eng_align(capture_.u, capture_.y, config.corr_min, config.gain_ref, false, &held_next_[p]);
     }
     if (held_write_clock_[p] == (int64_t)clock_ && held_read_clock_[p] < 0) {
       held_write_clock_[p] = -1;
       held_[p] = held_next_[p];
       if (held_cleared_[p]) held_[p].held = false;
+    }
+    if (analysis_clock_[p] == (int64_t)clock_) {
+      analysis_clock_[p] = -1;
+      analyse(p);
+      publish_capture(p);
     }
   }
 }

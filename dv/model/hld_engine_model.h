@@ -234,13 +234,13 @@ class HldEngineModel {
   static constexpr int kHandOverDelay = 7;
   static constexpr int kAbortHandOver = 2;
 
-  // Clocks from a capture end to the GAIN_REF latch of a job that took 0
-  static constexpr int kGainLatchDelay = 0;
+  // Clocks from a capture end to the GAIN_REF latch of a job that took 0, its alignment end
+  static constexpr int kGainLatchDelay = 13628;
 
   // Clocks from a capture end to the held-delay decision, which reads HELD and DH as they stand at the
-  // start of that clock, and to the clock in which the capture writes them
-  static constexpr int kHeldReadDelay = 0;
-  static constexpr int kHeldWriteDelay = 0;
+  // start of that clock, and to the clock in which the capture writes them, shown from the clock after
+  static constexpr int kHeldReadDelay = 5453;
+  static constexpr int kHeldWriteDelay = 5453;
 
  private:
   enum JobState { kIdle = 0, kPending, kCapture, kSolve, kWaitSwap };
@@ -462,7 +462,9 @@ class HldEngineModel {
   // Held delay: state at the start of this clock, clears of this clock, the decision of each capture
   HldEngHeldDelay held_start_[kHldEngPaths];
   bool held_cleared_[kHldEngPaths] = {};
+  int64_t held_capture_end_[kHldEngPaths] = {-1, -1, -1, -1};
   int64_t held_read_clock_[kHldEngPaths] = {-1, -1, -1, -1};
+  int64_t analysis_clock_[kHldEngPaths] = {-1, -1, -1, -1};
   int64_t held_write_clock_[kHldEngPaths] = {-1, -1, -1, -1};
   HldEngHeldDelay held_seen_[kHldEngPaths];
   HldEngHeldDelay held_next_[kHldEngPaths];

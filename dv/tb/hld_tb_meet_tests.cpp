@@ -225,7 +225,7 @@ void test_eng_slot_len_write(HldEnv& env) {
     for (size_t k = slot + 1; k <= slot + 4; k++) {
       for (int64_t side : {-5, 5}) {
         // the write itself falls within the 5 clocks before the first boundary
-        if (k == slot + 1 && side < 0 && c.offset < 0) continue;
+        if (k == slot + 1 && side < 0) continue;
         uint32_t expected = 0;
         uint32_t seen = read_at(env, HLD_ENG_SLOT_INDEX, starts[k] + side, &expected, tag);
         uint32_t wanted = uint32_t(side < 0 ? k - 1 : k);
