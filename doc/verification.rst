@@ -785,6 +785,15 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | release with negative slack checked       |                  |        |
 |                             | against section 5.6                       |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
+| ``path_swap_beat_edge``     | Software swap on a path with a boundary   | 3.1, 4.4, 7      | 1      |
+|                             | every 100 beats. ``PATH_CTRL.RESET`` and  |                  |        |
+|                             | ``BOUNDARY_OFFSET`` written in the clock  |                  |        |
+|                             | before the swap beat, in it and after it: |                  |        |
+|                             | the beat of the write clock takes the     |                  |        |
+|                             | swap, the reset clears its drain, a swap  |                  |        |
+|                             | still armed takes the first boundary      |                  |        |
+|                             | after the reset or of the new rule        |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_no_signal``           | Zero-valued traffic: no-signal outcomes,  | 6.2, DR-14       | 1      |
 |                             | no fault, commits when traffic returns    |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+

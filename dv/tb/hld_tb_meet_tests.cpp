@@ -859,6 +859,70 @@ void test_eng_release_rule_write(HldEnv& env) {
   stop_traffic(env);
 }
 
+// ============================================================================
+// Path reset and boundary writes in the clock of a swap beat
+// ============================================================================
+// Path 0 advances in every clock. A BOUNDARY_PERIOD write in clock w
+// restarts the counter, so with offset 0 the beats of clocks w + 1 + kP*k
+// are boundaries. A software swap requested 30 clocks ahead takes the next
+// of them, the beat of clock B. PATH_CTRL.RESET or BOUNDARY_OFFSET is then
+// written in clock B - 1, B or B + 1.
+const int64_t kEdgePeriod = 100;
+const uint32_t kEdgeOffset = 40;
+
+struct BeatCase {
+  const char* name;
+  bool reset;
+  int64_t offset;
+};
+
+void test_path_swap_beat_edge(HldEnv& env) {
+  const int p = 0;
+  env.tx[p].gap = 0.0;
+  env.dac[p].ready = 1.0;
+  env.run(200);
+
+  const std::vector<BeatCase> cases = {{"PATH_CTRL.RESET", true, -1},     {"PATH_CTRL.RESET", true, 0},
+                                       {"PATH_CTRL.RESET", true, 1},      {"BOUNDARY_OFFSET", false, -1},
+                                       {"BOUNDARY_OFFSET", false, 0},     {"BOUNDARY_OFFSET", false, 1}};
+  for (const BeatCase& c : cases) {
+    std::string tag = std::string(c.name) + " written " + num(c.offset) + " clocks from the swap beat";
+    env.run_until([&]() { return env.axi_idle(); }, 1000, "idle register port");
+    env.wr_ok(HLD_BOUNDARY_OFFSET(p), 0);
+    int64_t restart = env.now() + 30;
+    write_at(env, HLD_BOUNDARY_PERIOD(p), uint32_t(kEdgePeriod), restart, tag);
+    int64_t beat = restart + 1 + 3 * kEdgePeriod;
+    uint32_t resp = write_at(env, HLD_SWAP_REQ(p), 1, beat - 30, tag);
+    env.check(resp == HLD_RESP_OKAY, tag + ": SWAP_REQ answered " + response_name(resp));
+    uint32_t bank = env.rd(HLD_PATH_STATUS(p)) & HLD_PATH_STATUS_DPD_BANK;
+
+    uint32_t addr = c.reset ? HLD_PATH_CTRL(p) : HLD_BOUNDARY_OFFSET(p);
+    uint32_t data = c.reset ? HLD_PATH_CTRL_RESET : kEdgeOffset;
+    resp = write_at(env, addr, data, beat + c.offset, tag);
+    env.check(resp == HLD_RESP_OKAY, tag + ": answered " + response_name(resp));
+    env.run(20);
+    uint32_t status = 0;
+    rd_model(env, HLD_PATH_STATUS(p), &status);
+    // the beat of clock B is judged by the rule and the reset state of that clock
+    bool swapped = c.offset >= 0;
+    env.check(((status & HLD_PATH_STATUS_DPD_BANK) != bank) == swapped && ((status & HLD_PATH_STATUS_SWAP_ARMED) == 0) == swapped,
+              tag + ": PATH_STATUS " + hld_hex(status) + ", the swap " + (swapped ? "taken" : "still armed") + " expected");
+    if (c.reset) {
+      // the reset clears the drain of a swap beat, an armed swap still blocks the bank
+      env.check(((status & HLD_PATH_STATUS_DPD_WRITE_BLOCKED) != 0) == !swapped,
+                tag + ": PATH_STATUS " + hld_hex(status) + " in the reset");
+      write_at(env, HLD_PATH_CTRL(p), 0, env.now() + 30, tag);
+    }
+    // a swap still armed takes the first boundary of the rule after the reset or the write
+    env.run(kEdgePeriod + 60);
+    rd_model(env, HLD_PATH_STATUS(p), &status);
+    rd_model(env, HLD_SWAP_INDEX(p));
+    env.check((status & HLD_PATH_STATUS_SWAP_ARMED) == 0, tag + ": swap still armed, PATH_STATUS " + hld_hex(status));
+    env.check((status & HLD_PATH_STATUS_DPD_BANK) != bank, tag + ": no swap taken, PATH_STATUS " + hld_hex(status));
+  }
+  env.check(env.compared_beats() > 0, "no DAC beat compared with the model");
+}
+
 }  // namespace
 
 // ============================================================================
@@ -874,6 +938,7 @@ void hld_add_meeting_tests(std::vector<HldTestInfo>* list) {
       {"eng_gain_ref_latch",  test_eng_gain_ref_latch,  true, false, {1}, 500000},
       {"eng_delay_clear",     test_eng_delay_clear,     true, false, {1}, 600000},
       {"eng_release_rule_write", test_eng_release_rule_write, true, false, {1}, 600000},
+      {"path_swap_beat_edge", test_path_swap_beat_edge, true, false, {1}, 100000},
   };
   list->insert(list->end(), tests.begin(), tests.end());
 }
