@@ -1060,7 +1060,8 @@ StartRun run_capture_start(uint32_t settle) {
   const uint32_t capture_slot = 8;
   Bench bench;
   HldEngBasis basis = loop_basis();
-  bench.write(kSlotLen, 6000);
+  // the alignment and the accumulation end in fixed clocks after the capture end
+  bench.write(kSlotLen, 82000);
   bench.write(kSettle, settle);
   bench.write(kObsOffset, 16);
   bench.write(kNumBasis, basis.count);
@@ -1103,7 +1104,7 @@ void test_capture_start() {
 
   // MONITOR job without a fault
   Bench monitor;
-  monitor.write(kSlotLen, 6000);
+  monitor.write(kSlotLen, 20000);
   monitor.write(kObsOffset, 16);
   monitor.write(path_reg(0, kMode), 1);
   monitor.run_to_slot(6);

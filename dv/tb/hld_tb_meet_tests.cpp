@@ -366,7 +366,7 @@ const int64_t kToggleBackClock = 12000;
 void test_eng_config_take(HldEnv& env) {
   if (!engine_ready(env)) return;
   Meet m(env);
-  m.slot_len = kSlotTwo;
+  m.slot_len = kSlotOne;
   for (int p = 0; p < 3; p++) {
     m.mode[p] = HLD_MODE_ADAPT;
     m.period[p] = 3;
@@ -450,7 +450,7 @@ void test_eng_good_window_modes(HldEnv& env) {
   m.period[0] = 3;
   m.deadline[0] = 3;
   m.num_basis = 2;
-  m.slot_len = kSlotTwo;
+  m.slot_len = kSlotOne;
   m.gain_ref[0] = 0;
   start(m);
   const int words = 4;
