@@ -22,9 +22,8 @@ const int64_t kDispatchClock = 4;
 const int64_t kCaptureClock = 5;
 const int64_t kSelectClock = 6;
 
-// one basis function covers the work of a dispatch slot, two need more
+// The accumulation of one or two basis functions ends near clock 28,000 of the dispatch slot
 const uint32_t kSlotOne = 29000;
-const uint32_t kSlotTwo = 33000;
 
 std::string num(int64_t v) { return std::to_string(v); }
 
