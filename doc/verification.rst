@@ -794,6 +794,14 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | still armed takes the first boundary      |                  |        |
 |                             | after the reset or of the new rule        |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_capture_path_reset``  | MONITOR capture of a path whose reset     | 3.1, 6.2, 7      | 1      |
+|                             | begins before the first transmit clock,   |                  |        |
+|                             | inside the transmit window, after it, or  |                  |        |
+|                             | holds the path through the slot. Outcome, |                  |        |
+|                             | ``CAPTURE_INDEX`` and counters against    |                  |        |
+|                             | the model, capture-gap and overrun as the |                  |        |
+|                             | specification fixes them                  |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_no_signal``           | Zero-valued traffic: no-signal outcomes,  | 6.2, DR-14       | 1      |
 |                             | no fault, commits when traffic returns    |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+

@@ -922,6 +922,56 @@ void test_path_swap_beat_edge(HldEnv& env) {
   env.check(env.compared_beats() > 0, "no DAC beat compared with the model");
 }
 
+// ============================================================================
+// Capture of a path held in reset
+// ============================================================================
+// Path 1 in MONITOR with a period of two slots captures from clock 262 of
+// its dispatch slot, the transmit window to clock 2,309 and the observed
+// window to clock 2,373. A path reset begins before the first transmit
+// clock, inside the transmit window, after it, or holds the path through
+// the whole slot.
+struct CaptureReset {
+  const char* name;
+  int64_t from;
+  int64_t to;
+  // outcome the specification fixes, or -1 where the model alone decides
+  int outcome;
+};
+
+void test_eng_capture_path_reset(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  Meet m(env);
+  const int p = 1;
+  m.mode[p] = HLD_MODE_MONITOR;
+  m.period[p] = 2;
+  m.phase[p] = 0;
+  start(m);
+  env.mark_unhealthy(p);
+
+  const std::vector<CaptureReset> cases = {{"reset before the first transmit clock", 100, 1100, -1},
+                                           {"reset inside the transmit window", 1000, 1500, kHldOutCaptureGap},
+                                           {"reset after the transmit window", 2330, 2400, -1},
+                                           {"reset through the slot", 3, int64_t(m.slot_len) + 100, kHldOutOverrun}};
+  int slot = 2;
+  for (const CaptureReset& c : cases) {
+    std::string tag = std::string(c.name) + ", slot " + num(slot);
+    write_at(env, HLD_PATH_CTRL(p), HLD_PATH_CTRL_RESET, m.slot_start(slot) + c.from - 1, tag);
+    write_at(env, HLD_PATH_CTRL(p), 0, m.slot_start(slot) + c.to, tag);
+    run_to(m, slot + 1, 200);
+    uint32_t status = 0;
+    uint32_t model = rd_model(env, HLD_JOB_STATUS(p), &status);
+    rd_model(env, HLD_CAPTURE_INDEX(p));
+    rd_model(env, HLD_FAULT_COUNT(p));
+    rd_model(env, HLD_LAST_NMSE(p));
+    env.note(tag + ": JOB_STATUS " + hld_hex(status) + ", the model " + hld_hex(model));
+    if (c.outcome >= 0)
+      env.check(int(model & 0xF) == c.outcome, tag + ": the model's outcome " + num(model & 0xF) + ", " + num(c.outcome) +
+                                                   " expected");
+    slot += 2;
+  }
+  stop_traffic(env);
+}
+
 }  // namespace
 
 // ============================================================================
@@ -938,6 +988,7 @@ void hld_add_meeting_tests(std::vector<HldTestInfo>* list) {
       {"eng_delay_clear",     test_eng_delay_clear,     true, false, {1}, 600000},
       {"eng_release_rule_write", test_eng_release_rule_write, true, false, {1}, 600000},
       {"path_swap_beat_edge", test_path_swap_beat_edge, true, false, {1}, 100000},
+      {"eng_capture_path_reset", test_eng_capture_path_reset, true, false, {1}, 400000},
   };
   list->insert(list->end(), tests.begin(), tests.end());
 }
