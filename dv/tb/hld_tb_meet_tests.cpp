@@ -352,7 +352,9 @@ void test_cfr_commit_switch(HldEnv& env) {
 // slot of the one before. A register is toggled in clock 4, 5 or 6 of the
 // slot and toggled back in mid-slot, inside the solve of the job before.
 // The job dispatched takes the toggled value only from the write of clock
-// 4, and the job that solves keeps its own values throughout.
+// 4, and the job that solves keeps its own values throughout. The ceiling
+// of -128 dB rolls a judged candidate back and the correlation minimum of
+// 0xFFFF fails the alignment, both only for the job that took them.
 struct ConfigToggle {
   const char* name;
   uint32_t addr;
@@ -379,7 +381,9 @@ void test_eng_config_take(HldEnv& env) {
                                              {"ENG_BASIS[0]", HLD_ENG_BASIS(0), basis_word(0), basis_word(1)},
                                              {"ENG_TERM_CFG[0]", HLD_ENG_TERM_CFG(0), 0, HLD_TERM_CFG(0, 1, 1)},
                                              {"ENG_MU", HLD_ENG_MU, 0x8000, 0x4000},
-                                             {"ENG_LAMBDA", HLD_ENG_LAMBDA, 16, 400}};
+                                             {"ENG_LAMBDA", HLD_ENG_LAMBDA, 16, 400},
+                                             {"ENG_NMSE_CEILING", HLD_ENG_NMSE_CEILING, 0xF600, 0x8000},
+                                             {"ENG_CORR_MIN", HLD_ENG_CORR_MIN, 0x4000, 0xFFFF}};
   const int64_t clocks[3] = {kDispatchClock, kCaptureClock, kSelectClock};
   const int first = 4;
   int slot = first;
@@ -981,7 +985,7 @@ void hld_add_meeting_tests(std::vector<HldTestInfo>* list) {
   const std::vector<HldTestInfo> tests = {
       {"eng_slot_len_write",  test_eng_slot_len_write,  true, false, {1}, 200000},
       {"cfr_commit_switch",   test_cfr_commit_switch,   true, false, {1}, 200000},
-      {"eng_config_take",     test_eng_config_take,     true, false, {1}, 900000},
+      {"eng_config_take",     test_eng_config_take,     true, false, {1}, 1000000},
       {"eng_good_window_modes", test_eng_good_window_modes, true, false, {1}, 700000},
       {"eng_load_path_reset", test_eng_load_path_reset, true, false, {1}, 700000},
       {"eng_gain_ref_latch",  test_eng_gain_ref_latch,  true, false, {1}, 500000},
