@@ -408,17 +408,22 @@ void test_eng_config_take(HldEnv& env) {
   run_to(m, slot + 2, 60);
   for (uint32_t word = 0; word < 4; word++) rd_model(env, HLD_SOLVE_WINDOW(0) + 4 * word);
   int committed = 0;
+  uint32_t faults = 0;
   for (int p = 0; p < 3; p++) {
     uint32_t status = rd_model(env, HLD_JOB_STATUS(p));
     rd_model(env, HLD_LAST_NMSE(p));
     uint32_t completes = rd_model(env, HLD_COMPLETE_COUNT(p));
-    rd_model(env, HLD_FAULT_COUNT(p));
+    uint32_t path_faults = rd_model(env, HLD_FAULT_COUNT(p));
     for (uint32_t word = 0; word < 4; word++) rd_model(env, HLD_GOOD_WINDOW(p, 0) + 4 * word);
     if ((status & 0xF) == kHldOutCommitted) committed++;
-    env.note(path_name(p) + ": JOB_STATUS " + hld_hex(status) + ", COMPLETE_COUNT " + num(completes));
+    faults += path_faults;
+    env.note(path_name(p) + ": JOB_STATUS " + hld_hex(status) + ", COMPLETE_COUNT " + num(completes) + ", FAULT_COUNT " +
+             num(path_faults));
     env.check(completes >= 6, path_name(p) + ": only " + num(completes) + " jobs completed");
   }
   env.check(committed > 0, "no path ended with a committed job");
+  // the roll-back and the alignment fault of the two jobs that took the clock-4 values
+  env.check(faults >= 2, "the model counts " + num(faults) + " faults, at least 2 expected");
   env.check(env.compared_beats() > 0, "no DAC beat compared with the model");
   stop_traffic(env);
 }
