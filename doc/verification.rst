@@ -733,10 +733,11 @@ covers. Tests marked "linear" also run the specification-only reference.
 | ``eng_config_take``         | Three ADAPT paths, one dispatch in every  | 5.6, 6.4, 6.5, 7 | 1      |
 |                             | slot. ``ENG_NUM_BASIS``, ``ENG_BASIS``,   |                  |        |
 |                             | ``ENG_TERM_CFG``, ``ENG_MU``,             |                  |        |
-|                             | ``ENG_LAMBDA``, ``ENG_NMSE_CEILING`` and  |                  |        |
-|                             | ``ENG_CORR_MIN`` each changed in clock 4, |                  |        |
-|                             | 5 or 6 of a dispatch slot and back        |                  |        |
-|                             | inside the solve of the job before.       |                  |        |
+|                             | ``ENG_LAMBDA``, ``ENG_NMSE_CEILING``,     |                  |        |
+|                             | ``ENG_CORR_MIN`` and ``ENG_SETTLE`` each  |                  |        |
+|                             | changed in clock 4, 5 or 6 of a dispatch  |                  |        |
+|                             | slot and back inside the solve of the job |                  |        |
+|                             | before.                                   |                  |        |
 |                             | Solve window, status and every DAC beat   |                  |        |
 |                             | against the model, whose jobs keep the    |                  |        |
 |                             | values of clock 5 to their end            |                  |        |

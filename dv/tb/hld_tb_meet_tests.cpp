@@ -354,7 +354,8 @@ void test_cfr_commit_switch(HldEnv& env) {
 // The job dispatched takes the toggled value only from the write of clock
 // 4, and the job that solves keeps its own values throughout. The ceiling
 // of -128 dB rolls a judged candidate back and the correlation minimum of
-// 0xFFFF fails the alignment, both only for the job that took them.
+// 0xFFFF fails the alignment, both only for the job that took them, and a
+// longer ENG_SETTLE moves only that job's capture start.
 struct ConfigToggle {
   const char* name;
   uint32_t addr;
@@ -383,7 +384,8 @@ void test_eng_config_take(HldEnv& env) {
                                              {"ENG_MU", HLD_ENG_MU, 0x8000, 0x4000},
                                              {"ENG_LAMBDA", HLD_ENG_LAMBDA, 16, 400},
                                              {"ENG_NMSE_CEILING", HLD_ENG_NMSE_CEILING, 0xF600, 0x8000},
-                                             {"ENG_CORR_MIN", HLD_ENG_CORR_MIN, 0x4000, 0xFFFF}};
+                                             {"ENG_CORR_MIN", HLD_ENG_CORR_MIN, 0x4000, 0xFFFF},
+                                             {"ENG_SETTLE", HLD_ENG_SETTLE, 256, 320}};
   const int64_t clocks[3] = {kDispatchClock, kCaptureClock, kSelectClock};
   const int first = 4;
   int slot = first;
@@ -406,6 +408,7 @@ void test_eng_config_take(HldEnv& env) {
 
   // the last jobs solve and swap, every path is read
   run_to(m, slot + 2, 60);
+  for (int p = 0; p < 3; p++) rd_model(env, HLD_CAPTURE_INDEX(p));
   for (uint32_t word = 0; word < 4; word++) rd_model(env, HLD_SOLVE_WINDOW(0) + 4 * word);
   int committed = 0;
   uint32_t faults = 0;
@@ -990,7 +993,7 @@ void hld_add_meeting_tests(std::vector<HldTestInfo>* list) {
   const std::vector<HldTestInfo> tests = {
       {"eng_slot_len_write",  test_eng_slot_len_write,  true, false, {1}, 200000},
       {"cfr_commit_switch",   test_cfr_commit_switch,   true, false, {1}, 200000},
-      {"eng_config_take",     test_eng_config_take,     true, false, {1}, 1000000},
+      {"eng_config_take",     test_eng_config_take,     true, false, {1}, 1100000},
       {"eng_good_window_modes", test_eng_good_window_modes, true, false, {1}, 700000},
       {"eng_load_path_reset", test_eng_load_path_reset, true, false, {1}, 700000},
       {"eng_gain_ref_latch",  test_eng_gain_ref_latch,  true, false, {1}, 500000},
