@@ -399,6 +399,7 @@ void test_eng_config_take(HldEnv& env) {
 
       // the vector solved in the slot before, compared with the model before this slot's solve ends
       for (uint32_t word = 0; word < 4; word++) rd_model(env, HLD_SOLVE_WINDOW(0) + 4 * word);
+      rd_model(env, HLD_CAPTURE_INDEX(slot % 3));
 
       resp = write_at(env, t.addr, t.base, m.slot_start(slot) + kToggleBackClock, tag + ", back");
       env.check(resp == HLD_RESP_OKAY, tag + ", back: answered " + response_name(resp));
