@@ -1700,11 +1700,6 @@ in the table below with its outcome.
 +-----------------------------------------------+------------------------------------------+
 | Coefficient store write in ADAPT              | SLVERR, nothing changes                  |
 +-----------------------------------------------+------------------------------------------+
-| Coefficient store write of a path while the   | Cannot occur. The engine reads the       |
-| engine reads its starting vector              | starting vector only for an ADAPT job of |
-|                                               | the path, whose writes are refused from  |
-|                                               | clock 1 of the change to ADAPT           |
-+-----------------------------------------------+------------------------------------------+
 | Engine configuration write during a job       | Accepted. The job keeps the values that  |
 |                                               | it took in clock 5 of its dispatch slot  |
 |                                               | to its end, its solve slot included. The |
@@ -1741,6 +1736,11 @@ in the table below with its outcome.
 | Last solve window read while the engine       | Each word is of the old or the new       |
 | stores a solved vector or a converted         | vector, so the words of one vector can   |
 | starting vector                               | come from both                           |
++-----------------------------------------------+------------------------------------------+
+| Coefficient store write of a path while the   | Cannot occur. The engine reads the       |
+| engine reads its starting vector              | starting vector only for an ADAPT job of |
+|                                               | the path, whose writes are refused from  |
+|                                               | clock 1 of the change to ADAPT           |
 +-----------------------------------------------+------------------------------------------+
 | ``GAIN_REF`` write around the capture start   | A write performed up to and including    |
 |                                               | clock 4 of the dispatch slot is taken by |

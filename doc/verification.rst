@@ -712,6 +712,98 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | single pass mixes both, which the method  |                  |        |
 |                             | would not return                          |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_slot_len_write``      | ``ENG_SLOT_LEN`` written in the clock     | 6.1, 7           | 1      |
+|                             | before the last of a slot, in its last    |                  |        |
+|                             | clock and in clock 0 of the next.         |                  |        |
+|                             | ``ENG_SLOT_INDEX`` sampled 5 clocks on    |                  |        |
+|                             | both sides of the next four boundaries:   |                  |        |
+|                             | a write in slot ``t`` sets ``t + 1``,     |                  |        |
+|                             | a write in clock 0 sets ``t + 2``         |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``cfr_commit_switch``       | ``CFR_COMMIT``, ``CFR_THRESH1`` and       | 4.2, 3.1, 7      | 1      |
+|                             | ``CAR_WEIGHT`` written in the clock       |                  |        |
+|                             | before the switch clock of a pending      |                  |        |
+|                             | commit, in it and in the clock after:     |                  |        |
+|                             | SLVERR and nothing changed, then OKAY     |                  |        |
+|                             | with the new ``SWITCH_INDEX`` or value.   |                  |        |
+|                             | A commit in a path reset is accepted,     |                  |        |
+|                             | leaves nothing pending and the active     |                  |        |
+|                             | bank in place, ``SWITCH_INDEX`` 512       |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_config_take``         | Three ADAPT paths, one dispatch in every  | 5.6, 6.4, 6.5, 7 | 1      |
+|                             | slot. ``ENG_NUM_BASIS``, ``ENG_BASIS``,   |                  |        |
+|                             | ``ENG_TERM_CFG``, ``ENG_MU``,             |                  |        |
+|                             | ``ENG_LAMBDA``, ``ENG_NMSE_CEILING``,     |                  |        |
+|                             | ``ENG_CORR_MIN`` and ``ENG_SETTLE`` each  |                  |        |
+|                             | changed in clock 4, 5 or 6 of a dispatch  |                  |        |
+|                             | slot and back inside the solve of the job |                  |        |
+|                             | before.                                   |                  |        |
+|                             | Solve window, status and every DAC beat   |                  |        |
+|                             | against the model, whose jobs keep the    |                  |        |
+|                             | values of clock 5 to their end            |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_good_window_modes``   | Last good window of path 0 from ADAPT to  | 5.7, 6.8, 7      | 1      |
+|                             | MONITOR, OFF, an engine reset and ADAPT   |                  |        |
+|                             | again, with a coefficient store write in  |                  |        |
+|                             | MONITOR. 0 before the first load, the     |                  |        |
+|                             | committed candidate kept unchanged until  |                  |        |
+|                             | the new starting-vector load, then the    |                  |        |
+|                             | new store vector                          |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_load_path_reset``     | Path reset beginning inside the engine    | 3.1, 6.1, 7      | 1      |
+|                             | load, ending inside it, and held over the |                  |        |
+|                             | whole load past the deadline. The load    |                  |        |
+|                             | completes, the swap takes the first beat  |                  |        |
+|                             | after the reset (``SWAP_INDEX``), the job |                  |        |
+|                             | commits, two misses for the late case     |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_gain_ref_latch``      | ``GAIN_REF`` 0 at the capture start of    | 6.3, 7           | 1      |
+|                             | three ADAPT paths. A value written in     |                  |        |
+|                             | clock 4, 5 or 6 of the dispatch slot, 0   |                  |        |
+|                             | written in the clock before the latch     |                  |        |
+|                             | clock or in it, and a value written in    |                  |        |
+|                             | the clock after it. ``GAIN_REF`` sampled  |                  |        |
+|                             | in the clock after the latch and at the   |                  |        |
+|                             | end, ``LAST_NMSE``, solve window and DAC  |                  |        |
+|                             | beats against the model                   |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_delay_clear``         | Three MONITOR paths holding their delay   | 6.3, 7           | 1      |
+|                             | after a step of half a sample.            |                  |        |
+|                             | ``QUARANTINE_CLEAR`` in the clock before, |                  |        |
+|                             | in and after the held-delay decision      |                  |        |
+|                             | clock and the write clock of a capture.   |                  |        |
+|                             | ``ENG_DELAY`` sampled in the clock after  |                  |        |
+|                             | the write: a clear before the decision    |                  |        |
+|                             | acquires, one with or after the write     |                  |        |
+|                             | leaves ``DH`` and ``HELD`` 0, and the     |                  |        |
+|                             | next capture acquires                     |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_release_rule_write``  | MONITOR path with a period of two slots.  | 6.1, 7           | 1      |
+|                             | ``JOB_PHASE`` written in clock 2 and in   |                  |        |
+|                             | clock 3 of a slot, ``JOB_DEADLINE`` 1     |                  |        |
+|                             | written in clock 1 and in clock 2 of a    |                  |        |
+|                             | release slot. The slots whose job         |                  |        |
+|                             | completes and the single miss of the      |                  |        |
+|                             | release with negative slack checked       |                  |        |
+|                             | against section 5.6                       |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``path_swap_beat_edge``     | Software swap on a path with a boundary   | 3.1, 4.4, 7      | 1      |
+|                             | every 100 beats. ``PATH_CTRL.RESET`` and  |                  |        |
+|                             | ``BOUNDARY_OFFSET`` written in the clock  |                  |        |
+|                             | before the swap beat, in it and after it: |                  |        |
+|                             | the beat of the write clock takes the     |                  |        |
+|                             | swap, the reset clears its drain, a swap  |                  |        |
+|                             | still armed takes the first boundary      |                  |        |
+|                             | after the reset or of the new rule        |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_capture_path_reset``  | MONITOR capture of a path whose reset     | 3.1, 6.2, 7      | 1      |
+|                             | begins before the first transmit clock,   |                  |        |
+|                             | inside the transmit window, after it, or  |                  |        |
+|                             | holds the path through the slot. Outcome, |                  |        |
+|                             | ``CAPTURE_INDEX`` and counters against    |                  |        |
+|                             | the model, capture-gap and overrun as the |                  |        |
+|                             | specification fixes them                  |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_no_signal``           | Zero-valued traffic: no-signal outcomes,  | 6.2, DR-14       | 1      |
 |                             | no fault, commits when traffic returns    |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+

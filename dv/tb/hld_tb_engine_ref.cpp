@@ -38,7 +38,7 @@ HldEngineRead plain(uint32_t value) {
 // ============================================================================
 void HldEngineRegsRef::rst() {
   engine_reset_ = false;
-  slot_len_ = slot_len_active_ = 180000;
+  slot_len_ = slot_len_taken_ = slot_len_active_ = 180000;
   slot_position_ = -1;
   slot_ = 0;
   for (auto& h : slot_history_) h = 0;
@@ -73,15 +73,16 @@ void HldEngineRegsRef::clock(const HldObsPortsIn&) {
   if (engine_reset_) {
     slot_position_ = -1;
     slot_ = 0;
-    slot_len_active_ = slot_len_;
+    slot_len_active_ = slot_len_taken_ = slot_len_;
     return;
   }
   slot_position_++;
   if (slot_position_ >= int64_t(slot_len_active_)) {
     slot_position_ = 0;
     slot_++;
-    slot_len_active_ = slot_len_;
+    slot_len_active_ = slot_len_taken_;
   }
+  slot_len_taken_ = slot_len_;
 }
 
 bool HldEngineRegsRef::reg_write(uint32_t addr, uint32_t data) {
@@ -245,13 +246,11 @@ class HldEngineModelRef : public HldEngineRef {
   bool window_defined(uint32_t addr) const {
     bool ne = addr >= HLD_NE_WINDOW(0) && addr < HLD_SOLVE_WINDOW(0);
     bool solve = addr >= HLD_SOLVE_WINDOW(0) && addr < HLD_GOOD_WINDOW(0, 0);
-    bool good = addr >= HLD_GOOD_WINDOW(0, 0) && addr < 0xC000;
-    if (!ne && !solve && !good) return true;
-    int path = int((addr - HLD_GOOD_WINDOW(0, 0)) >> 8);
+    // the last good window reads 0 until the first starting-vector load after rst_n
+    if (!ne && !solve) return true;
     for (const auto& job : model_.jobs()) {
       if (ne && job.captured) return true;
       if (solve && job.solved) return true;
-      if (good && job.path == path && job.kind == HldEngineModel::kStart && job.outcome == kHldOutCommitted) return true;
     }
     return false;
   }
