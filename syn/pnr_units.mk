@@ -86,6 +86,9 @@ PNR_DEFINES_corr_stream :=
 # accumulator's RAM macro.
 PNR_TOP_corr_ne      := hld_eng_corr_ne
 PNR_DEFINES_corr_ne  :=
+# Its macro is 166.6 um tall, so the square core is sized for the macro
+# rather than for the cells.
+PNR_VARS_corr_ne     := HLD_CORE_UTILIZATION=12
 
 # Solver: 105,619 cells. Its control does not elaborate with fewer basis
 # entries, so its modules are laid out on their own, with the cells they
