@@ -87,8 +87,10 @@ PNR_DEFINES_corr_stream :=
 PNR_TOP_corr_ne      := hld_eng_corr_ne
 PNR_DEFINES_corr_ne  :=
 # Its macro is 166.6 um tall, so the square core is sized for the macro
-# rather than for the cells.
-PNR_VARS_corr_ne     := HLD_CORE_UTILIZATION=12
+# rather than for the cells. Over 2,000 of its flops take a port directly,
+# and hold repair to the 10 ps margin reaches the buffer limit of the
+# resizer (RSZ-0060), so hold is repaired to zero here.
+PNR_VARS_corr_ne     := HLD_CORE_UTILIZATION=12 HOLD_SLACK_MARGIN=0
 
 # Solver: 105,619 cells. Its control does not elaborate with fewer basis
 # entries, so its modules are laid out on their own, with the cells they
