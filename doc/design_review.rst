@@ -64,63 +64,127 @@ named.
 ============================
 
 A second reading of the plan and the requirements found the cases below.
-Each held for the plan and changed the specification.
+Each held for the plan and changed the specification. Rows DR-18 to
+DR-26 come from a later reading of every register, bank and store that
+software and the engine both reach, and of the job timing.
 
-+-------+-----------------------------------+--------------+------------------------------------+---------------------------+
-| ID    | Failing case                      | Severity     | Fix                                | Covered by                |
-+=======+===================================+==============+====================================+===========================+
-| DR-9  | A full least-squares gain refit   | PA overdrive | The loop gain takes its phase from |                           |
-|       | on every capture hides a slow     |              | the fit and its magnitude from a   | ``eng_gain_creep``        |
-|       | rise of the predistorter gain of  |              | per-path reference (``GAIN_REF``)  |                           |
-|       | about mu times the NMSE per       |              |                                    |                           |
-|       | refresh                           |              |                                    |                           |
-+-------+-----------------------------------+--------------+------------------------------------+---------------------------+
-| DR-10 | A candidate that saturates the    | Bad set on   | A capture or alignment fault with  |                           |
-|       | feedback is never judged, so it   | air          | an unjudged candidate applied arms | ``eng_bad_candidate``     |
-|       | stays on air through quarantine   |              | the swap back to the last good     |                           |
-|       |                                   |              | bank. Quarantine leaves the last   |                           |
-|       |                                   |              | good set applied                   |                           |
-+-------+-----------------------------------+--------------+------------------------------------+---------------------------+
-| DR-11 | After low-traffic refreshes the   | Loop hang    | The solver fits the new set to the |                           |
-|       | stored polynomial disagrees with  |              | output of the set as loaded        | ``eng_low_then_full``     |
-|       | the filled LUT and every later    |              | (filled bins included) minus mu    |                           |
-|       | conversion faults                 |              | times the error                    |                           |
-+-------+-----------------------------------+--------------+------------------------------------+---------------------------+
-| DR-12 | Software could write a bank whose | Data         | Inactive-bank writes are refused   | ``swap_write_block``,     |
-|       | swap was already armed, so a      | corruption   | from the arming of a swap until 16 | ``eng_write_block``       |
-|       | mixed set went on air             |              | advances after it took effect. A   |                           |
-|       |                                   |              | mode change also waits for an      |                           |
-|       |                                   |              | armed swap                         |                           |
-+-------+-----------------------------------+--------------+------------------------------------+---------------------------+
-| DR-13 | A boundary period allowed as a    | Refresh      | The divisor option is removed. A   |                           |
-|       | divisor of the refresh period     | target,      | job released while the previous    | ``eng_late_swap``         |
-|       | delayed a swap past its deadline  | isolation    | one of its path is unfinished is   |                           |
-|       | and moved another path's capture  |              | dropped as a miss and its slot     |                           |
-|       |                                   |              | stays idle                         |                           |
-+-------+-----------------------------------+--------------+------------------------------------+---------------------------+
-| DR-14 | A healthy path with no traffic is | Healthy path | Each segment's transmit power is   |                           |
-|       | quarantined for feedback loss     | locked out   | checked too. Below                 | ``eng_no_signal``         |
-|       |                                   |              | ``ENG_TX_POWER_MIN`` the job ends  |                           |
-|       |                                   |              | with a no-signal outcome that is   |                           |
-|       |                                   |              | not a fault                        |                           |
-+-------+-----------------------------------+--------------+------------------------------------+---------------------------+
-| DR-15 | A software swap request reached   | Data         | The mode change also waits for a   | ``eng_mode_write_edge``,  |
-|       | the path in clock 0 of the slot   | corruption   | swap armed in clock 0 or 1 and for | ``eng_mode_held_edge``,   |
-|       | of a change to ADAPT, or was held |              | a request held by a capture        | checker                   |
-|       | by a MONITOR capture and handed   |              | through its hand-over clock        | ``hld_sched_chk``         |
-|       | over after it, so a set armed by  |              | (section 6.8)                      |                           |
-|       | software went on air in ADAPT     |              |                                    |                           |
-+-------+-----------------------------------+--------------+------------------------------------+---------------------------+
-| DR-16 | A ``SWAP_REQ``, inactive bank or  | Data         | Writes performed in clock 1 of a   | ``eng_mode_write_edge``,  |
-|       | coefficient store write in clock  | corruption   | mode change are judged by the new  | ``unit/sched``, checker   |
-|       | 1 of a change to ADAPT was judged |              | mode (sections 6.8 and 7)          | ``hld_regs_chk``          |
-|       | by the old mode and accepted      |              |                                    |                           |
-+-------+-----------------------------------+--------------+------------------------------------+---------------------------+
-| DR-17 | Software read the last good       | Wrong vector | Each word is of the old or the new | ``eng_window_read``       |
-|       | window while the health monitor   | read back    | vector, and two passes that agree  |                           |
-|       | updated it and got words of two   |              | give a whole vector (section 5.7)  |                           |
-|       | vectors                           |              |                                    |                           |
-+-------+-----------------------------------+--------------+------------------------------------+---------------------------+
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| ID    | Failing case                    | Severity     | Fix                             | Covered by                     |
++=======+=================================+==============+=================================+================================+
+| DR-9  | A full least-squares gain refit | PA overdrive | The loop gain takes its phase   | ``eng_gain_creep``             |
+|       | on every capture hides a slow   |              | from the fit and its magnitude  |                                |
+|       | rise of the predistorter gain   |              | from a per-path reference       |                                |
+|       | of about mu times the NMSE per  |              | (``GAIN_REF``)                  |                                |
+|       | refresh                         |              |                                 |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-10 | A candidate that saturates the  | Bad set on   | A capture or alignment fault    | ``eng_bad_candidate``          |
+|       | feedback is never judged, so it | air          | with an unjudged candidate      |                                |
+|       | stays on air through quarantine |              | applied arms the swap back to   |                                |
+|       |                                 |              | the last good bank. Quarantine  |                                |
+|       |                                 |              | leaves the last good set        |                                |
+|       |                                 |              | applied                         |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-11 | After low-traffic refreshes the | Loop hang    | The solver fits the new set to  | ``eng_low_then_full``          |
+|       | stored polynomial disagrees     |              | the output of the set as loaded |                                |
+|       | with the filled LUT and every   |              | (filled bins included) minus mu |                                |
+|       | later conversion faults         |              | times the error                 |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-12 | Software could write a bank     | Data         | Inactive-bank writes are        | ``swap_write_block``,          |
+|       | whose swap was already armed,   | corruption   | refused from the arming of a    | ``eng_write_block``            |
+|       | so a mixed set went on air      |              | swap until 16 advances after it |                                |
+|       |                                 |              | took effect. A mode change also |                                |
+|       |                                 |              | waits for an armed swap         |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-13 | A boundary period allowed as a  | Refresh      | The divisor option is removed.  | ``eng_late_swap``              |
+|       | divisor of the refresh period   | target,      | A job released while the        |                                |
+|       | delayed a swap past its         | isolation    | previous one of its path is     |                                |
+|       | deadline and moved another      |              | unfinished is dropped as a miss |                                |
+|       | path's capture                  |              | and its slot stays idle         |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-14 | A healthy path with no traffic  | Healthy path | Each segment's transmit power   | ``eng_no_signal``              |
+|       | is quarantined for feedback     | locked out   | is checked too. Below           |                                |
+|       | loss                            |              | ``ENG_TX_POWER_MIN`` the job    |                                |
+|       |                                 |              | ends with a no-signal outcome   |                                |
+|       |                                 |              | that is not a fault             |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-15 | A software swap request reached | Data         | The mode change also waits for  | ``eng_mode_write_edge``,       |
+|       | the path in clock 0 of the slot | corruption   | a swap armed in clock 0 or 1    | ``eng_mode_held_edge``,        |
+|       | of a change to ADAPT, or was    |              | and for a request held by a     | checker ``hld_sched_chk``      |
+|       | held by a MONITOR capture and   |              | capture through its hand-over   |                                |
+|       | handed over after it, so a set  |              | clock (section 6.8)             |                                |
+|       | armed by software went on air   |              |                                 |                                |
+|       | in ADAPT                        |              |                                 |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-16 | A ``SWAP_REQ``, inactive bank   | Data         | Writes performed in clock 1 of  | ``eng_mode_write_edge``,       |
+|       | or coefficient store write in   | corruption   | a mode change are judged by the | ``unit/sched``, checker        |
+|       | clock 1 of a change to ADAPT    |              | new mode (sections 6.8 and 7)   | ``hld_regs_chk``               |
+|       | was judged by the old mode and  |              |                                 |                                |
+|       | accepted                        |              |                                 |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-17 | Software read the last good     | Wrong vector | Each word is of the old or the  | ``eng_window_read``            |
+|       | window while the health monitor | read back    | new vector, and two passes that |                                |
+|       | updated it and got words of two |              | agree give a whole vector       |                                |
+|       | vectors                         |              | (section 5.7)                   |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-18 | A GAIN_REF write in the clock   | Wrong gain   | The job takes GAIN_REF at its   | ``eng_gain_ref_latch``,        |
+|       | of the gain latch, or a         |              | capture start. The latch writes | checker ``hld_eng_timing_chk`` |
+|       | non-zero write before it, was   |              | only while GAIN_REF holds 0 and |                                |
+|       | overwritten by the latched      |              | no write is performed in its    |                                |
+|       | value                           |              | clock (sections 6.3 and 7)      |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-19 | A QUARANTINE_CLEAR near the     | Wrong delay  | Fixed decision and write clocks | ``eng_delay_clear``,           |
+|       | held-delay decision of a        |              | after the capture end. A clear  | ``unit/align``                 |
+|       | capture could leave HELD set or |              | in the decision clock acts      |                                |
+|       | clear                           |              | after the capture's write       |                                |
+|       |                                 |              | (sections 6.3 and 7)            |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-20 | Engine configuration written    | Bad set on   | A job takes its configuration   | ``eng_config_take``, checker   |
+|       | during a job reached its        | air          | in clock 5 of its dispatch slot | ``hld_eng_config_chk``         |
+|       | accumulation, solve or          |              | and keeps it through its solve  |                                |
+|       | conversion part way, so one set |              | slot (sections 5.6 and 7)       |                                |
+|       | mixed two configurations        |              |                                 |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-21 | An ENG_SLOT_LEN write in the    | Schedule     | Each slot takes its length in   | ``eng_slot_len_write``,        |
+|       | last clock of a slot, or a      |              | its clock 0, the release rule   | ``eng_release_rule_write``,    |
+|       | JOB_PERIOD, JOB_PHASE or        |              | is taken in clock 3 and the     | ``unit/sched``                 |
+|       | JOB_DEADLINE write next to a    |              | deadline in clock 2 (sections   |                                |
+|       | release, had no stated effect   |              | 5.6, 6.1 and 7)                 |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-22 | A CFR_COMMIT or shadow write in | EVM, model   | The commit is pending through   | ``cfr_commit_switch``, checker |
+|       | the switch clock of a pending   | mismatch     | its switch clock, which refuses | ``hld_regs_chk``               |
+|       | commit had no stated outcome    |              | such writes. The next clock     |                                |
+|       |                                 |              | accepts them (sections 4.2 and  |                                |
+|       |                                 |              | 7)                              |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-23 | An engine load into the bank of | Bad set on   | The load completes and its swap | ``eng_load_path_reset``,       |
+|       | a path held in reset, or a path | air          | takes the first boundary beat   | ``eng_capture_path_reset``,    |
+|       | reset that begins or ends       |              | after the reset. A capture of a | ``unit/dpd``                   |
+|       | during the load, had no stated  |              | path in reset ends as an        |                                |
+|       | outcome                         |              | overrun or a capture gap        |                                |
+|       |                                 |              | (sections 3.1, 6.2 and 7)       |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-24 | The last good window had no     | Wrong vector | The window keeps its vector     | ``eng_good_window_modes``,     |
+|       | stated content after the path   | read back    | through OFF, MONITOR and an     | checker ``hld_eng_config_chk`` |
+|       | left ADAPT                      |              | engine reset until a            |                                |
+|       |                                 |              | starting-vector load ends       |                                |
+|       |                                 |              | without a fault (sections 5.7   |                                |
+|       |                                 |              | and 7)                          |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-25 | A capture fault in the last six | Bad set on   | A job cut in capture ends in    | the six ``eng_late_*`` tests,  |
+|       | clocks of its slot ended the    | air          | clock 7 of the next slot with   | ``unit/capture``,              |
+|       | job as an overrun, so no swap   |              | the first capture result in     | ``unit/sched``                 |
+|       | back was armed in ADAPT and the |              | time, and its swap back is      |                                |
+|       | counters kept the overrun       |              | armed there (sections 6.1 and   |                                |
+|       |                                 |              | 6.2)                            |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-26 | The model judged a capture in   | Model        | The alignment and the           | ``eng_align_end``,             |
+|       | the clock in which it ended,    | mismatch     | accumulation end in fixed       | ``eng_reset_engine``, checker  |
+|       | while the alignment needs its   |              | clocks after the capture end,   | ``hld_eng_timing_chk``         |
+|       | own time, so a late good        |              | and section 6.7 states the last |                                |
+|       | capture had an outcome in the   |              | capture end that gives an       |                                |
+|       | model and an overrun in the     |              | outcome (sections 6.3 and 6.7)  |                                |
+|       | design                          |              |                                 |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
 
 3. Engine invariants and corner cases
 =====================================
