@@ -32,6 +32,13 @@ if [[ ${HLD_TB_MACROS:-0} == 1 ]]; then
   macros=(+define+HLD_ASAP7_MACROS dv/models/fakeregfile_128x64.v dv/models/fakeram7_2048x39.v)
 fi
 
+# HLD_TB_NETLIST names a file list of a gate-level netlist with its cell and
+# macro models, built in place of the RTL and the bound checkers
+design=(-f rtl/hld_dfe.f "${checkers[@]}")
+if [[ -n ${HLD_TB_NETLIST:-} ]]; then
+  design=(-f "$HLD_TB_NETLIST")
+fi
+
 # HLD_TB_VFLAGS adds Verilator options after all others, such as the output
 # grouping and optimisation of the mutant builds
 vflags=${HLD_TB_VFLAGS:-}
@@ -53,6 +60,6 @@ rm -rf "$build/obj"
 mkdir -p "$build"
 # shellcheck disable=SC2086
 verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert --x-assign unique --x-initial unique -Wno-fatal \
-  "${macros[@]}" "${coverage[@]}" "${optimize[@]}" -f rtl/hld_dfe.f "${checkers[@]}" --top-module hld_dfe_top \
+  "${macros[@]}" "${coverage[@]}" "${optimize[@]}" "${design[@]}" --top-module hld_dfe_top \
   -CFLAGS "-std=c++17 -I$(pwd)/sw/include -I$(pwd)/dv/model -I$(pwd)/dv/tb$defines" \
   dv/tb/*.cpp "${models[@]}" -Mdir "$build/obj" -o hld_tb $vflags

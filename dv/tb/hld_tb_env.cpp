@@ -43,6 +43,19 @@ std::string hld_hex(uint32_t v) {
 // ============================================================================
 HldEnv::HldEnv(uint64_t seed, bool use_model, bool use_linear) : seed(seed), rng(seed), obs(seed) {
   trace_ = std::getenv("HLD_TB_TRACE") != nullptr;
+
+  // Port trace for netlist comparison. A test with twin runs writes one file
+  // per environment, the first under the given name.
+  if (const char* path = std::getenv("HLD_TB_PORT_TRACE")) {
+    static int opened = 0;
+    std::string name = opened ? std::string(path) + "." + std::to_string(opened) : std::string(path);
+    opened++;
+    port_trace_ = std::fopen(name.c_str(), "w");
+    if (!port_trace_) {
+      std::fprintf(stderr, "hld_tb: cannot write the port trace %s\n", name.c_str());
+      std::exit(2);
+    }
+  }
   context_ = new VerilatedContext;
   context_->randReset(2);
   context_->randSeed(int(seed & 0x7FFFFFFF));
@@ -116,6 +129,31 @@ HldEnv::~HldEnv() {
 #endif
   delete dut_;
   delete context_;
+  if (port_trace_) std::fclose(port_trace_);
+}
+
+// ============================================================================
+// Port trace
+// ============================================================================
+// One line per DAC beat, per AXI4-Lite response and per change of the
+// control outputs, all read from the ports only.
+void HldEnv::port_trace(int64_t t, uint8_t tx_tready, uint8_t dac_tvalid, uint8_t dac_ready, const HldIq* dac0,
+                        const HldIq* dac1) {
+  const long long clock = t;
+  for (int p = 0; p < 4; p++)
+    if (((dac_tvalid & dac_ready) >> p) & 1)
+      std::fprintf(port_trace_, "%lld dac %d %d %d %d %d\n", clock, p, dac0[p].i, dac0[p].q, dac1[p].i, dac1[p].q);
+  if (dut_->s_axil_bvalid && bready_) std::fprintf(port_trace_, "%lld bresp %u\n", clock, unsigned(dut_->s_axil_bresp));
+  if (dut_->s_axil_rvalid && rready_)
+    std::fprintf(port_trace_, "%lld rresp %u %08X\n", clock, unsigned(dut_->s_axil_rresp), unsigned(dut_->s_axil_rdata));
+
+  uint64_t control = uint64_t(tx_tready) | uint64_t(dac_tvalid) << 4 | uint64_t(dut_->irq & 1) << 8 |
+                     uint64_t(dut_->s_axis_obs_tready & 1) << 9 | uint64_t(dut_->s_axil_awready & 1) << 10 |
+                     uint64_t(dut_->s_axil_wready & 1) << 11 | uint64_t(dut_->s_axil_arready & 1) << 12 |
+                     uint64_t(dut_->s_axil_bvalid & 1) << 13 | uint64_t(dut_->s_axil_rvalid & 1) << 14 |
+                     uint64_t(dut_->obs_path_sel) << 16;
+  if (control != port_trace_last_) std::fprintf(port_trace_, "%lld control %05llX\n", clock, (unsigned long long)control);
+  port_trace_last_ = control;
 }
 
 // ============================================================================
@@ -752,6 +790,8 @@ void HldEnv::tick() {
                  int(rst_n_), int(awvalid_), int(awready), int(wvalid_), int(wready), int(bvalid), int(bready_),
                  int(arvalid_), int(arready), int(rvalid), int(rready_), tx_tready, dac_tvalid);
 
+
+  if (port_trace_) port_trace(t, tx_tready, dac_tvalid, dac_ready, dac0, dac1);
 
   if (bvalid && !bready_) cover("bvalid held with bready low");
   if (rvalid && !rready_) cover("rvalid held with rready low");

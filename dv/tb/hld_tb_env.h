@@ -6,6 +6,7 @@
 #define HLD_TB_ENV_H
 
 #include <cstdint>
+#include <cstdio>
 #include <deque>
 #include <functional>
 #include <map>
@@ -232,6 +233,9 @@ class HldEnv {
   int64_t clock_ = 0;
   bool in_tick_ = false;
   bool trace_ = false;
+  std::FILE* port_trace_ = nullptr;
+  void port_trace(int64_t t, uint8_t tx_tready, uint8_t dac_tvalid, uint8_t dac_ready, const HldIq* dac0, const HldIq* dac1);
+  uint64_t port_trace_last_ = ~uint64_t(0);
   bool rst_n_ = true;
   bool rst_prev_low_ = false;
 
