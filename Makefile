@@ -23,7 +23,8 @@ SLANG_LINT     := slang -Werror --top $(TOP)
 
 export JOBS SEED WAVES_ARGS MODEL_ARGS
 
-.PHONY: all lint lint-behavioural lint-macros lint-checkers test coverage elab mutants synth pnr pnr-unit pnr-lint lint-pnr clean formal
+.PHONY: all lint lint-behavioural lint-macros lint-checkers test coverage elab mutants synth pnr pnr-unit pnr-lint lint-pnr clean formal \
+        gls gls-reset
 
 all: lint test elab
 
@@ -165,6 +166,35 @@ pnr-unit: pnr-lint
 	    finish > $(PNR_WORK)/$(PNR_UNIT)/flow.log 2>&1 \
 	    || { echo "pnr: $(PNR_UNIT) failed, see $(PNR_WORK)/$(PNR_UNIT)/flow.log"; \
 	         tail -5 $(PNR_WORK)/$(PNR_UNIT)/flow.log; exit 1; }
+
+# ============================================================================
+# Gate-level simulation
+# ============================================================================
+
+# Without GLS_UNIT the checks take the whole-design netlist of make synth,
+# with it the routed netlist of that unit's layout. NETLIST names another.
+GLS_UNIT    ?=
+GLS_TEST    ?= reg_access
+GLS_SEED    ?= 1
+NETLIST     ?=
+GLS_ENV     := NETLIST=$(NETLIST) GLS_SEED=$(GLS_SEED) GLS_TEST=$(GLS_TEST) FLOW_HOME=$(FLOW_HOME)
+GLS_UNIT_ENV = GLS_UNIT=$(GLS_UNIT) GLS_TOP=$(PNR_TOP_$(GLS_UNIT)) GLS_DEFINES="$(PNR_DEFINES_$(GLS_UNIT))"
+
+gls:
+ifeq ($(GLS_UNIT),)
+	$(GLS_ENV) bash scripts/gls_top.sh compare
+else
+	@test -n "$(PNR_TOP_$(GLS_UNIT))" || { echo "gls: unknown unit '$(GLS_UNIT)'"; exit 1; }
+	$(GLS_ENV) $(GLS_UNIT_ENV) bash scripts/gls_unit.sh compare
+endif
+
+gls-reset:
+ifeq ($(GLS_UNIT),)
+	$(GLS_ENV) bash scripts/gls_top.sh reset
+else
+	@test -n "$(PNR_TOP_$(GLS_UNIT))" || { echo "gls: unknown unit '$(GLS_UNIT)'"; exit 1; }
+	$(GLS_ENV) $(GLS_UNIT_ENV) bash scripts/gls_unit.sh reset
+endif
 
 clean:
 	rm -rf build
