@@ -65,27 +65,65 @@ watched() {
 }
 
 # ----------------------------------------------------------------------------
+# Cell views
+# ----------------------------------------------------------------------------
+# GLS_CELLS=liberty replaces every cell by the function of its Liberty view,
+# inlined into the netlist's own modules by Yosys, because the Verilog cell
+# models cost Icarus about 10 kB per cell instance.
+liberty_netlist() {
+    local libs=$FLOW_HOME/platforms/asap7/lib/NLDM reads="" lib status=0
+    for lib in asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz \
+               asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib \
+               asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz; do
+        [[ -f $libs/$lib ]] || fail "no Liberty file $libs/$lib"
+        reads+="read_liberty -ignore_miss_func $libs/$lib; "
+    done
+    watched "$work/liberty.log" timeout "$build_timeout" yosys -q -l "$work/liberty_yosys.log" -p \
+        "read_verilog $netlist; setattr -mod -set keep_hierarchy 1 *; read_verilog -lib ${macros[*]}; $reads
+         hierarchy -check -top hld_dfe_top; flatten; write_verilog -noattr $work/liberty.v" || status=$?
+    echo "gls-top: Liberty views $(cat "$work/liberty.log.figures")"
+    [[ $status -eq 0 ]] || fail "Yosys did not convert the netlist, see $work/liberty_yosys.log"
+    netlist=$work/liberty.v
+    cell_models=()
+}
+
+# ----------------------------------------------------------------------------
 # Same test on RTL and netlist, port traces compared
 # ----------------------------------------------------------------------------
 if [[ $mode == compare ]]; then
+    [[ ${GLS_CELLS:-verilog} == liberty ]] && liberty_netlist
+
+    # GLS_HIER_BLOCKS names RTL modules whose netlist modules Verilator
+    # builds once each as hierarchy blocks, compiled without optimization
+    vflags=${GLS_VFLAGS:-}
+    if [[ -n ${GLS_HIER_BLOCKS:-} ]]; then
+        block_args=()
+        for block in $GLS_HIER_BLOCKS; do block_args+=(--hier-block "$block"); done
+        python3 dv/gls/gls_bench.py plain "$netlist" hld_dfe_top "$work/plain.v" --vlt "$work/blocks.vlt" \
+            "${block_args[@]}" || fail "netlist names not converted"
+        netlist=$work/plain.v
+        vflags+=" --hierarchical $PWD/$work/blocks.vlt -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0"
+    fi
+
     {
         echo "$netlist"
-        printf '%s\n' "${macros[@]}" "${cell_models[@]}" "$cells/empty.v"
+        printf '%s\n' "${macros[@]}"
+        [[ ${#cell_models[@]} -gt 0 ]] && printf '%s\n' "${cell_models[@]}" "$cells/empty.v"
     } > "$work/netlist.f"
+
+    # GLS_VFLAGS adds Verilator options to the netlist build only
+    status=0
+    watched "$work/gate_build.log" timeout "$build_timeout" env HLD_TB_BUILD=$work/gate HLD_TB_NETLIST=$work/netlist.f \
+        HLD_TB_VFLAGS="-Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD $vflags" \
+        JOBS="${JOBS:-2}" bash dv/tb/build.sh || status=$?
+    echo "gls-top: netlist build $(cat "$work/gate_build.log.figures")"
+    [[ $status -eq 0 ]] || { tail -5 "$work/gate_build.log"; fail "netlist build failed, see $work/gate_build.log"; }
 
     status=0
     watched "$work/rtl_build.log" timeout "$build_timeout" env HLD_TB_BUILD=$work/rtl HLD_TB_MACROS=1 \
         JOBS="${JOBS:-2}" bash dv/tb/build.sh || status=$?
     echo "gls-top: RTL build $(cat "$work/rtl_build.log.figures")"
     [[ $status -eq 0 ]] || fail "RTL build failed, see $work/rtl_build.log"
-
-    # GLS_VFLAGS passes Verilator options to the netlist build only
-    status=0
-    watched "$work/gate_build.log" timeout "$build_timeout" env HLD_TB_BUILD=$work/gate HLD_TB_NETLIST=$work/netlist.f \
-        HLD_TB_VFLAGS="-Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD ${GLS_VFLAGS:-}" \
-        JOBS="${JOBS:-2}" bash dv/tb/build.sh || status=$?
-    echo "gls-top: netlist build $(cat "$work/gate_build.log.figures")"
-    [[ $status -eq 0 ]] || { tail -5 "$work/gate_build.log"; fail "netlist build failed, see $work/gate_build.log"; }
 
     for side in rtl gate; do
         status=0
@@ -124,6 +162,7 @@ fi
 # Reset from X in Icarus
 # ----------------------------------------------------------------------------
 if [[ $mode == reset ]]; then
+    [[ ${GLS_CELLS:-verilog} == liberty ]] && liberty_netlist
     top=hld_dfe_top
     controls=s_axis_tx_tready,m_axis_dac_tvalid,s_axis_obs_tready,obs_path_sel,s_axil_awready,s_axil_wready,s_axil_bresp,s_axil_bvalid,s_axil_arready,s_axil_rresp,s_axil_rvalid,irq
     low=s_axis_tx_tready,m_axis_dac_tvalid,s_axis_obs_tready,s_axil_awready,s_axil_wready,s_axil_bvalid,s_axil_arready,s_axil_rvalid,irq
@@ -133,7 +172,7 @@ if [[ $mode == reset ]]; then
 
     status=0
     watched "$work/reset_build.log" timeout "$build_timeout" iverilog -o "$work/reset.vvp" -s gls_reset_tb \
-        "$work/reset_tb.v" "$netlist" "${macros[@]}" "${cell_models[@]}" "$cells/empty.v" || status=$?
+        "$work/reset_tb.v" "$netlist" "${macros[@]}" ${cell_models[@]:+"${cell_models[@]}" "$cells/empty.v"} || status=$?
     echo "gls-top: Icarus build $(cat "$work/reset_build.log.figures")"
     [[ $status -eq 0 ]] || { tail -5 "$work/reset_build.log"; fail "Icarus build failed, see $work/reset_build.log"; }
     # one known complaint per cell with an edge path under ifnone

@@ -90,6 +90,32 @@ def rename(args):
     print(f"gls_bench: {len(names)} modules renamed with prefix {args.prefix}, {renamed} lines changed")
 
 
+def plain(args):
+    """Escaped module names as plain identifiers, with a hier_block line for
+    every module whose name starts with one of the given RTL modules."""
+    lines = read(args.netlist)
+    names = module_names(lines)
+    table = {}
+    for name in names:
+        new = re.sub(r"\W", "_", name[1:]) if name.startswith("\\") else name
+        while new in table.values() or (new != name and new in names):
+            new += "_"
+        table[name] = new
+    with open(args.out, "w") as out:
+        for line in lines:
+            m = re.match(r"^(\s*module\s+|\s*)(\\\S+|[A-Za-z_][\w$]*)(?=[\s(])", line)
+            if m and m.group(2) in table:
+                line = m.group(1) + table[m.group(2)] + line[m.end():]
+            out.write(line)
+    blocks = sorted(new for name, new in table.items()
+                    if new != args.top and any(re.match(rf"{b}(_|$)", new) for b in args.hier_block or []))
+    with open(args.vlt, "w") as vlt:
+        vlt.write("`verilator_config\n")
+        for block in blocks:
+            vlt.write(f'hier_block -module "{block}"\n')
+    print(f"gls_bench: {len(names)} modules, {sum(1 for n in names if n.startswith(chr(92)))} renamed, {len(blocks)} hierarchy blocks")
+
+
 # ----------------------------------------------------------------------------
 # Side-by-side bench, RTL against netlist
 # ----------------------------------------------------------------------------
@@ -283,6 +309,14 @@ def main():
     p.add_argument("out")
     p.add_argument("--prefix", default="gate_")
     p.set_defaults(run=rename)
+
+    p = sub.add_parser("plain")
+    p.add_argument("netlist")
+    p.add_argument("top")
+    p.add_argument("out")
+    p.add_argument("--vlt", required=True)
+    p.add_argument("--hier-block", action="append")
+    p.set_defaults(run=plain)
 
     p = sub.add_parser("compare")
     p.add_argument("netlist")
