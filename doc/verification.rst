@@ -1634,3 +1634,106 @@ itself, took 1,527 s at a load average near 20 from other builds. It passed
 with 30 rows killed, m11, m14, m15 and m38 proved and m09 waived. The
 proofs took 36 s (``cfr_stage.sby sums``), 135 s (``product``) and 15 s
 (``align_log.sby``).
+
+11. Gate-level simulation
+=========================
+
+Two checks run on netlists with the ASAP7 cell models of the platform
+(``platforms/asap7/verilog/stdcell`` of the flow, the RVT files and
+``empty.v`` for the physical-only cells) and the macro models of
+``dv/models``. The first runs a short top-level test on the netlist in
+Verilator and requires its port trace to be identical to that of the RTL
+run of the same test on the same seed. The second starts the netlist from X
+in Icarus and requires every control output to be known within the reset
+time of the specification (section 3.1). Without ``GLS_UNIT`` both take the
+whole-design netlist of ``make synth``. With ``GLS_UNIT`` they take the
+routed netlist of that unit's layout (``6_final.v``) and compare it against
+the unit's RTL instead of running the top-level test. ``NETLIST`` names
+another netlist, for example the synthesis netlist of a layout run.
+
+11.1 Top-level test on the netlist
+----------------------------------
+
+``make gls`` builds the top-level testbench twice: on the RTL with the
+macro models (``HLD_TB_MACROS=1``) and the bound checkers, and on the
+netlist, which ``dv/tb/build.sh`` takes from the file list named by
+``HLD_TB_NETLIST`` in place of the RTL and the checkers. The harness only
+uses ports, so the same harness drives both. Both builds run ``GLS_TEST``
+(``reg_access`` by default, 15,752 clocks) with seed ``GLS_SEED`` (1).
+
+``HLD_TB_PORT_TRACE=FILE`` makes the harness write a port trace without
+changing any stimulus. The trace holds the following lines:
+
++-------------+-----------------------------------------------------------+
+| Line        | Written                                                   |
++=============+===========================================================+
+| ``dac``     | Every DAC handshake, with clock, path and both samples    |
++-------------+-----------------------------------------------------------+
+| ``rresp``   | Every read response handshake, with response and data     |
++-------------+-----------------------------------------------------------+
+| ``bresp``   | Every write response handshake, with response             |
++-------------+-----------------------------------------------------------+
+| ``control`` | Every change of ``s_axis_tx_tready``,                     |
+|             | ``m_axis_dac_tvalid``, ``irq``, ``s_axis_obs_tready``,    |
+|             | the AXI4-Lite ready and valid outputs and                 |
+|             | ``obs_path_sel``                                          |
++-------------+-----------------------------------------------------------+
+
+The check passes when the RTL run passes, its trace holds DAC beats of
+every path and at least one read, every trace line parses, the two traces
+are identical and the netlist run passes the harness's own checks against
+the reference models. ``GLS_CELLS=liberty`` replaces the Verilog cell models
+by modules written by Yosys from the Liberty functions of the cells, and
+``GLS_HIER_BLOCKS`` names RTL modules whose netlist modules Verilator builds
+once each as hierarchy blocks (section 11.4).
+
+11.2 Reset from X
+-----------------
+
+``make gls-reset`` compiles the netlist in Icarus with a generated bench
+(``dv/gls/gls_bench.py``). Every register starts at X, every input other
+than ``rst_n`` is driven with random known values from time 0, ``rst_n`` is
+low for 8 clocks and high for 8. From the clock after the first edge that
+samples ``rst_n`` low, the following must hold:
+
+* every control output is known: each ``tvalid`` and ``tready``, ``irq``,
+  ``obs_path_sel`` and the AXI4-Lite ready, valid and response outputs;
+* every ``tready``, ``tvalid``, AXI4-Lite ready and valid and ``irq`` is
+  low, up to the clock in which the first edge samples ``rst_n`` high;
+* in the clock after that edge ``s_axis_tx_tready``, ``s_axis_obs_tready``
+  and the AXI4-Lite ``awready``, ``wready`` and ``arready`` are 1.
+
+The bench prints the clock from which each output stays known, data
+outputs included.
+
+11.3 Unit netlists
+------------------
+
+``make gls GLS_UNIT=<unit>`` builds the unit's RTL, with the size defines of
+its layout from ``syn/pnr_units.mk``, and its netlist side by side in one
+Verilator build. The netlist's modules are renamed with the prefix
+``gate_`` so that both can be elaborated together. Every input other than
+``clk`` and ``rst_n`` gets the same random value in both, uniform or with
+the weight or mask given for the unit in ``dv/gls/units.txt``. ``rst_n`` is
+low for the first 16 clocks, and from then on every output is compared in
+every clock, just before the rising edge, for 20,000 clocks. The run prints
+how often each output changed. Because the compiler runs without
+optimization, the build of a 17,800-cell unit takes about two minutes.
+
+``make gls-reset GLS_UNIT=<unit>`` runs the reset bench of section 11.2 on
+the unit's netlist. The control outputs of each unit are listed in
+``dv/gls/units.txt`` (the one-bit flags, ready, valid, response and result
+outputs), and a unit without control outputs must have every output known.
+The register file also has its AXI4-Lite ready and valid outputs and
+``irq`` checked low through the reset.
+
+Two runs on the half-band netlist showed that the checks can fail: with one
+``XNOR2x2`` cell of the netlist replaced by an ``XOR2x2``, the compare
+counted 65 mismatches in 20,000 clocks, and the reset bench asked for known
+outputs before the first edge reported ``out_real`` unknown.
+
+Each check fails when its netlist, a cell model or a Liberty file is
+missing, when a tool fails, when a log or trace line does not parse, when a
+build or run exceeds ``GLS_BUILD_TIMEOUT`` or ``GLS_RUN_TIMEOUT`` seconds,
+and for the whole design when the resident memory of a step exceeds
+``GLS_MEMORY_MB`` (18,432 MB).

@@ -17,6 +17,7 @@ seed=${GLS_SEED:-1}
 build_timeout=${GLS_BUILD_TIMEOUT:-7200}
 run_timeout=${GLS_RUN_TIMEOUT:-3600}
 memory_limit_mb=${GLS_MEMORY_MB:-18432}
+available_floor_mb=${GLS_AVAILABLE_MB:-1024}
 cells=${FLOW_HOME:?}/platforms/asap7/verilog/stdcell
 work=build/gls/top
 macros=(dv/models/fakeregfile_128x64.v dv/models/fakeram7_2048x39.v)
@@ -40,21 +41,25 @@ echo "gls-top: netlist $netlist ($(du -m "$netlist" | cut -f1) MB)"
 # ----------------------------------------------------------------------------
 # watched <log> <command ...> runs the command in a process group of its
 # own, samples the resident memory of the whole group every 2 s, stops the
-# group above the limit and writes time and peak to <log>.figures.
+# group above the limit or when the machine has less than GLS_AVAILABLE_MB
+# left, because the machine is shared, and writes time and peak to
+# <log>.figures.
 watched() {
-    local log=$1 pid peak=0 rss start status=0
+    local log=$1 pid peak=0 rss available start status=0
     shift
     start=$(date +%s)
     setsid "$@" > "$log" 2>&1 &
     pid=$!
+    echo "$pid" > "$log.pid"
     while kill -0 "$pid" 2> /dev/null; do
         rss=$(ps -eo pgid=,rss= | awk -v group="$pid" '$1 == group { sum += $2 } END { print int(sum / 1024) }')
         (( rss > peak )) && peak=$rss
-        if (( rss > memory_limit_mb )); then
-            echo "gls-top: resident memory $rss MB above $memory_limit_mb MB, stopped" >> "$log"
+        available=$(awk '/^MemAvailable:/ { print int($2 / 1024) }' /proc/meminfo)
+        if (( rss > memory_limit_mb || available < available_floor_mb )); then
+            echo "gls-top: resident memory $rss MB (limit $memory_limit_mb MB), $available MB left on the machine, stopped" >> "$log"
             kill -- -"$pid" 2> /dev/null || true
             wait "$pid" 2> /dev/null || true
-            echo "seconds=$(( $(date +%s) - start )) peak_mb=$peak status=memory" > "$log.figures"
+            echo "seconds=$(( $(date +%s) - start )) peak_mb=$peak available_mb=$available status=memory" > "$log.figures"
             return 3
         fi
         sleep 2
@@ -67,69 +72,89 @@ watched() {
 # ----------------------------------------------------------------------------
 # Cell views
 # ----------------------------------------------------------------------------
-# GLS_CELLS=liberty replaces every cell by the function of its Liberty view,
-# inlined into the netlist's own modules by Yosys, because the Verilog cell
-# models cost Icarus about 10 kB per cell instance.
-liberty_netlist() {
-    local libs=$FLOW_HOME/platforms/asap7/lib/NLDM reads="" lib status=0
+# GLS_CELLS=liberty replaces the Verilog cell models by modules that Yosys
+# writes from the function of each cell in the Liberty files. Verilator runs
+# them about fifteen times faster than the table-based flip-flop models.
+liberty_cells() {
+    local libs=$FLOW_HOME/platforms/asap7/lib/NLDM reads="" lib
     for lib in asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz \
                asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib \
                asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz; do
         [[ -f $libs/$lib ]] || fail "no Liberty file $libs/$lib"
         reads+="read_liberty -ignore_miss_func $libs/$lib; "
     done
-    watched "$work/liberty.log" timeout "$build_timeout" yosys -q -l "$work/liberty_yosys.log" -p \
-        "read_verilog $netlist; setattr -mod -set keep_hierarchy 1 *; read_verilog -lib ${macros[*]}; $reads
-         hierarchy -check -top hld_dfe_top; flatten; write_verilog -noattr $work/liberty.v" || status=$?
-    echo "gls-top: Liberty views $(cat "$work/liberty.log.figures")"
-    [[ $status -eq 0 ]] || fail "Yosys did not convert the netlist, see $work/liberty_yosys.log"
-    netlist=$work/liberty.v
-    cell_models=()
+    yosys -q -l "$work/cells_yosys.log" -p "$reads write_verilog -noattr $work/cells.v" > /dev/null \
+        || fail "Yosys did not write the Liberty cell views, see $work/cells_yosys.log"
+    cell_models=("$work/cells.v")
 }
 
 # ----------------------------------------------------------------------------
 # Same test on RTL and netlist, port traces compared
 # ----------------------------------------------------------------------------
 if [[ $mode == compare ]]; then
-    [[ ${GLS_CELLS:-verilog} == liberty ]] && liberty_netlist
+    [[ ${GLS_CELLS:-verilog} == liberty ]] && liberty_cells
 
     # GLS_HIER_BLOCKS names RTL modules whose netlist modules Verilator
     # builds once each as hierarchy blocks, compiled without optimization
     vflags=${GLS_VFLAGS:-}
+    sources=("$netlist")
     if [[ -n ${GLS_HIER_BLOCKS:-} ]]; then
         block_args=()
         for block in $GLS_HIER_BLOCKS; do block_args+=(--hier-block "$block"); done
-        python3 dv/gls/gls_bench.py plain "$netlist" hld_dfe_top "$work/plain.v" --vlt "$work/blocks.vlt" \
+        rm -rf "$work/modules"
+        python3 dv/gls/gls_bench.py plain "$netlist" hld_dfe_top "$work/modules" --vlt "$work/blocks.vlt" \
             "${block_args[@]}" || fail "netlist names not converted"
-        netlist=$work/plain.v
+        sources=(-y "$PWD/$work/modules" "$PWD/$work/modules/hld_dfe_top.v")
         vflags+=" --hierarchical $PWD/$work/blocks.vlt -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0"
     fi
 
     {
-        echo "$netlist"
-        printf '%s\n' "${macros[@]}"
-        [[ ${#cell_models[@]} -gt 0 ]] && printf '%s\n' "${cell_models[@]}" "$cells/empty.v"
+        printf '%s\n' "${sources[@]}" "${macros[@]}" "${cell_models[@]}" "$cells/empty.v"
     } > "$work/netlist.f"
+
+    # The RTL build runs beside the netlist build, one compile job each.
+    # GLS_RTL_TB names an RTL harness built with HLD_TB_MACROS=1 from this
+    # tree instead, and the netlist build then takes two jobs.
+    gate_jobs=1
+    rtl_tb=${GLS_RTL_TB:-}
+    if [[ -n $rtl_tb ]]; then
+        [[ -x $rtl_tb ]] || fail "no RTL harness $rtl_tb"
+        gate_jobs=2
+    else
+        rtl_tb=$work/rtl/obj/hld_tb
+        watched "$work/rtl_build.log" timeout "$build_timeout" env HLD_TB_BUILD=$work/rtl HLD_TB_MACROS=1 \
+            JOBS=1 bash dv/tb/build.sh &
+        rtl_build=$!
+    fi
 
     # GLS_VFLAGS adds Verilator options to the netlist build only
     status=0
     watched "$work/gate_build.log" timeout "$build_timeout" env HLD_TB_BUILD=$work/gate HLD_TB_NETLIST=$work/netlist.f \
         HLD_TB_VFLAGS="-Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD $vflags" \
-        JOBS="${JOBS:-2}" bash dv/tb/build.sh || status=$?
+        JOBS=$gate_jobs bash dv/tb/build.sh || status=$?
     echo "gls-top: netlist build $(cat "$work/gate_build.log.figures")"
-    [[ $status -eq 0 ]] || { tail -5 "$work/gate_build.log"; fail "netlist build failed, see $work/gate_build.log"; }
+    if [[ $status -ne 0 ]]; then
+        if [[ -z ${GLS_RTL_TB:-} && -s $work/rtl_build.log.pid ]]; then
+            kill -- -"$(cat "$work/rtl_build.log.pid")" 2> /dev/null || true
+        fi
+        tail -5 "$work/gate_build.log"
+        fail "netlist build failed, see $work/gate_build.log"
+    fi
 
-    status=0
-    watched "$work/rtl_build.log" timeout "$build_timeout" env HLD_TB_BUILD=$work/rtl HLD_TB_MACROS=1 \
-        JOBS="${JOBS:-2}" bash dv/tb/build.sh || status=$?
-    echo "gls-top: RTL build $(cat "$work/rtl_build.log.figures")"
-    [[ $status -eq 0 ]] || fail "RTL build failed, see $work/rtl_build.log"
+    if [[ -z ${GLS_RTL_TB:-} ]]; then
+        status=0
+        wait "$rtl_build" || status=$?
+        echo "gls-top: RTL build $(cat "$work/rtl_build.log.figures")"
+        [[ $status -eq 0 ]] || fail "RTL build failed, see $work/rtl_build.log"
+    else
+        echo "gls-top: RTL harness $rtl_tb"
+    fi
 
     for side in rtl gate; do
         status=0
         rm -f "$work/$side.trace"*
         watched "$work/$side.log" timeout "$run_timeout" env HLD_TB_PORT_TRACE=$work/$side.trace \
-            "$work/$side/obj/hld_tb" --test "$test_name" --seed "$seed" +verilator+rand+reset+2 || status=$?
+            "$([[ $side == rtl ]] && echo "$rtl_tb" || echo "$work/gate/obj/hld_tb")" --test "$test_name" --seed "$seed" +verilator+rand+reset+2 || status=$?
         echo "gls-top: $side run $(cat "$work/$side.log.figures")"
         grep -E '^(PASS|FAIL) ' "$work/$side.log" || true
         [[ $status -eq 0 || $side == gate ]] || fail "the RTL run of $test_name did not pass, see $work/rtl.log"
@@ -144,13 +169,13 @@ if [[ $mode == compare ]]; then
     grep -q -E '^[0-9]+ rresp ' "$work/rtl.trace" || fail "no register read in the RTL trace"
     unparsed=$(grep -v -E '^[0-9]+ (dac [0-3]( -?[0-9]+){4}|bresp [0-3]|rresp [0-3] [0-9A-F]{8}|control [0-9A-F]+)$' \
         "$work/rtl.trace" "$work/gate.trace" || true)
-    [[ -z $unparsed ]] || { echo "$unparsed" | head -5; fail "unparsed trace lines"; }
+    [[ -z $unparsed ]] || { echo "$unparsed" | head -5 || true; fail "unparsed trace lines"; }
 
     counts() { awk '{ n[$2]++ } END { printf "%d DAC beats, %d read and %d write responses, %d control changes", n["dac"], n["rresp"], n["bresp"], n["control"] }' "$1"; }
     echo "gls-top: RTL trace $(counts "$work/rtl.trace")"
     echo "gls-top: netlist trace $(counts "$work/gate.trace")"
     if ! cmp -s "$work/rtl.trace" "$work/gate.trace"; then
-        diff "$work/rtl.trace" "$work/gate.trace" | head -10
+        diff "$work/rtl.trace" "$work/gate.trace" | head -10 || true
         fail "netlist trace differs from the RTL trace"
     fi
     grep -q -E "^PASS $test_name " "$work/gate.log" || fail "the netlist run of $test_name did not pass, see $work/gate.log"
@@ -162,7 +187,7 @@ fi
 # Reset from X in Icarus
 # ----------------------------------------------------------------------------
 if [[ $mode == reset ]]; then
-    [[ ${GLS_CELLS:-verilog} == liberty ]] && liberty_netlist
+    [[ ${GLS_CELLS:-verilog} == liberty ]] && liberty_cells
     top=hld_dfe_top
     controls=s_axis_tx_tready,m_axis_dac_tvalid,s_axis_obs_tready,obs_path_sel,s_axil_awready,s_axil_wready,s_axil_bresp,s_axil_bvalid,s_axil_arready,s_axil_rresp,s_axil_rvalid,irq
     low=s_axis_tx_tready,m_axis_dac_tvalid,s_axis_obs_tready,s_axil_awready,s_axil_wready,s_axil_bvalid,s_axil_arready,s_axil_rvalid,irq
@@ -172,20 +197,20 @@ if [[ $mode == reset ]]; then
 
     status=0
     watched "$work/reset_build.log" timeout "$build_timeout" iverilog -o "$work/reset.vvp" -s gls_reset_tb \
-        "$work/reset_tb.v" "$netlist" "${macros[@]}" ${cell_models[@]:+"${cell_models[@]}" "$cells/empty.v"} || status=$?
+        "$work/reset_tb.v" "$netlist" "${macros[@]}" "${cell_models[@]}" "$cells/empty.v" || status=$?
     echo "gls-top: Icarus build $(cat "$work/reset_build.log.figures")"
     [[ $status -eq 0 ]] || { tail -5 "$work/reset_build.log"; fail "Icarus build failed, see $work/reset_build.log"; }
     # one known complaint per cell with an edge path under ifnone
     other=$(grep -v -E 'sorry: ifnone with an edge-sensitive path is not supported\.$' "$work/reset_build.log" || true)
-    [[ -z $other ]] || { echo "$other" | head -5; fail "Icarus messages in $work/reset_build.log"; }
+    [[ -z $other ]] || { echo "$other" | head -5 || true; fail "Icarus messages in $work/reset_build.log"; }
 
     status=0
     watched "$work/reset.log" timeout "$run_timeout" vvp -n "$work/reset.vvp" "+seed=$seed" || status=$?
     echo "gls-top: Icarus run $(cat "$work/reset.log.figures")"
     [[ $status -ne 124 ]] || fail "run timed out after $run_timeout s"
     unparsed=$(grep -v -E '^(known (control|data) [A-Za-z0-9_]+ from clock -?[0-9]+|unknown clock [0-9]+ .*|not (low in|high after) reset clock .*|gls_reset: (PASS|FAIL) .*|.*: \$finish called at [0-9]+ .*)$' "$work/reset.log" || true)
-    [[ -z $unparsed ]] || { echo "$unparsed" | head -5; fail "unparsed lines in $work/reset.log"; }
-    grep -E '^(known control|unknown|not)' "$work/reset.log" | head -40
+    [[ -z $unparsed ]] || { echo "$unparsed" | head -5 || true; fail "unparsed lines in $work/reset.log"; }
+    grep -E '^(known control|unknown|not)' "$work/reset.log" | head -40 || true
     result=$(grep '^gls_reset:' "$work/reset.log" || true)
     [[ -n $result ]] || fail "no result line, exit $status"
     echo "$result"

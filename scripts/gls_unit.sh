@@ -83,8 +83,8 @@ if [[ $mode == compare ]]; then
         > "$work/compare.log" 2>&1 || status=$?
     [[ $status -eq 124 ]] && fail "run timed out after $run_timeout s"
     unparsed=$(grep -v -E '^(toggles [A-Za-z0-9_]+ [0-9]+|mismatch clock [0-9]+ .*|gls_compare: (PASS|FAIL) .*|- .*)$' "$work/compare.log" || true)
-    [[ -z $unparsed ]] || { echo "$unparsed" | head -5; fail "unparsed lines in $work/compare.log"; }
-    grep -E '^(toggles|mismatch)' "$work/compare.log" | head -30
+    [[ -z $unparsed ]] || { echo "$unparsed" | head -5 || true; fail "unparsed lines in $work/compare.log"; }
+    grep -E '^(toggles|mismatch)' "$work/compare.log" || true
     result=$(grep '^gls_compare:' "$work/compare.log" || true)
     [[ -n $result ]] || fail "no result line, exit $status"
     echo "$result"
@@ -107,14 +107,14 @@ if [[ $mode == reset ]]; then
     # The cell models give one known complaint per cell with an edge path
     # under ifnone, which Icarus ignores. Any other message fails.
     other=$(grep -v -E 'sorry: ifnone with an edge-sensitive path is not supported\.$' "$work/reset_build.log" || true)
-    [[ -z $other ]] || { echo "$other" | head -5; fail "Icarus messages in $work/reset_build.log"; }
+    [[ -z $other ]] || { echo "$other" | head -5 || true; fail "Icarus messages in $work/reset_build.log"; }
 
     status=0
     timeout "$run_timeout" vvp -n "$work/reset.vvp" "+seed=$seed" > "$work/reset.log" 2>&1 || status=$?
     [[ $status -eq 124 ]] && fail "run timed out after $run_timeout s"
     unparsed=$(grep -v -E '^(known (control|data) [A-Za-z0-9_]+ from clock -?[0-9]+|unknown clock [0-9]+ .*|not (low in|high after) reset clock .*|gls_reset: (PASS|FAIL) .*|.*: \$finish called at [0-9]+ .*)$' "$work/reset.log" || true)
-    [[ -z $unparsed ]] || { echo "$unparsed" | head -5; fail "unparsed lines in $work/reset.log"; }
-    grep -E '^(known|unknown|not)' "$work/reset.log" | head -40
+    [[ -z $unparsed ]] || { echo "$unparsed" | head -5 || true; fail "unparsed lines in $work/reset.log"; }
+    grep -E '^(known|unknown|not)' "$work/reset.log" | head -40 || true
     result=$(grep '^gls_reset:' "$work/reset.log" || true)
     [[ -n $result ]] || fail "no result line, exit $status"
     echo "$result"

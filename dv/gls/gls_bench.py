@@ -4,6 +4,7 @@
 # ============================================================================
 
 import argparse
+import os
 import re
 import sys
 
@@ -91,8 +92,9 @@ def rename(args):
 
 
 def plain(args):
-    """Escaped module names as plain identifiers, with a hier_block line for
-    every module whose name starts with one of the given RTL modules."""
+    """Escaped module names as plain identifiers, one file per module in a
+    folder, and a hier_block line for every module whose name starts with
+    one of the given RTL modules."""
     lines = read(args.netlist)
     names = module_names(lines)
     table = {}
@@ -101,19 +103,33 @@ def plain(args):
         while new in table.values() or (new != name and new in names):
             new += "_"
         table[name] = new
-    with open(args.out, "w") as out:
-        for line in lines:
-            m = re.match(r"^(\s*module\s+|\s*)(\\\S+|[A-Za-z_][\w$]*)(?=[\s(])", line)
-            if m and m.group(2) in table:
-                line = m.group(1) + table[m.group(2)] + line[m.end():]
+
+    # Verilator finds each module in its own file through -y, so every
+    # hierarchy block reads only the modules below it.
+    os.makedirs(args.folder, exist_ok=True)
+    out = None
+    for line in lines:
+        m = re.match(r"^(\s*module\s+|\s*)(\\\S+|[A-Za-z_][\w$]*)(?=[\s(])", line)
+        if m and m.group(2) in table:
+            if m.group(1).strip() == "module":
+                if out:
+                    out.close()
+                out = open(os.path.join(args.folder, table[m.group(2)] + ".v"), "w")
+            line = m.group(1) + table[m.group(2)] + line[m.end():]
+        if out:
             out.write(line)
-    blocks = sorted(new for name, new in table.items()
-                    if new != args.top and any(re.match(rf"{b}(_|$)", new) for b in args.hier_block or []))
+        if line.lstrip().startswith("endmodule") and out:
+            out.close()
+            out = None
+
+    blocks = sorted(new for new in table.values()
+                    if new != args.top and any(re.match(rf"{b}(_hld_dfe_top_|$)", new) for b in args.hier_block or []))
     with open(args.vlt, "w") as vlt:
         vlt.write("`verilator_config\n")
         for block in blocks:
             vlt.write(f'hier_block -module "{block}"\n')
-    print(f"gls_bench: {len(names)} modules, {sum(1 for n in names if n.startswith(chr(92)))} renamed, {len(blocks)} hierarchy blocks")
+    escaped = sum(1 for n in names if n.startswith("\\"))
+    print(f"gls_bench: {len(names)} modules, {escaped} renamed, {len(blocks)} hierarchy blocks")
 
 
 # ----------------------------------------------------------------------------
@@ -313,7 +329,7 @@ def main():
     p = sub.add_parser("plain")
     p.add_argument("netlist")
     p.add_argument("top")
-    p.add_argument("out")
+    p.add_argument("folder")
     p.add_argument("--vlt", required=True)
     p.add_argument("--hier-block", action="append")
     p.set_defaults(run=plain)
