@@ -17,7 +17,7 @@ seed=${GLS_SEED:-1}
 build_timeout=${GLS_BUILD_TIMEOUT:-7200}
 run_timeout=${GLS_RUN_TIMEOUT:-3600}
 memory_limit_mb=${GLS_MEMORY_MB:-18432}
-available_floor_mb=${GLS_AVAILABLE_MB:-1024}
+available_floor_mb=${GLS_AVAILABLE_MB:-1536}
 cells=${FLOW_HOME:?}/platforms/asap7/verilog/stdcell
 work=build/gls/top
 macros=(dv/models/fakeregfile_128x64.v dv/models/fakeram7_2048x39.v)
@@ -40,7 +40,7 @@ echo "gls-top: netlist $netlist ($(du -m "$netlist" | cut -f1) MB)"
 # Resident memory watch
 # ----------------------------------------------------------------------------
 # watched <log> <command ...> runs the command in a process group of its
-# own, samples the resident memory of the whole group every 2 s, stops the
+# own, samples the resident memory of the whole group twice a second, stops the
 # group above the limit or when the machine has less than GLS_AVAILABLE_MB
 # left, because the machine is shared, and writes time and peak to
 # <log>.figures.
@@ -62,7 +62,7 @@ watched() {
             echo "seconds=$(( $(date +%s) - start )) peak_mb=$peak available_mb=$available status=memory" > "$log.figures"
             return 3
         fi
-        sleep 2
+        sleep 0.5
     done
     wait "$pid" || status=$?
     echo "seconds=$(( $(date +%s) - start )) peak_mb=$peak status=$status" > "$log.figures"
@@ -129,6 +129,7 @@ if [[ $mode == compare ]]; then
 
     # GLS_VFLAGS adds Verilator options to the netlist build only
     status=0
+    gate_jobs=${GLS_JOBS:-$gate_jobs}
     watched "$work/gate_build.log" timeout "$build_timeout" env HLD_TB_BUILD=$work/gate HLD_TB_NETLIST=$work/netlist.f \
         HLD_TB_VFLAGS="-Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD $vflags" \
         JOBS=$gate_jobs bash dv/tb/build.sh || status=$?
