@@ -39,6 +39,10 @@ read -r _ controls low stimulus <<< "$row"
 mkdir -p "$work"
 echo "gls-unit: $unit ($top $defines), netlist $netlist"
 
+# A netlist of the whole design holds the unit as one shared module, so the
+# unit's module and the modules below it are taken out of the netlist.
+python3 dv/gls/gls_bench.py extract "$netlist" "$top" "$work/netlist.v" || fail "no module of $top in the netlist"
+
 # The layout run keeps the sources it was built from next to its results.
 source_copy=$(dirname "$netlist")/../../../../src/rtl
 if [[ -d $source_copy ]]; then
@@ -55,8 +59,8 @@ fi
 if [[ $mode == compare ]]; then
     stimulus_args=()
     for item in $stimulus; do stimulus_args+=(--stimulus "$item"); done
-    python3 dv/gls/gls_bench.py rename "$netlist" "$top" "$work/gate.v" || fail "netlist not renamed"
-    python3 dv/gls/gls_bench.py compare "$netlist" "$top" "$work/compare_tb.sv" --gate-top "gate_$top" \
+    python3 dv/gls/gls_bench.py rename "$work/netlist.v" "$top" "$work/gate.v" || fail "netlist not renamed"
+    python3 dv/gls/gls_bench.py compare "$work/netlist.v" "$top" "$work/compare_tb.sv" --gate-top "gate_$top" \
         --clocks "$clocks" "${stimulus_args[@]}" || fail "bench not generated"
 
     # size defines of the unit's layout, -D NAME=VALUE as +define+
@@ -82,7 +86,7 @@ if [[ $mode == compare ]]; then
     timeout "$run_timeout" "$work/obj/compare" "+seed=$seed" "+verilator+seed+$seed" +verilator+rand+reset+2 \
         > "$work/compare.log" 2>&1 || status=$?
     [[ $status -eq 124 ]] && fail "run timed out after $run_timeout s"
-    unparsed=$(grep -v -E '^(toggles [A-Za-z0-9_]+ [0-9]+|mismatch clock [0-9]+ .*|gls_compare: (PASS|FAIL) .*|- .*)$' "$work/compare.log" || true)
+    unparsed=$(grep -v -E '^(toggles [A-Za-z0-9_]+ [0-9]+ mismatches [0-9]+ first -?[0-9]+ last -?[0-9]+|mismatch clock [0-9]+ .*|gls_compare: (PASS|FAIL) .*|- .*)$' "$work/compare.log" || true)
     [[ -z $unparsed ]] || { echo "$unparsed" | head -5 || true; fail "unparsed lines in $work/compare.log"; }
     grep -E '^(toggles|mismatch)' "$work/compare.log" || true
     result=$(grep '^gls_compare:' "$work/compare.log" || true)
@@ -97,9 +101,9 @@ fi
 # Reset from X in Icarus
 # ----------------------------------------------------------------------------
 if [[ $mode == reset ]]; then
-    python3 dv/gls/gls_bench.py reset "$netlist" "$top" "$work/reset_tb.v" \
+    python3 dv/gls/gls_bench.py reset "$work/netlist.v" "$top" "$work/reset_tb.v" \
         --known "$controls" --low "$low" || fail "bench not generated"
-    if ! timeout "$build_timeout" iverilog -o "$work/reset.vvp" -s gls_reset_tb "$work/reset_tb.v" "$netlist" \
+    if ! timeout "$build_timeout" iverilog -o "$work/reset.vvp" -s gls_reset_tb "$work/reset_tb.v" "$work/netlist.v" \
         "${macros[@]}" "${cell_models[@]}" "$cells/empty.v" > "$work/reset_build.log" 2>&1; then
         tail -5 "$work/reset_build.log"
         fail "Icarus build failed or timed out, see $work/reset_build.log"

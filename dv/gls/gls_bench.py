@@ -132,6 +132,50 @@ def plain(args):
     print(f"gls_bench: {len(names)} modules, {escaped} renamed, {len(blocks)} hierarchy blocks")
 
 
+def extract(args):
+    """The netlist module of an RTL module with every module below it, the
+    module under its RTL name and the others under plain names. A netlist
+    of the whole design holds one module per set of parameters."""
+    lines = read(args.netlist)
+    starts = [k for k, line in enumerate(lines) if MODULE.match(line)]
+    bodies = {}
+    for k in starts:
+        name = MODULE.match(lines[k]).group(1)
+        end = k
+        while not lines[end].lstrip().startswith("endmodule"):
+            end += 1
+        bodies[name] = lines[k:end + 1]
+    roots = [n for n in bodies if n == args.top or n.startswith("\\" + args.top + "$")]
+    if len(roots) != 1:
+        fail(f"{len(roots)} netlist modules of {args.top}, expected one")
+
+    def plain_name(name):
+        return re.sub(r"\W", "_", name[1:]) if name.startswith("\\") else name
+
+    keep, queue = [], [roots[0]]
+    while queue:
+        name = queue.pop()
+        if name in keep:
+            continue
+        keep.append(name)
+        for line in bodies[name][1:]:
+            m = re.match(r"^\s*(\\\S+|[A-Za-z_][\w$]*)(?=[\s(])", line)
+            if m and m.group(1) in bodies:
+                queue.append(m.group(1))
+
+    table = {n: plain_name(n) for n in keep}
+    table[roots[0]] = args.top
+    with open(args.out, "w") as out:
+        for name in keep:
+            for line in bodies[name]:
+                m = re.match(r"^(\s*module\s+|\s*)(\\\S+|[A-Za-z_][\w$]*)(?=[\s(])", line)
+                if m and m.group(2) in table:
+                    line = m.group(1) + table[m.group(2)] + line[m.end():]
+                out.write(line)
+            out.write("\n")
+    print(f"gls_bench: {args.top} is netlist module {roots[0].strip()} with {len(keep) - 1} modules below it")
+
+
 # ----------------------------------------------------------------------------
 # Side-by-side bench, RTL against netlist
 # ----------------------------------------------------------------------------
@@ -176,6 +220,7 @@ def compare(args):
     for _, name, width in outputs:
         v.append(f"    wire [{width - 1}:0] rtl_{name};\n    wire [{width - 1}:0] gate_{name};\n")
         v.append(f"    reg [{width - 1}:0] last_{name};\n    integer toggles_{name};\n")
+        v.append(f"    integer errors_{name};\n    integer first_{name};\n    integer final_{name};\n")
     v.append("\n    integer seed;\n    integer clocks;\n    integer reset_clocks;\n    integer clock;\n")
     v.append("    integer compared;\n    integer mismatches;\n\n")
 
@@ -191,6 +236,9 @@ def compare(args):
     for _, name, _ in outputs:
         v.append(f"            if (rtl_{name} !== gate_{name}) begin\n")
         v.append("                mismatches = mismatches + 1;\n")
+        v.append(f"                errors_{name} = errors_{name} + 1;\n")
+        v.append(f"                if (first_{name} < 0) first_{name} = clock;\n")
+        v.append(f"                final_{name} = clock;\n")
         v.append("                if (mismatches <= 20)\n")
         v.append(f"                    $display(\"mismatch clock %0d {name} rtl %h gate %h\", clock, rtl_{name}, gate_{name});\n")
         v.append("            end\n")
@@ -205,7 +253,8 @@ def compare(args):
     v.append("        void'($urandom(seed));\n")
     v.append("        compared = 0;\n        mismatches = 0;\n")
     for _, name, _ in outputs:
-        v.append(f"        toggles_{name} = 0;\n")
+        v.append(f"        toggles_{name} = 0;\n        errors_{name} = 0;\n")
+        v.append(f"        first_{name} = -1;\n        final_{name} = -1;\n")
     v.append("\n        // inputs change half a period before the rising edge, outputs are compared just before it\n")
     v.append("        for (clock = 0; clock < clocks; clock = clock + 1) begin\n")
     v.append("            rst_n = clock >= reset_clocks;\n")
@@ -221,7 +270,7 @@ def compare(args):
     v.append("            if (clock >= reset_clocks) check;\n")
     v.append("            #1 clk = 1'b1;\n            #5 clk = 1'b0;\n        end\n\n")
     for _, name, width in outputs:
-        v.append(f"        $display(\"toggles {name} %0d\", toggles_{name});\n")
+        v.append(f"        $display(\"toggles {name} %0d mismatches %0d first %0d last %0d\", toggles_{name}, errors_{name}, first_{name}, final_{name});\n")
     v.append(f"        $display(\"gls_compare: %s {args.top} seed=%0d clocks=%0d compared=%0d mismatches=%0d\",\n")
     v.append("                 mismatches == 0 && compared > 0 ? \"PASS\" : \"FAIL\", seed, clocks, compared, mismatches);\n")
     v.append("        $finish;\n    end\n\nendmodule\n")
@@ -325,6 +374,12 @@ def main():
     p.add_argument("out")
     p.add_argument("--prefix", default="gate_")
     p.set_defaults(run=rename)
+
+    p = sub.add_parser("extract")
+    p.add_argument("netlist")
+    p.add_argument("top")
+    p.add_argument("out")
+    p.set_defaults(run=extract)
 
     p = sub.add_parser("plain")
     p.add_argument("netlist")
