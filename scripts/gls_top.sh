@@ -72,19 +72,14 @@ watched() {
 # ----------------------------------------------------------------------------
 # Cell views
 # ----------------------------------------------------------------------------
-# GLS_CELLS=liberty replaces the Verilog cell models by modules that Yosys
-# writes from the function of each cell in the Liberty files. Verilator runs
-# them about fifteen times faster than the table-based flip-flop models.
+# Verilator takes the cells as modules that Yosys writes from the function
+# of each cell in the Liberty files (GLS_CELLS=liberty, the default),
+# because it evaluates the table-based flip-flops of the Verilog models
+# without nonblocking order: in the pulse builder's product pipeline one
+# stage took the value its neighbour had just stored. Icarus takes the
+# Verilog models.
 liberty_cells() {
-    local libs=$FLOW_HOME/platforms/asap7/lib/NLDM reads="" lib
-    for lib in asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz \
-               asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib \
-               asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz; do
-        [[ -f $libs/$lib ]] || fail "no Liberty file $libs/$lib"
-        reads+="read_liberty -ignore_miss_func $libs/$lib; "
-    done
-    yosys -q -l "$work/cells_yosys.log" -p "$reads write_verilog -noattr $work/cells.v" > /dev/null \
-        || fail "Yosys did not write the Liberty cell views, see $work/cells_yosys.log"
+    bash scripts/gls_cells.sh "$work/cells.v" || fail "no Liberty cell views"
     cell_models=("$work/cells.v")
 }
 
@@ -92,7 +87,7 @@ liberty_cells() {
 # Same test on RTL and netlist, port traces compared
 # ----------------------------------------------------------------------------
 if [[ $mode == compare ]]; then
-    [[ ${GLS_CELLS:-verilog} == liberty ]] && liberty_cells
+    [[ ${GLS_CELLS:-liberty} == liberty ]] && liberty_cells
 
     # GLS_HIER_BLOCKS names RTL modules whose netlist modules Verilator
     # builds once each as hierarchy blocks, compiled without optimization
@@ -188,7 +183,6 @@ fi
 # Reset from X in Icarus
 # ----------------------------------------------------------------------------
 if [[ $mode == reset ]]; then
-    [[ ${GLS_CELLS:-verilog} == liberty ]] && liberty_cells
     top=hld_dfe_top
     controls=s_axis_tx_tready,m_axis_dac_tvalid,s_axis_obs_tready,obs_path_sel,s_axil_awready,s_axil_wready,s_axil_bresp,s_axil_bvalid,s_axil_arready,s_axil_rresp,s_axil_rvalid,irq
     low=s_axis_tx_tready,m_axis_dac_tvalid,s_axis_obs_tready,s_axil_awready,s_axil_wready,s_axil_bvalid,s_axil_arready,s_axil_rvalid,irq

@@ -57,8 +57,23 @@ fi
 # RTL against netlist in Verilator
 # ----------------------------------------------------------------------------
 if [[ $mode == compare ]]; then
+    # OUTPUT?FLAG=V compares a data output only while the RTL flag is V
     stimulus_args=()
-    for item in $stimulus; do stimulus_args+=(--stimulus "$item"); done
+    read -r -a items <<< "$stimulus"
+    for item in "${items[@]}"; do
+        if [[ $item == *'?'* ]]; then
+            stimulus_args+=(--qualify "$item")
+        else
+            stimulus_args+=(--stimulus "$item")
+        fi
+    done
+
+    # Liberty cell views by default, see gls_top.sh
+    compare_cells=("${cell_models[@]}" "$cells/empty.v")
+    if [[ ${GLS_CELLS:-liberty} == liberty ]]; then
+        bash scripts/gls_cells.sh "$work/cells.v" || fail "no Liberty cell views"
+        compare_cells=("$work/cells.v" "$cells/empty.v")
+    fi
     python3 dv/gls/gls_bench.py rename "$work/netlist.v" "$top" "$work/gate.v" || fail "netlist not renamed"
     python3 dv/gls/gls_bench.py compare "$work/netlist.v" "$top" "$work/compare_tb.sv" --gate-top "gate_$top" \
         --clocks "$clocks" "${stimulus_args[@]}" || fail "bench not generated"
@@ -75,7 +90,7 @@ if [[ $mode == compare ]]; then
         --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
         -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
         +define+HLD_ASAP7_MACROS "${vdefines[@]}" -f rtl/hld_dfe.f "${macros[@]}" \
-        "$work/gate.v" "${cell_models[@]}" "$cells/empty.v" "$work/compare_tb.sv" \
+        "$work/gate.v" "${compare_cells[@]}" "$work/compare_tb.sv" \
         --top-module gls_compare_tb -Mdir "$work/obj" -o compare > "$work/compare_build.log" 2>&1; then
         tail -5 "$work/compare_build.log"
         fail "Verilator build failed or timed out, see $work/compare_build.log"

@@ -206,6 +206,12 @@ def compare(args):
     inputs = [p for p in port_list if p[0] == "input" and p[1] not in ("clk", "rst_n")]
     outputs = [p for p in port_list if p[0] == "output"]
     table = stimulus(args.stimulus)
+    qualifiers = {}
+    for item in args.qualify or []:
+        m = re.fullmatch(r"(\w+)\?(\w+)=([01])", item)
+        if not m or m.group(1) not in {p[1] for p in outputs} or m.group(2) not in {p[1] for p in outputs}:
+            fail(f"qualifier {item} is not OUTPUT?FLAG=0|1 over outputs of {args.top}")
+        qualifiers[m.group(1)] = (m.group(2), m.group(3))
     unknown = set(table) - {p[1] for p in inputs}
     if unknown:
         fail(f"stimulus names no input of {args.top}: {sorted(unknown)}")
@@ -234,7 +240,11 @@ def compare(args):
 
     v.append("    task check;\n        begin\n")
     for _, name, _ in outputs:
-        v.append(f"            if (rtl_{name} !== gate_{name}) begin\n")
+        condition = f"rtl_{name} !== gate_{name}"
+        if name in qualifiers:
+            flag, value = qualifiers[name]
+            condition = f"rtl_{flag} == {value} && {condition}"
+        v.append(f"            if ({condition}) begin\n")
         v.append("                mismatches = mismatches + 1;\n")
         v.append(f"                errors_{name} = errors_{name} + 1;\n")
         v.append(f"                if (first_{name} < 0) first_{name} = clock;\n")
@@ -397,6 +407,7 @@ def main():
     p.add_argument("--clocks", type=int, default=20000)
     p.add_argument("--reset-clocks", type=int, default=16)
     p.add_argument("--stimulus", action="append")
+    p.add_argument("--qualify", action="append")
     p.set_defaults(run=compare)
 
     p = sub.add_parser("reset")
