@@ -71,12 +71,28 @@ them without failing.
 |                                    |                | the crest-reduction stage's own logic    |
 |                                    |                | and the stream slices are not laid out,  |
 |                                    |                | and the whole design is not laid out in  |
-|                                    |                | one piece. Simulation of the netlist is  |
-|                                    |                | not run: the shared modules come from an |
-|                                    |                | option of the slang front end that its   |
-|                                    |                | authors call experimental, and the       |
-|                                    |                | netlist is neither simulated nor checked |
-|                                    |                | for equivalence                          |
+|                                    |                | one piece. The shared modules come from  |
+|                                    |                | an option of the slang front end that    |
+|                                    |                | its authors call experimental. The       |
+|                                    |                | whole-design netlist is not simulated    |
+|                                    |                | (next row) and not checked for           |
+|                                    |                | equivalence                              |
++------------------------------------+----------------+------------------------------------------+
+| Gate-level simulation of the whole | Not run        | Both builds of the whole-design netlist  |
+| design                             |                | (the top-level test in Verilator and the |
+|                                    |                | reset from X in Icarus) exceed the       |
+|                                    |                | shared machine. The attempts, their      |
+|                                    |                | memory and the cost per cell are given   |
+|                                    |                | in the verification plan, section 11.4.  |
+|                                    |                | Both checks ran instead on the routed    |
+|                                    |                | half-band filter, pulse generator and    |
+|                                    |                | CORDIC, and on eight unit modules taken  |
+|                                    |                | out of the whole-design netlist, and     |
+|                                    |                | passed. The actuator, the correlation    |
+|                                    |                | accumulator, the solver and the          |
+|                                    |                | alignment were not simulated as          |
+|                                    |                | netlists, and no netlist run covers the  |
+|                                    |                | connections between the units            |
 +------------------------------------+----------------+------------------------------------------+
 | Layout figures of the nine units   | Not measured   | No unit of ``syn/pnr_units.mk`` has      |
 |                                    |                | finished routing. The half-band          |

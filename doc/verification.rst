@@ -1682,10 +1682,19 @@ changing any stimulus. The trace holds the following lines:
 The check passes when the RTL run passes, its trace holds DAC beats of
 every path and at least one read, every trace line parses, the two traces
 are identical and the netlist run passes the harness's own checks against
-the reference models. ``GLS_CELLS=liberty`` replaces the Verilog cell models
-by modules written by Yosys from the Liberty functions of the cells, and
-``GLS_HIER_BLOCKS`` names RTL modules whose netlist modules Verilator builds
-once each as hierarchy blocks (section 11.4).
+the reference models. ``GLS_HIER_BLOCKS`` names RTL modules whose netlist
+modules Verilator builds once each as hierarchy blocks, compiled without
+optimization, and ``GLS_RTL_TB`` names an RTL harness built from the same
+tree instead of building one.
+
+Verilator takes each cell as a module that ``scripts/gls_cells.sh`` has
+Yosys write from the cell's function in the Liberty files of the platform
+(``GLS_CELLS=verilog`` selects the Verilog models). With the Verilog models,
+whose flip-flops are tables, Verilator did not keep the nonblocking order
+between flip-flops: in the product pipeline of the pulse builder the third
+stage took the value that the second had stored at the same edge, which
+gave 73,801 mismatches in 20,000 clocks on that module, and none with the
+Liberty views. Icarus takes the Verilog models, whose tables also define X.
 
 11.2 Reset from X
 -----------------
@@ -1717,8 +1726,17 @@ Verilator build. The netlist's modules are renamed with the prefix
 the weight or mask given for the unit in ``dv/gls/units.txt``. ``rst_n`` is
 low for the first 16 clocks, and from then on every output is compared in
 every clock, just before the rising edge, for 20,000 clocks. The run prints
-how often each output changed. Because the compiler runs without
-optimization, the build of a 17,800-cell unit takes about two minutes.
+how often each output changed and the count and first and last clock of
+its mismatches. A data output that is not reset can carry a qualifier
+(``pulse_bank0?null_bank0=0`` for the pulse builder), so it is compared
+only while the RTL marks it valid. The compiler runs without optimization,
+and a 17,800-cell unit builds in about a minute.
+
+A whole-design netlist holds one module for every set of parameters, which
+the slang front end shares between instances. The unit's module and the
+modules below it are taken out of the netlist and compared against the
+unit's RTL, which checks every instance that shares the module. A unit
+whose RTL is instantiated with more than one set of parameters is refused.
 
 ``make gls-reset GLS_UNIT=<unit>`` runs the reset bench of section 11.2 on
 the unit's netlist. The control outputs of each unit are listed in
@@ -1728,8 +1746,8 @@ The register file also has its AXI4-Lite ready and valid outputs and
 ``irq`` checked low through the reset.
 
 Two runs on the half-band netlist showed that the checks can fail: with one
-``XNOR2x2`` cell of the netlist replaced by an ``XOR2x2``, the compare
-counted 65 mismatches in 20,000 clocks, and the reset bench asked for known
+``XNOR2x2`` cell of the netlist replaced by an ``XOR2x2``, the compare (on
+the Verilog cell models) counted 65 mismatches in 20,000 clocks, and the reset bench asked for known
 outputs before the first edge reported ``out_real`` unknown.
 
 Each check fails when its netlist, a cell model or a Liberty file is
@@ -1737,3 +1755,91 @@ missing, when a tool fails, when a log or trace line does not parse, when a
 build or run exceeds ``GLS_BUILD_TIMEOUT`` or ``GLS_RUN_TIMEOUT`` seconds,
 and for the whole design when the resident memory of a step exceeds
 ``GLS_MEMORY_MB`` (18,432 MB).
+
+11.4 Results
+------------
+
+The netlists below were checked on this release. The whole-design netlist
+is ``1_2_yosys.v`` of ``make synth`` (573,761 cells in 64 modules, about
+2.8 million once the shared modules are counted for every instance). The
+routed netlists are the ``6_final.v`` of the three units whose layout has
+finished. Every run used seed 1, and the RTL was the RTL that the netlists
+were built from. The results are given in the table below.
+
++-----------------------------+------------------------------+----------------------------+--------------------------------------+
+| Check                       | Netlist                      | Result                     | Make target                          |
++=============================+==============================+============================+======================================+
+| Top-level test              | Whole design                 | Not run, the netlist build | ``make gls``                         |
+| ``reg_access`` against the  |                              | does not fit the machine   |                                      |
+| RTL                         |                              |                            |                                      |
++-----------------------------+------------------------------+----------------------------+--------------------------------------+
+| Reset from X                | Whole design                 | Not run, the Icarus build  | ``make gls-reset``                   |
+|                             |                              | does not fit the machine   |                                      |
++-----------------------------+------------------------------+----------------------------+--------------------------------------+
+| Unit against RTL, 20,000    | Routed ``halfband``,         | Pass, no mismatch          | ``make gls GLS_UNIT=<unit>``         |
+| clocks                      | ``cfr_gen``, ``cfr_cordic``  |                            |                                      |
++-----------------------------+------------------------------+----------------------------+--------------------------------------+
+| Unit reset from X           | Routed ``halfband``,         | Pass, every output known   | ``make gls-reset GLS_UNIT=<unit>``   |
+|                             | ``cfr_gen``, ``cfr_cordic``  | from clock 1               |                                      |
++-----------------------------+------------------------------+----------------------------+--------------------------------------+
+| Unit against RTL, 20,000    | Modules of ``halfband``,     | Pass, no mismatch          | ``make gls GLS_UNIT=<unit>           |
+| clocks                      | ``cfr_gen``, ``cfr_cordic``, |                            | NETLIST=<whole-design netlist>``     |
+|                             | ``capture``, ``builder``,    |                            |                                      |
+|                             | ``regfile``, ``eng_regs``    |                            |                                      |
+|                             | and ``sched`` in the         |                            |                                      |
+|                             | whole-design netlist         |                            |                                      |
++-----------------------------+------------------------------+----------------------------+--------------------------------------+
+| Unit reset from X           | The same eight modules       | Pass, every control output | ``make gls-reset GLS_UNIT=<unit>     |
+|                             |                              | known from clock 1, the    | NETLIST=<whole-design netlist>``     |
+|                             |                              | register file's handshake  |                                      |
+|                             |                              | outputs and ``irq`` low    |                                      |
++-----------------------------+------------------------------+----------------------------+--------------------------------------+
+
+Each unit build took 22 to 68 s and at most 761 MB, each Icarus check 2 to
+11 s. The register file's random accesses reached every path block, but
+``engine_reset`` and ``swap_req`` never changed and ``path_reset`` changed
+once, so the control strobes of the register file were barely exercised.
+The actuator, which the whole-design netlist holds at 8 terms and whose
+table contents are not reset, was not compared, and neither were the
+correlation accumulator, the solver and the alignment.
+
+The top-level flow itself was run on a copy of the RTL given as the
+netlist. It passed with identical traces (61,947 DAC beats, 1,250 read and
+1,223 write responses, 8,381 control changes), and with the half-band
+rounding constant set to 0 in the copy it failed, with the traces first
+differing at clock 126.
+
+The whole-design builds were stopped by the memory watch or by hand. The
+machine had 24 GB, shared with layout runs and other builds, and the
+attempts are listed in the table below.
+
++-------------------------------+----------------------------------------+---------+-----------+-------------------+
+| Attempt                       | Build                                  | Stopped | Resident  | Left on the       |
+|                               |                                        | after   | memory    | machine           |
++===============================+========================================+=========+===========+===================+
+| Top-level test, Verilog cell  | Standard testbench build on the        | 13 s    | 2,985 MB  | 883 MB            |
+| models                        | netlist                                |         |           |                   |
++-------------------------------+----------------------------------------+---------+-----------+-------------------+
+| Reset from X, Verilog cell    | Icarus compile of the netlist          | 12 s    | 2,917 MB  | 281 MB            |
+| models                        |                                        |         |           |                   |
++-------------------------------+----------------------------------------+---------+-----------+-------------------+
+| Top-level test, Liberty cell  | 29 hierarchy blocks, one file per      | 55 s    | 7,904 MB  | 1,526 MB          |
+| views                         | module, no optimization; stopped in    |         |           |                   |
+|                               | the first Verilator pass, before any   |         |           |                   |
+|                               | block was built                        |         |           |                   |
++-------------------------------+----------------------------------------+---------+-----------+-------------------+
+| Top-level test, Liberty cell  | Standard testbench build on the        | 453 s   | 12,100 MB | 1,901 MB          |
+| views                         | netlist, as ``make gls`` runs it;      |         |           |                   |
+|                               | stopped by hand after six minutes at   |         |           |                   |
+|                               | 11.9 GB in the first Verilator pass,   |         |           |                   |
+|                               | when two new layout runs needed the    |         |           |                   |
+|                               | memory                                 |         |           |                   |
++-------------------------------+----------------------------------------+---------+-----------+-------------------+
+
+The units give the cost per cell. Verilator needed 2.6 GB for the crest
+stage (142,000 cells once flattened) and Icarus 158 MB for the pulse
+generator (12,800 cells) and 206 MB for the half-band filter (17,800
+cells), about 18 kB and 10 kB per cell, or about 50 GB and 28 GB for the
+whole design. Icarus on the Liberty views, flattened and without internal
+names, needed 128 MB for the pulse generator, still about 27 GB for the
+whole design, so that build was not tried.
