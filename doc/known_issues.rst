@@ -88,11 +88,26 @@ them without failing.
 |                                    |                | half-band filter, pulse generator and    |
 |                                    |                | CORDIC, and on eight unit modules taken  |
 |                                    |                | out of the whole-design netlist, and     |
-|                                    |                | passed. The actuator, the correlation    |
+|                                    |                | passed with seed 1 (seed 2 in the next   |
+|                                    |                | row). The actuator, the correlation      |
 |                                    |                | accumulator, the solver and the          |
 |                                    |                | alignment were not simulated as          |
 |                                    |                | netlists, and no netlist run covers the  |
 |                                    |                | connections between the units            |
++------------------------------------+----------------+------------------------------------------+
+| Pulse bank valid with entries not  | Weakness       | ``make gls GLS_UNIT=builder GLS_SEED=2`` |
+| written since reset                |                | on the whole-design netlist fails:       |
+|                                    |                | ``pulse_bank0`` differs from the RTL in  |
+|                                    |                | the entries of taps 0 and 1 while        |
+|                                    |                | ``null_bank0`` is 0 (1,130 clocks). The  |
+|                                    |                | run passes with other initial states, so |
+|                                    |                | the bank held entries never written      |
+|                                    |                | since the reset. The bench drives        |
+|                                    |                | ``commit``, ``bank_in_use`` and          |
+|                                    |                | ``sample_index`` at random, which the    |
+|                                    |                | path never does, and whether legal       |
+|                                    |                | traffic can reach this state is not      |
+|                                    |                | known                                    |
 +------------------------------------+----------------+------------------------------------------+
 | Layout figures of the nine units   | Not measured   | No unit of ``syn/pnr_units.mk`` has      |
 |                                    |                | finished routing. The half-band          |

@@ -1763,8 +1763,9 @@ The netlists below were checked on this release. The whole-design netlist
 is ``1_2_yosys.v`` of ``make synth`` (573,761 cells in 64 modules, about
 2.8 million once the shared modules are counted for every instance). The
 routed netlists are the ``6_final.v`` of the three units whose layout has
-finished. Every run used seed 1, and the RTL was the RTL that the netlists
-were built from. The results are given in the table below.
+finished. The table gives the runs with seed 1, and the RTL was the RTL
+that the netlists were built from. The results are given in the table
+below.
 
 +-----------------------------+------------------------------+----------------------------+--------------------------------------+
 | Check                       | Netlist                      | Result                     | Make target                          |
@@ -1794,6 +1795,17 @@ were built from. The results are given in the table below.
 |                             |                              | register file's handshake  |                                      |
 |                             |                              | outputs and ``irq`` low    |                                      |
 +-----------------------------+------------------------------+----------------------------+--------------------------------------+
+
+The compares were repeated with seed 2. Ten of the eleven passed again.
+The pulse builder taken out of the whole-design netlist failed with 1,130
+mismatches, all on ``pulse_bank0`` in clocks 15,169 to 16,528, where the
+entries of taps 0 and 1 differed while ``null_bank0`` was 0. The same run
+passed with every register started at 0 and with another random initial
+state, so the netlist follows the RTL, but under this random stimulus the
+RTL marked a bank valid that held entries not written since the reset. The
+stimulus is not legal traffic (``commit``, ``bank_in_use`` and
+``sample_index`` are random in every clock), and whether the top level can
+reach this was not examined. The known issues list it.
 
 Each unit build took 22 to 68 s and at most 761 MB, each Icarus check 2 to
 11 s. The register file's random accesses reached every path block, but
