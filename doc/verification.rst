@@ -1638,10 +1638,11 @@ proofs took 36 s (``cfr_stage.sby sums``), 135 s (``product``) and 15 s
 11. Gate-level simulation
 =========================
 
-Two checks run on netlists with the ASAP7 cell models of the platform
+Two checks run on netlists with the ASAP7 cells of the platform and the
+macro models of ``dv/models``. Icarus takes the Verilog cell models
 (``platforms/asap7/verilog/stdcell`` of the flow, the RVT files and
-``empty.v`` for the physical-only cells) and the macro models of
-``dv/models``. The first runs a short top-level test on the netlist in
+``empty.v`` for the physical-only cells), Verilator takes views of the same
+cells written from the Liberty files (section 11.1). The first runs a short top-level test on the netlist in
 Verilator and requires its port trace to be identical to that of the RTL
 run of the same test on the same seed. The second starts the netlist from X
 in Icarus and requires every control output to be known within the reset

@@ -100,8 +100,8 @@ stage fails.
 | `make mutants` | Runs the mutant table of `dv/mutants/` against the tests named in it, `JOBS` rows at a time, and the equivalence proofs named in its waivers |
 | `make synth` | OpenROAD flow synthesis of the whole design on ASAP7 with the RAM macros, then cells, area and worst paths of each unit; `HLD_TOP` selects a unit |
 | `make pnr` | OpenROAD flow layout (floorplan to routing) of each unit of `syn/pnr_units.mk` on ASAP7, reduced units with their size defines, then cells, area, utilization, worst setup and hold slack at WC and BC, router violations and unrouted nets per unit; `PNR_UNITS` selects units, not run in CI |
-| `make gls` | The top-level test `GLS_TEST` (`reg_access`) on the whole-design netlist of `make synth` in Verilator with the ASAP7 cell models, its port trace compared with that of the RTL run; with `GLS_UNIT`, the unit's routed netlist against its RTL under random stimulus, every output in every clock; not run in CI |
-| `make gls-reset` | The netlist started from X in Icarus, every control output known and the handshake outputs low from the first reset edge; `GLS_UNIT` as for `make gls`; not run in CI |
+| `make gls` | The top-level test `GLS_TEST` (`reg_access`) on the whole-design netlist of `make synth` in Verilator with the ASAP7 cells (Liberty views), its port trace compared with that of the RTL run; with `GLS_UNIT`, the unit's routed netlist against its RTL under random stimulus, every output in every clock; not run in CI |
+| `make gls-reset` | The netlist started from X in Icarus with the ASAP7 cell models, every control output known and the handshake outputs low from the first reset edge; `GLS_UNIT` as for `make gls`; not run in CI |
 
 Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys with
 Yices and Icarus 13 are expected on PATH. All Python packages named by the
