@@ -1642,15 +1642,16 @@ Two checks run on netlists with the ASAP7 cells of the platform and the
 macro models of ``dv/models``. Icarus takes the Verilog cell models
 (``platforms/asap7/verilog/stdcell`` of the flow, the RVT files and
 ``empty.v`` for the physical-only cells), Verilator takes views of the same
-cells written from the Liberty files (section 11.1). The first runs a short top-level test on the netlist in
-Verilator and requires its port trace to be identical to that of the RTL
-run of the same test on the same seed. The second starts the netlist from X
-in Icarus and requires every control output to be known within the reset
-time of the specification (section 3.1). Without ``GLS_UNIT`` both take the
-whole-design netlist of ``make synth``. With ``GLS_UNIT`` they take the
-routed netlist of that unit's layout (``6_final.v``) and compare it against
-the unit's RTL instead of running the top-level test. ``NETLIST`` names
-another netlist, for example the synthesis netlist of a layout run.
+cells written from the Liberty files (section 11.1). The first runs a short
+top-level test on the netlist in Verilator and requires its port trace to
+be identical to that of the RTL run of the same test on the same seed. The
+second starts the netlist from X in Icarus and requires every control
+output to be known within the reset time of the specification (section
+3.1). Without ``GLS_UNIT`` both take the whole-design netlist of ``make
+synth``. With ``GLS_UNIT`` they take the routed netlist of that unit's
+layout (``6_final.v``) and compare it against the unit's RTL instead of
+running the top-level test. ``NETLIST`` names another netlist, for example
+the synthesis netlist of a layout run.
 
 11.1 Top-level test on the netlist
 ----------------------------------
@@ -1748,14 +1749,16 @@ The register file also has its AXI4-Lite ready and valid outputs and
 
 Two runs on the half-band netlist showed that the checks can fail: with one
 ``XNOR2x2`` cell of the netlist replaced by an ``XOR2x2``, the compare (on
-the Verilog cell models) counted 65 mismatches in 20,000 clocks, and the reset bench asked for known
-outputs before the first edge reported ``out_real`` unknown.
+the Verilog cell models) counted 65 mismatches in 20,000 clocks, and the
+reset bench asked for known outputs before the first edge reported
+``out_real`` unknown.
 
 Each check fails when its netlist, a cell model or a Liberty file is
 missing, when a tool fails, when a log or trace line does not parse, when a
 build or run exceeds ``GLS_BUILD_TIMEOUT`` or ``GLS_RUN_TIMEOUT`` seconds,
 and for the whole design when the resident memory of a step exceeds
-``GLS_MEMORY_MB`` (18,432 MB).
+``GLS_MEMORY_MB`` (18,432 MB) or the machine has less than
+``GLS_AVAILABLE_MB`` (1,536 MB) left.
 
 11.4 Results
 ------------
