@@ -1647,8 +1647,8 @@ top-level test on the netlist in Verilator and requires its port trace to
 be identical to that of the RTL run of the same test on the same seed. The
 second starts the netlist from X in Icarus and requires every control
 output to be known within the reset time of the specification (section
-3.1). Without ``GLS_UNIT`` both take the whole-design netlist of ``make
-synth``. With ``GLS_UNIT`` they take the routed netlist of that unit's
+3.1). Without ``GLS_UNIT`` both take the whole-design netlist of
+``make synth``. With ``GLS_UNIT`` they take the routed netlist of that unit's
 layout (``6_final.v``) and compare it against the unit's RTL instead of
 running the top-level test. ``NETLIST`` names another netlist, for example
 the synthesis netlist of a layout run.
