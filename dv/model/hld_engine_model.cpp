@@ -953,6 +953,9 @@ void HldEngineModel::capture_end(int outcome, int64_t hand_over_clock) {
   Job& job = job_[p];
   capture_.active = false;
   capture_.phase = kDone;
+  job.capture_end = (int64_t)clock_;
+  capture_end_slot_ = slot_;
+  capture_end_clock_ = slot_clock_;
   // The hand-over never falls after clock 2 of the next slot
   int64_t latest = slot_start_clock() + (int64_t)slot_len_active_ + kAbortHandOver;
   release_hold(p, std::min(hand_over_clock, latest));
@@ -1074,8 +1077,30 @@ void HldEngineModel::capture_step(const ClockRecord& record, uint32_t clock) {
 
   if (k >= kHldEngBeats - 1 && ko >= kHldEngBeats - 1) {
     capture_end(kHldOutNone, hand_over_clock);
-    analyse(p);
-    publish_capture(p);
+    job_[p].align_due = (int64_t)clock_ + kAlignEnd;
+  }
+}
+
+int HldEngineModel::accumulate_clocks(int basis) {
+  (void)basis;
+  return 0;
+}
+
+// Alignment with its outcome, then the accumulation, each in its own end clock
+void HldEngineModel::work_ends() {
+  for (int p = 0; p < kHldEngPaths; p++) {
+    Job& job = job_[p];
+    if (job.state != kCapture || job.draining) continue;
+    if (job.align_due == (int64_t)clock_) {
+      job.align_due = -1;
+      analyse(p);
+      publish_capture(p);
+    }
+    if (job.accumulate_due == (int64_t)clock_) {
+      job.accumulate_due = -1;
+      job.solve = true;
+      publish_capture(p);
+    }
   }
 }
 
@@ -1136,7 +1161,7 @@ void HldEngineModel::analyse(int path) {
   // Normal equations of the set applied during the capture
   HldEngBasis basis = make_basis();
   job.normal = hld_eng_accumulate(c.u, align_.error, basis, h.good.data(), h.good_bin, mu_);
-  job.solve = true;
+  job.accumulate_due = (int64_t)clock_ + accumulate_clocks(basis.count);
 }
 
 // ----------------------------------------------------------------------------
@@ -1153,7 +1178,19 @@ void HldEngineModel::end_capture_slot(int path) {
 
   publish_capture(path);
 
-  // Overrun abort in step 1, with clock_ already the first clock of the next slot
+  // Checks still in flight, or the capture still running: no beat is taken from clock 0 on and the job ends
+  // in clock kDrainEndClock. clock_ is already the first clock of the next slot.
+  bool running = capture_.active && capture_.path == path;
+  bool in_flight = job.capture_end >= 0 && job.capture_end + kCheckLatency > (int64_t)clock_;
+  if (running || in_flight) {
+    if (running) capture_end(kHldOutNone, (int64_t)clock_ + kAbortHandOver);
+    job.draining = true;
+    job.align_due = -1;
+    job.accumulate_due = -1;
+    return;
+  }
+
+  // Overrun abort in step 1
   if (!job.ended && !job.solve) {
     if (capture_.active && capture_.path == path) capture_end(kHldOutNone, (int64_t)clock_ + kAbortHandOver);
     job.ended = true;
@@ -1204,6 +1241,23 @@ void HldEngineModel::publish_capture(int path) {
     for (const HldEngEntry& e : job.normal.b) ne_window_[k++] = e;
     normal_ = job.normal;
   }
+}
+
+// The job ends with the first check result among the beats up to the end of its dispatch slot, or as an
+// overrun. Its swap back reaches the path in this clock.
+void HldEngineModel::end_drained_job(int path) {
+  Job& job = job_[path];
+  int outcome = job.ended ? job.outcome : kHldOutOverrun;
+  if (job.roll_back) {
+    if (paths_[path]) paths_[path]->engine_arm_swap();
+    health_[path].applied = kAppliedGood;
+    record_outcome(path, outcome);
+    if (job.record >= 0) jobs_[job.record].outcome = outcome;
+    job.draining = false;
+    job.state = kWaitSwap;
+    return;
+  }
+  finish_job(path, outcome, (int)slot_);
 }
 
 void HldEngineModel::end_solve_slot(int path) {
@@ -1430,11 +1484,10 @@ void HldEngineModel::clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1
     for (const PendingWrite& write : pending_) apply_write(write);
     pending_.clear();
     // A job that ended with a fault in its dispatch slot is no longer in flight, so the fault still
-    // counts. The model decides alignment faults and roll-backs at the capture end, which matches the
-    // design only for a reset after the work of the slot.
+    // counts. A job whose capture checks drain into the next slot is still in capture there.
     for (int p = 0; p < kHldEngPaths; p++) {
       const Job& job = job_[p];
-      if (job.state != kCapture || !job.ended || !hld_eng_outcome_is_fault(job.outcome)) continue;
+      if (job.state != kCapture || job.draining || !job.ended || !hld_eng_outcome_is_fault(job.outcome)) continue;
       count_up(&fault_count_[p]);
       ev_fault_[p] = true;
       irq_events_ |= 1u << (16 + p);
@@ -1457,6 +1510,10 @@ void HldEngineModel::clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1
     case kSlackClock: check_slack(); break;
     case kDispatchClock: dispatch(); break;
     case kCaptureClock: begin_capture(); break;
+    case kDrainEndClock:
+      for (int p = 0; p < kHldEngPaths; p++)
+        if (job_[p].state == kCapture && job_[p].draining) end_drained_job(p);
+      break;
     default: break;
   }
 
@@ -1483,6 +1540,7 @@ void HldEngineModel::clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1
   }
 
   capture_step(record_clock(obs_tvalid, obs0, obs1), slot_clock_);
+  work_ends();
 
   // Requests performed from clock 6 on are held, and obs_path_sel shows the path from clock 6
   if (slot_clock_ == kCaptureClock && capture_.active) {

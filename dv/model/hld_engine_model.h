@@ -213,6 +213,9 @@ class HldEngineModel {
   const std::string& model_error() const { return error_; }
   // Slot clock of the first transmit clock of this slot's capture, or -1
   int64_t capture_start_clock() const { return capture_start_clock_; }
+  // Slot and slot clock of the beat that ended the last capture, slot -1 before the first
+  int64_t capture_end_slot() const { return capture_end_slot_; }
+  int64_t capture_end_clock() const { return capture_end_clock_; }
 
   // Address map
   static constexpr uint32_t kTermCfgBase = 0x0140;
@@ -233,6 +236,15 @@ class HldEngineModel {
   // an abort
   static constexpr int kHandOverDelay = 7;
   static constexpr int kAbortHandOver = 2;
+
+  // The checks of a beat report this many clocks after it. A job whose checks are still in flight at the
+  // end of its dispatch slot ends in the given clock of the next slot.
+  static constexpr int kCheckLatency = 7;
+  static constexpr uint32_t kDrainEndClock = 7;
+
+  // Clocks from the capture end e to the alignment end, and from there to the accumulation end
+  static constexpr int kAlignEnd = 0;
+  static int accumulate_clocks(int basis);
 
  private:
   enum JobState { kIdle = 0, kPending, kCapture, kSolve, kWaitSwap };
@@ -265,6 +277,12 @@ class HldEngineModel {
     int32_t nmse = 0;
     int32_t latched_gain = -1;
     HldEngNormal normal;
+    // clock of the beat that ended the capture, and checks in flight past the slot end
+    int64_t capture_end = -1;
+    bool draining = false;
+    // clocks in which the alignment and the accumulation end, -1 when none is running
+    int64_t align_due = -1;
+    int64_t accumulate_due = -1;
   };
 
   // Beat at the actuator input of one path in one clock
@@ -325,6 +343,8 @@ class HldEngineModel {
   void begin_capture();
   void end_capture_slot(int path);
   void end_solve_slot(int path);
+  void end_drained_job(int path);
+  void work_ends();
   void publish_capture(int path);
   void finish_job(int path, int outcome, int last_slot);
   void record_outcome(int path, int outcome);
@@ -429,6 +449,8 @@ class HldEngineModel {
   HldEngAlign align_;
 
   int64_t capture_start_clock_ = -1;
+  int64_t capture_end_slot_ = -1;
+  int64_t capture_end_clock_ = -1;
   std::string error_;
 };
 

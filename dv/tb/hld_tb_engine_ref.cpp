@@ -238,6 +238,11 @@ class HldEngineModelRef : public HldEngineRef {
     return addr == HLD_ENG_STATUS ? HldEngineModel::kStatusBusyMask : 0;
   }
   int64_t clock_in_slot() const override { return model_.clock_in_slot(); }
+  bool capture_end(int64_t* slot, int64_t* clock) const override {
+    *slot = model_.capture_end_slot();
+    *clock = model_.capture_end_clock();
+    return *slot >= 0;
+  }
   std::string reference_error() const override { return model_.model_error(); }
 
  private:

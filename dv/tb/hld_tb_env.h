@@ -154,6 +154,7 @@ class HldEnv {
   int64_t watchdog = 2000000;
   bool engine_model() const { return engine_model_; }
   HldPathRef* path_ref(int path) const { return refs_[path].empty() ? nullptr : refs_[path][0].get(); }
+  HldEngineRef* engine_ref() const { return engine_refs_.empty() ? nullptr : engine_refs_[0].get(); }
   const std::vector<std::string>& figures() const { return figures_; }
   int64_t mismatches() const { return mismatches_; }
 

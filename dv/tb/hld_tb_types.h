@@ -116,6 +116,9 @@ class HldEngineRef {
   // clock of the current slot, -1 without a slot count
   virtual int64_t clock_in_slot() const { return -1; }
 
+  // slot and slot clock of the beat that ended the last capture, false when unknown
+  virtual bool capture_end(int64_t* slot, int64_t* clock) const { return false; }
+
   // first inconsistency the reference found, empty while there is none
   virtual std::string reference_error() const { return std::string(); }
 };
