@@ -1536,6 +1536,7 @@ const std::vector<HldTestInfo>& hld_tests() {
     hld_add_engine_tests(&list);
     hld_add_lin_tests(&list);
     hld_add_coverage_tests(&list);
+    hld_add_time_tests(&list);
     return list;
   }();
   return tests;

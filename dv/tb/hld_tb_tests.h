@@ -34,5 +34,7 @@ void hld_add_lin_tests(std::vector<HldTestInfo>* list);
 void hld_add_unit_tests(std::vector<HldTestInfo>* list);
 // coverage tests, appended to the list
 void hld_add_coverage_tests(std::vector<HldTestInfo>* list);
+// engine job timing tests, appended to the list
+void hld_add_time_tests(std::vector<HldTestInfo>* list);
 
 #endif

@@ -1,0 +1,483 @@
+// ============================================================================
+// hld_tb_time_tests.cpp : engine job timing at the slot end
+// ============================================================================
+
+#include <algorithm>
+#include <cstdlib>
+#include <memory>
+#include <string>
+
+#include "hld_engine_model.h"
+#include "hld_tb_tests.h"
+
+namespace {
+
+const int kPaths = 4;
+const int kPath = 0;
+const double kFsIn = 368.64e6;
+const int kRecordLen = 8192;
+
+std::string num(int64_t v) { return std::to_string(v); }
+
+// ============================================================================
+// Clocks of the specification
+// ============================================================================
+// Capture windows and checks (section 6.2)
+const int64_t kBeats = 2048;
+const int64_t kSegmentBeats = 256;
+const int64_t kObsOffset = 64;
+const int64_t kSettle = 16;
+const int64_t kCheckLatency = 7;
+const int64_t kDrainEnd = 7;
+
+// Alignment end after the capture end, and accumulation clocks at n basis
+// functions (section 6.7)
+const int64_t kAlignEnd = 0;
+int64_t accumulate_clocks(int n) {
+  (void)n;
+  return 0;
+}
+
+// Status fields may follow their event by up to 3 clocks (section 5.1)
+const int64_t kStatusLag = 3;
+
+// A capture that ends in clock e of a slot whose last clock is last ends its
+// job in step 1 when its checks report by clock 0 of the next slot
+bool drains(int64_t e, int64_t last) { return e + kCheckLatency > last + 1; }
+
+// Last capture end that still gives an outcome, with or without the
+// accumulation
+int64_t last_outcome_end(int64_t last, bool accumulates, int n) {
+  return last - kAlignEnd - (accumulates ? accumulate_clocks(n) : 0);
+}
+
+// ============================================================================
+// Bench
+// ============================================================================
+enum LateKind { kGap, kFeedback, kSaturation, kNoSignal };
+
+const char* kind_name(int kind) {
+  static const char* const names[] = {"capture gap", "feedback loss", "saturation", "no signal"};
+  return names[kind];
+}
+
+int kind_outcome(int kind) {
+  static const int outcomes[] = {kHldOutCaptureGap, kHldOutFeedback, kHldOutSaturation, kHldOutNoSignal};
+  return outcomes[kind];
+}
+
+bool kind_fault(int kind) { return kind != kNoSignal; }
+
+// Stimulus of one capture, in absolute clocks. Observed ranges are port
+// clocks, the receiver runs cable_delay clocks ahead of the port.
+struct Stimulus {
+  int64_t blind_from = -1, blind_until = -1;
+  int64_t lost = -1;
+  int64_t stall = -1;
+  int64_t hot_from = -1, hot_until = -1;
+  int64_t quiet_from = -1, quiet_until = -1;
+};
+
+struct IndexStamp {
+  uint32_t value = 0;
+  int64_t clock = 0;
+};
+
+struct Bench {
+  HldEnv& env;
+  uint32_t slot_len = 0;
+  int64_t slot0 = 0;
+  std::shared_ptr<double> level = std::make_shared<double>(1.0);
+  std::shared_ptr<Stimulus> stimulus = std::make_shared<Stimulus>();
+  IndexStamp stamp;
+
+  explicit Bench(HldEnv& e) : env(e) {}
+  int64_t slot_start(int slot) const { return slot0 + int64_t(slot) * slot_len; }
+  int64_t last() const { return int64_t(slot_len) - 1; }
+};
+
+struct Setup {
+  uint32_t slot_len = 0;
+  uint32_t mode = HLD_MODE_MONITOR;
+  uint32_t period = 1;
+  uint32_t deadline = 4;
+  uint32_t fault_limit = 4;
+  int num_basis = 1;
+};
+
+bool bench_ready(HldEnv& env) {
+  bool ok = true;
+  if (!env.engine_model()) ok = env.check(false, "the engine model is not built into this testbench");
+  if (!env.obs.available()) ok = env.check(false, "the PA model is not built into this testbench") && ok;
+  return ok;
+}
+
+// traffic on path 0 only, a linear PA and the stimulus hook
+void bench_start(Bench& b) {
+  HldEnv& env = b.env;
+  auto record = std::make_shared<std::vector<HldIq>>(hld_tb_multitone(env.seed * 7919 + 1, kRecordLen, kFsIn, 36e6, 8000.0));
+  auto next = std::make_shared<size_t>(0);
+  auto level = b.level;
+  env.obs.setup(false);
+  for (int p = 0; p < kPaths; p++) {
+    env.tx[p].enabled = p == kPath;
+    env.dac[p].ready = 1.0;
+    env.dac[p].stalled = false;
+  }
+  env.tx[kPath].gap = 0.0;
+  env.tx[kPath].source = [record, next, level]() {
+    const HldIq& s = (*record)[(*next)++ % record->size()];
+    return HldIq{int32_t(std::lround(s.i * *level)), int32_t(std::lround(s.q * *level))};
+  };
+  env.mark_unhealthy(kPath);
+
+  // The DAC ready and the input level are drawn before the hook in each
+  // clock, so the hook sets them for the next clock
+  auto stimulus = b.stimulus;
+  HldEnv* ep = &env;
+  env.obs.on_clock = [stimulus, level, ep](int64_t now, uint32_t, int64_t) {
+    const Stimulus& s = *stimulus;
+    int64_t port = now + ep->obs.cable_delay;
+    bool blind = port >= s.blind_from && port < s.blind_until;
+    ep->obs.valid = blind || port == s.lost ? 0.0 : 1.0;
+    ep->obs.overdrive[kPath] = port >= s.hot_from && port < s.hot_until ? 4.0 : 1.0;
+    ep->dac[kPath].stalled = now + 1 == s.stall;
+    *level = now + 1 >= s.quiet_from && now + 1 < s.quiet_until ? 0.0 : 1.0;
+  };
+}
+
+// sample index of path 0 at a known clock, valid while the path advances in every clock
+void stamp_index(Bench& b) {
+  auto op = b.env.post_read(HLD_SAMPLE_INDEX(kPath));
+  b.env.wait(op);
+  b.stamp = IndexStamp{op->rdata, op->ar_hs + 1};
+}
+
+uint32_t index_at(const Bench& b, int64_t clock) {
+  return b.stamp.value + uint32_t(clock - b.stamp.clock) - HLD_DPD_INDEX_OFFSET;
+}
+
+int64_t clock_of(const Bench& b, uint32_t index) {
+  return b.stamp.clock + int64_t(int32_t(index + HLD_DPD_INDEX_OFFSET - b.stamp.value));
+}
+
+// configuration in the engine reset, counters and flags cleared, slot 0 after it
+void bench_reset(Bench& b, const Setup& s) {
+  HldEnv& env = b.env;
+  *b.stimulus = Stimulus();
+  auto hold = env.post_write(HLD_CTRL, HLD_CTRL_ENGINE_RESET);
+  env.wait(hold);
+  b.slot_len = s.slot_len;
+  env.wr_ok(HLD_ENG_SLOT_LEN, s.slot_len);
+  env.wr_ok(HLD_ENG_SETTLE, uint32_t(kSettle));
+  env.wr_ok(HLD_ENG_OBS_OFFSET, uint32_t(kObsOffset));
+  env.wr_ok(HLD_ENG_NUM_BASIS, uint32_t(s.num_basis));
+  for (int j = 0; j < s.num_basis; j++) env.wr_ok(HLD_ENG_BASIS(j), uint32_t(j) << 3);
+  env.wr_ok(HLD_ENG_TERM_CFG(0), 0);
+  env.wr_ok(HLD_ENG_FAULT_LIMIT, s.fault_limit);
+  for (int p = 0; p < kPaths; p++) env.wr_ok(HLD_MODE(p), p == kPath ? s.mode : HLD_MODE_OFF);
+  env.wr_ok(HLD_JOB_PERIOD(kPath), s.period);
+  env.wr_ok(HLD_JOB_DEADLINE(kPath), s.deadline);
+  env.wr_ok(HLD_JOB_PHASE(kPath), 0);
+  env.wr_ok(HLD_GAIN_REF(kPath), 0);
+  for (int j = 0; j < s.num_basis; j++) {
+    env.wr_ok(HLD_COEF_STORE(kPath, j), j == 0 ? 65536 : 0);
+    env.wr_ok(HLD_COEF_STORE(kPath, j) + 4, 0);
+  }
+  env.wr_ok(HLD_BOUNDARY_OFFSET(kPath), 0);
+  env.wr_ok(HLD_BOUNDARY_PERIOD(kPath), 1);
+  for (uint32_t addr : {HLD_FAULT_COUNT(kPath), HLD_MISS_COUNT(kPath), HLD_COMPLETE_COUNT(kPath)}) env.wr_ok(addr, 0);
+  env.wr_ok(HLD_IRQ_ENABLE, HLD_IRQ_ALL_MASK);
+  env.wr_ok(HLD_IRQ_STATUS, HLD_IRQ_ALL_MASK);
+  stamp_index(b);
+  auto release = env.post_write(HLD_CTRL, 0);
+  env.wait(release);
+  b.slot0 = release->perform + 1;
+}
+
+void run_to(Bench& b, int slot, int64_t clock) {
+  int64_t target = b.slot_start(slot) + clock;
+  if (target > b.env.now()) b.env.run(target - b.env.now());
+}
+
+// read sampled in the given clock of a slot, compared by the scoreboard
+uint32_t read_at(Bench& b, uint32_t addr, int slot, int64_t clock) {
+  HldEnv& env = b.env;
+  int64_t sample = b.slot_start(slot) + clock;
+  if (sample - 1 > env.now() + 1) env.run(sample - 2 - env.now());
+  auto op = env.post_read(addr, sample - 1, true);
+  env.wait(op);
+  env.check(op->ar_hs + 1 == sample, "read of " + hld_hex(addr) + " sampled " + num(op->ar_hs + 1 - sample) +
+                                         " clocks from its aim");
+  return op->rdata;
+}
+
+// Observed beats withheld from clock 0 of the slot, so that the first
+// transmit clock of the capture is slot clock a
+void place_start(Bench& b, Stimulus* s, int slot, int64_t a) {
+  s->blind_from = b.slot_start(slot);
+  s->blind_until = b.slot_start(slot) + a - kSettle;
+}
+
+// Stimulus that ends the capture of the slot by the kind in slot clock e.
+// Returns the slot clock of the first transmit clock.
+int64_t place_late(Bench& b, Stimulus* s, int slot, int kind, int64_t e) {
+  int64_t base = b.slot_start(slot);
+  int64_t a = 0;
+  switch (kind) {
+    case kGap:
+      // a DAC beat refused in clock e - 1 fills the output slice, so the path does not advance in clock e
+      a = e - 1000;
+      s->stall = base + e - 1;
+      break;
+    case kFeedback:
+      a = e - kObsOffset - 1000;
+      s->lost = base + e;
+      break;
+    case kSaturation:
+      // the first observed segment ends the capture
+      a = e - kObsOffset - (kSegmentBeats - 1);
+      s->hot_from = base;
+      s->hot_until = b.slot_start(slot + 1);
+      break;
+    default:
+      // the first transmit segment ends the capture, zero traffic reaches the actuator 103 advances later
+      a = e - (kSegmentBeats - 1);
+      s->quiet_from = base + e - 700;
+      s->quiet_until = base + e - 60;
+      break;
+  }
+  place_start(b, s, slot, a);
+  return a;
+}
+
+// the model ended the capture of the slot in the intended clock
+bool check_end(Bench& b, const std::string& tag, int slot, int64_t e) {
+  int64_t model_slot = -1, model_clock = -1;
+  HldEngineRef* model = b.env.engine_ref();
+  bool known = model && model->capture_end(&model_slot, &model_clock);
+  return b.env.check(known && model_slot == slot && model_clock == e,
+                     tag + "the model ends the capture in slot " + num(model_slot) + " clock " + num(model_clock) +
+                         ", slot " + num(slot) + " clock " + num(e) + " intended");
+}
+
+std::string status_text(uint32_t status) {
+  return "outcome " + num(status & 0xF) + ", quarantine " + num((status >> 4) & 1) + ", consecutive " +
+         num((status >> 8) & 0xFF);
+}
+
+// JOB_FAULT and QUARANTINE of path 0 raised in the clock of the job end, read
+// two clocks before it and once the lag allowed has passed
+void check_flags(Bench& b, const std::string& tag, bool fault, bool quarantine, int slot, int64_t clock) {
+  uint32_t before = read_at(b, HLD_IRQ_RAW, slot, clock - 2);
+  uint32_t after = read_at(b, HLD_IRQ_RAW, slot, clock + kStatusLag + 1);
+  struct Flag {
+    const char* name;
+    uint32_t bit;
+    bool raised;
+  };
+  for (const Flag& f : {Flag{"JOB_FAULT", HLD_IRQ_JOB_FAULT(kPath), fault}, Flag{"QUARANTINE", HLD_IRQ_QUARANTINE(kPath), quarantine}}) {
+    bool was = (before & f.bit) != 0, is = (after & f.bit) != 0;
+    if (!f.raised) {
+      b.env.check(!is, tag + f.name + " raised, none expected");
+      continue;
+    }
+    b.env.check(!was && is, tag + f.name + (was ? " already set in clock " + num(clock - 2) :
+                                                  " not set in clock " + num(clock + kStatusLag + 1)) +
+                                " of slot " + num(slot) + ", raised in clock " + num(clock) + " expected");
+  }
+}
+
+// ============================================================================
+// Late capture faults, MONITOR
+// ============================================================================
+// Each case runs from an engine reset with a release in every slot. The
+// capture of slot 0 ends by the fault in one of the last eight clocks. A job
+// whose checks drain past the boundary ends in clock 7 of slot 1, and the
+// release of slot 1 is dropped with one miss. Saturation runs with a fault
+// limit of one, so its fault also quarantines the path.
+uint32_t monitor_slot() {
+  int64_t capture = kSettle + kObsOffset + kBeats + 200;
+  return uint32_t((capture + kAlignEnd + 4000 + 999) / 1000 * 1000);
+}
+
+void test_eng_late_fault_monitor(HldEnv& env) {
+  if (!bench_ready(env)) return;
+  Bench b(env);
+  bench_start(b);
+  Setup setup;
+  setup.slot_len = monitor_slot();
+
+  for (int kind = kGap; kind <= kNoSignal; kind++) {
+    for (int64_t back = 7; back >= 0; back--) {
+      setup.fault_limit = kind == kSaturation ? 1 : 4;
+      bench_reset(b, setup);
+      int64_t e = b.last() - back;
+      std::string tag = std::string("MONITOR ") + kind_name(kind) + " in clock L-" + num(back) + ": ";
+      bool late = drains(e, b.last());
+      bool fault = kind_fault(kind);
+      bool quarantine = kind == kSaturation;
+      int64_t end_clock = late ? kDrainEnd : 0;
+
+      Stimulus s;
+      int64_t a = place_late(b, &s, 0, kind, e);
+      *b.stimulus = s;
+      run_to(b, 1, 0);
+      *b.stimulus = Stimulus();
+      check_end(b, tag, 0, e);
+
+      // outcome and flags in slot 1
+      check_flags(b, tag, fault, quarantine, 1, end_clock);
+      run_to(b, 1, 100);
+      uint32_t status = env.rd(HLD_JOB_STATUS(kPath));
+      uint32_t want = uint32_t(kind_outcome(kind)) | (quarantine ? 1u << 4 : 0) | (fault ? 1u << 8 : 0);
+      env.check(status == want, tag + "JOB_STATUS " + status_text(status) + ", " + status_text(want) + " expected");
+      uint32_t faults = env.rd(HLD_FAULT_COUNT(kPath)), misses = env.rd(HLD_MISS_COUNT(kPath));
+      env.check(faults == (fault ? 1u : 0u), tag + "FAULT_COUNT " + num(faults));
+      env.check(misses == (late ? 1u : 0u), tag + "MISS_COUNT " + num(misses) + ", the release of slot 1 " +
+                                                 (late ? "dropped" : "pending") + " expected");
+      env.check((env.rd(HLD_IRQ_RAW) & HLD_IRQ_DEADLINE_MISS(kPath)) == (late ? HLD_IRQ_DEADLINE_MISS(kPath) : 0u),
+                tag + "DEADLINE_MISS flag differs from the dropped release");
+      uint32_t index = env.rd(HLD_CAPTURE_INDEX(kPath));
+      env.check(index == index_at(b, b.slot_start(0) + a),
+                tag + "CAPTURE_INDEX " + num(index) + ", sample of slot clock " + num(a) + " expected");
+
+      // next job: none in quarantine, otherwise the release of slot 1 or 2 commits
+      run_to(b, 3, 100);
+      status = env.rd(HLD_JOB_STATUS(kPath));
+      uint32_t complete = env.rd(HLD_COMPLETE_COUNT(kPath));
+      if (quarantine) {
+        env.check(status == want && complete == 1, tag + "jobs after the quarantine, JOB_STATUS " + status_text(status) +
+                                                       ", COMPLETE_COUNT " + num(complete));
+      } else {
+        env.check(status == kHldOutCommitted && complete >= 2,
+                  tag + "next job JOB_STATUS " + status_text(status) + ", COMPLETE_COUNT " + num(complete));
+      }
+      env.check(env.rd(HLD_MISS_COUNT(kPath)) == (late ? 1u : 0u), tag + "a miss after slot 1");
+      env.note(tag + (late ? "ended in clock 7 of slot 1" : "ended in step 1 of slot 1"));
+    }
+  }
+}
+
+// ============================================================================
+// Late capture faults, ADAPT with a candidate applied
+// ============================================================================
+// One path in ADAPT with a period of three slots and a boundary on every
+// beat. The starting vector is applied in slot 2, the capture of slot 3
+// solves a candidate that is applied in slot 5, so the capture of slot 6
+// judges it. A capture-gap, feedback-loss or saturation fault swaps back
+// to the last good bank, in clock 1 after step 1 or in clock 8 after a job
+// that ends in clock 7. The next job judges the good set and applies a new
+// candidate, so a case runs every six slots. A no-signal capture leaves the
+// candidate applied, and the next release is the next case.
+uint32_t adapt_slot(int n) {
+  const char* text = std::getenv("HLD_TB_ENG_SLOT");
+  if (text) return uint32_t(std::strtoul(text, nullptr, 0));
+  int passes = std::max(n + 1, (n * (n + 1) / 2 + n + 15) / 16);
+  int64_t work = 16000 + 4020 * int64_t(passes);
+  return uint32_t((work + work / 10 + 2000 + 999) / 1000 * 1000);
+}
+
+void late_fault_adapt(HldEnv& env, int kind) {
+  if (!bench_ready(env)) return;
+  Bench b(env);
+  bench_start(b);
+  Setup setup;
+  setup.mode = HLD_MODE_ADAPT;
+  setup.period = 3;
+  setup.slot_len = adapt_slot(setup.num_basis);
+  bench_reset(b, setup);
+
+  const bool swap_back = kind != kNoSignal;
+  const int step = swap_back ? 6 : 3;
+  uint32_t faults = 0;
+  run_to(b, 5, 100);
+  stamp_index(b);
+  uint32_t swap_index = env.rd(HLD_SWAP_INDEX(kPath));
+  uint32_t bank = env.rd(HLD_PATH_STATUS(kPath)) & HLD_PATH_STATUS_DPD_BANK;
+
+  for (int64_t back = 7; back >= 0; back--) {
+    int slot = 6 + step * int(7 - back);
+    int64_t e = b.last() - back;
+    std::string tag = std::string("ADAPT ") + kind_name(kind) + " in clock L-" + num(back) + ", slot " + num(slot) + ": ";
+    bool late = drains(e, b.last());
+    bool fault = kind_fault(kind);
+    int64_t end_clock = late ? kDrainEnd : 0;
+
+    // the stimulus is in place before the capture of the slot settles
+    run_to(b, slot - 1, 100);
+    env.wr_ok(HLD_IRQ_STATUS, HLD_IRQ_ALL_MASK);
+    Stimulus s;
+    int64_t a = place_late(b, &s, slot, kind, e);
+    *b.stimulus = s;
+    run_to(b, slot + 1, 0);
+    *b.stimulus = Stimulus();
+    check_end(b, tag, slot, e);
+
+    check_flags(b, tag, fault, false, slot + 1, end_clock);
+    run_to(b, slot + 1, 100);
+    uint32_t status = env.rd(HLD_JOB_STATUS(kPath));
+    uint32_t want = uint32_t(kind_outcome(kind)) | (fault ? 1u << 8 : 0);
+    env.check(status == want, tag + "JOB_STATUS " + status_text(status) + ", " + status_text(want) + " expected");
+    faults += fault ? 1 : 0;
+    uint32_t count = env.rd(HLD_FAULT_COUNT(kPath));
+    env.check(count == faults, tag + "FAULT_COUNT " + num(count) + ", " + num(faults) + " expected");
+    env.check(env.rd(HLD_MISS_COUNT(kPath)) == 0, tag + "a deadline miss counted");
+    uint32_t index = env.rd(HLD_CAPTURE_INDEX(kPath));
+    env.check(index == index_at(b, b.slot_start(slot) + a),
+              tag + "CAPTURE_INDEX " + num(index) + ", sample of slot clock " + num(a) + " expected");
+
+    // swap back, armed from clock 1 after step 1 or from clock 8 after a job ended in clock 7
+    stamp_index(b);
+    uint32_t path_status = env.rd(HLD_PATH_STATUS(kPath));
+    uint32_t now_index = env.rd(HLD_SWAP_INDEX(kPath));
+    env.check((path_status & HLD_PATH_STATUS_SWAP_ARMED) == 0, tag + "swap still armed, PATH_STATUS " + hld_hex(path_status));
+    if (swap_back) {
+      int64_t aim = b.slot_start(slot + 1) + (late ? kDrainEnd + 1 : 1);
+      int64_t seen = clock_of(b, now_index);
+      env.check(now_index != swap_index && seen == aim,
+                tag + "swap back in clock " + num(seen - b.slot_start(slot + 1)) + " of slot " + num(slot + 1) + ", clock " +
+                    num(aim - b.slot_start(slot + 1)) + " expected");
+      env.check((path_status & HLD_PATH_STATUS_DPD_BANK) != bank, tag + "bank not swapped back");
+      bank = path_status & HLD_PATH_STATUS_DPD_BANK;
+
+      // the next job judges the good set and applies a new candidate
+      run_to(b, slot + 5, 100);
+      status = env.rd(HLD_JOB_STATUS(kPath));
+      env.check(status == kHldOutCommitted, tag + "next job JOB_STATUS " + status_text(status) + ", committed expected");
+      path_status = env.rd(HLD_PATH_STATUS(kPath));
+      env.check((path_status & HLD_PATH_STATUS_DPD_BANK) != bank, tag + "no candidate applied after the next job");
+      bank = path_status & HLD_PATH_STATUS_DPD_BANK;
+      swap_index = env.rd(HLD_SWAP_INDEX(kPath));
+    } else {
+      env.check(now_index == swap_index && (path_status & HLD_PATH_STATUS_DPD_BANK) == bank,
+                tag + "the candidate was swapped out");
+    }
+    env.note(tag + (late ? "ended in clock 7" : "ended in step 1"));
+  }
+
+  // a last normal job judges the candidate
+  int slot = 6 + step * 8;
+  run_to(b, slot + 2, 100);
+  uint32_t status = env.rd(HLD_JOB_STATUS(kPath));
+  env.check((status & 0xF) == kHldOutCommitted || (status & 0xF) == kHldOutRolledBack,
+            "job after the cases: JOB_STATUS " + status_text(status));
+}
+
+void test_eng_late_gap_adapt(HldEnv& env) { late_fault_adapt(env, kGap); }
+void test_eng_late_feedback_adapt(HldEnv& env) { late_fault_adapt(env, kFeedback); }
+void test_eng_late_saturation_adapt(HldEnv& env) { late_fault_adapt(env, kSaturation); }
+void test_eng_late_no_signal_adapt(HldEnv& env) { late_fault_adapt(env, kNoSignal); }
+
+}  // namespace
+
+void hld_add_time_tests(std::vector<HldTestInfo>* list) {
+  const std::vector<HldTestInfo> tests = {
+      {"eng_late_fault_monitor",     test_eng_late_fault_monitor,     true, false, {1}, 6000000},
+      {"eng_late_gap_adapt",         test_eng_late_gap_adapt,         true, false, {1}, 3000000},
+      {"eng_late_feedback_adapt",    test_eng_late_feedback_adapt,    true, false, {1}, 3000000},
+      {"eng_late_saturation_adapt",  test_eng_late_saturation_adapt,  true, false, {1}, 3000000},
+      {"eng_late_no_signal_adapt",   test_eng_late_no_signal_adapt,   true, false, {1}, 2000000},
+  };
+  list->insert(list->end(), tests.begin(), tests.end());
+}
