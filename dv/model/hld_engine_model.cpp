@@ -1077,13 +1077,17 @@ void HldEngineModel::capture_step(const ClockRecord& record, uint32_t clock) {
 
   if (k >= kHldEngBeats - 1 && ko >= kHldEngBeats - 1) {
     capture_end(kHldOutNone, hand_over_clock);
+    job_[p].decide_due = (int64_t)clock_ + kDelayDecision;
     job_[p].align_due = (int64_t)clock_ + kAlignEnd;
   }
 }
 
 int HldEngineModel::accumulate_clocks(int basis) {
-  (void)basis;
-  return 0;
+  static const int clocks[kHldEngMaxBasis + 1] = {
+      4022,  11962, 11962, 19902, 19912, 31854, 27842,  39790,  35780,  47726,  47726,
+      51654, 55668, 63600, 63598, 71534, 71536, 79476,  79482,  91426,  87406,  95352,
+      99362, 103286, 107298, 111228, 115238, 123170, 123170, 127104, 127102, 135038, 140720};
+  return clocks[std::max(0, std::min(basis, kHldEngMaxBasis))];
 }
 
 // Alignment with its outcome, then the accumulation, each in its own end clock
@@ -1091,6 +1095,11 @@ void HldEngineModel::work_ends() {
   for (int p = 0; p < kHldEngPaths; p++) {
     Job& job = job_[p];
     if (job.state != kCapture || job.draining) continue;
+    if (job.decide_due == (int64_t)clock_) {
+      job.decide_due = -1;
+      const Capture& c = capture_;
+      align_ = hld_eng_align(c.u, c.y, corr_min_, gain_ref_[p], job.kind == kAdapt, &held_[p]);
+    }
     if (job.align_due == (int64_t)clock_) {
       job.align_due = -1;
       analyse(p);
@@ -1121,8 +1130,8 @@ void HldEngineModel::analyse(int path) {
   job.bin = hld_eng_highest_bin(c.u);
   job.captured = true;
 
+  // align_ holds the alignment of the held-delay decision clock
   bool adapt = job.kind == kAdapt;
-  align_ = hld_eng_align(c.u, c.y, corr_min_, gain_ref_[path], adapt, &held_[path]);
   if (align_.outcome != kHldOutNone) {
     job.ended = true;
     job.outcome = align_.outcome;
@@ -1185,6 +1194,7 @@ void HldEngineModel::end_capture_slot(int path) {
   if (running || in_flight) {
     if (running) capture_end(kHldOutNone, (int64_t)clock_ + kAbortHandOver);
     job.draining = true;
+    job.decide_due = -1;
     job.align_due = -1;
     job.accumulate_due = -1;
     return;

@@ -242,8 +242,10 @@ class HldEngineModel {
   static constexpr int kCheckLatency = 7;
   static constexpr uint32_t kDrainEndClock = 7;
 
-  // Clocks from the capture end e to the alignment end, and from there to the accumulation end
-  static constexpr int kAlignEnd = 0;
+  // Clocks from the capture end e to the held-delay decision and to the alignment end, and from there to
+  // the accumulation end
+  static constexpr int kDelayDecision = 5453;
+  static constexpr int kAlignEnd = 13628;
   static int accumulate_clocks(int basis);
 
  private:
@@ -280,7 +282,8 @@ class HldEngineModel {
     // clock of the beat that ended the capture, and checks in flight past the slot end
     int64_t capture_end = -1;
     bool draining = false;
-    // clocks in which the alignment and the accumulation end, -1 when none is running
+    // clocks of the held-delay decision and of the alignment and accumulation ends, -1 when none is due
+    int64_t decide_due = -1;
     int64_t align_due = -1;
     int64_t accumulate_due = -1;
   };

@@ -3,6 +3,7 @@
 // ============================================================================
 
 #include <algorithm>
+#include <cstdint>
 #include <cstdlib>
 #include <memory>
 #include <string>
@@ -27,16 +28,12 @@ const int64_t kBeats = 2048;
 const int64_t kSegmentBeats = 256;
 const int64_t kObsOffset = 64;
 const int64_t kSettle = 16;
-const int64_t kCheckLatency = 7;
-const int64_t kDrainEnd = 7;
 
-// Alignment end after the capture end, and accumulation clocks at n basis
-// functions (section 6.7)
-const int64_t kAlignEnd = 0;
-int64_t accumulate_clocks(int n) {
-  (void)n;
-  return 0;
-}
+// Clocks of the job after its capture end (sections 6.2 and 6.3), kept with the model
+const int64_t kCheckLatency = HldEngineModel::kCheckLatency;
+const int64_t kDrainEnd = HldEngineModel::kDrainEndClock;
+const int64_t kAlignEnd = HldEngineModel::kAlignEnd;
+int64_t accumulate_clocks(int n) { return HldEngineModel::accumulate_clocks(n); }
 
 // Status fields may follow their event by up to 3 clocks (section 5.1)
 const int64_t kStatusLag = 3;
@@ -130,6 +127,8 @@ void bench_start(Bench& b) {
     return HldIq{int32_t(std::lround(s.i * *level)), int32_t(std::lround(s.q * *level))};
   };
   env.mark_unhealthy(kPath);
+  // real beats fill the path before the first capture
+  env.run(400);
 
   // The DAC ready and the input level are drawn before the hook in each
   // clock, so the hook sets them for the next clock
@@ -164,7 +163,12 @@ int64_t clock_of(const Bench& b, uint32_t index) {
 // configuration in the engine reset, counters and flags cleared, slot 0 after it
 void bench_reset(Bench& b, const Setup& s) {
   HldEnv& env = b.env;
+
+  // Observed beats reach the port cable_delay clocks after the hook sees
+  // them, so the first capture waits for its stimulus from here
   *b.stimulus = Stimulus();
+  b.stimulus->blind_from = env.now();
+  b.stimulus->blind_until = INT64_MAX;
   auto hold = env.post_write(HLD_CTRL, HLD_CTRL_ENGINE_RESET);
   env.wait(hold);
   b.slot_len = s.slot_len;
@@ -215,7 +219,8 @@ uint32_t read_at(Bench& b, uint32_t addr, int slot, int64_t clock) {
 // Observed beats withheld from clock 0 of the slot, so that the first
 // transmit clock of the capture is slot clock a
 void place_start(Bench& b, Stimulus* s, int slot, int64_t a) {
-  s->blind_from = b.slot_start(slot);
+  bool waiting = b.stimulus->blind_until == INT64_MAX;
+  s->blind_from = waiting ? b.stimulus->blind_from : b.slot_start(slot);
   s->blind_until = b.slot_start(slot) + a - kSettle;
 }
 
@@ -297,18 +302,18 @@ void check_flags(Bench& b, const std::string& tag, bool fault, bool quarantine, 
 // release of slot 1 is dropped with one miss. Saturation runs with a fault
 // limit of one, so its fault also quarantines the path.
 uint32_t monitor_slot() {
-  int64_t capture = kSettle + kObsOffset + kBeats + 200;
-  return uint32_t((capture + kAlignEnd + 4000 + 999) / 1000 * 1000);
+  int64_t capture = kSettle + kObsOffset + kBeats + 100;
+  return uint32_t((capture + kAlignEnd + 500 + 999) / 1000 * 1000);
 }
 
-void test_eng_late_fault_monitor(HldEnv& env) {
+void late_fault_monitor(HldEnv& env, int first_kind, int last_kind) {
   if (!bench_ready(env)) return;
   Bench b(env);
   bench_start(b);
   Setup setup;
   setup.slot_len = monitor_slot();
 
-  for (int kind = kGap; kind <= kNoSignal; kind++) {
+  for (int kind = first_kind; kind <= last_kind; kind++) {
     for (int64_t back = 7; back >= 0; back--) {
       setup.fault_limit = kind == kSaturation ? 1 : 4;
       bench_reset(b, setup);
@@ -322,12 +327,11 @@ void test_eng_late_fault_monitor(HldEnv& env) {
       Stimulus s;
       int64_t a = place_late(b, &s, 0, kind, e);
       *b.stimulus = s;
-      run_to(b, 1, 0);
-      *b.stimulus = Stimulus();
-      check_end(b, tag, 0, e);
 
       // outcome and flags in slot 1
+      run_to(b, 0, b.last() - 20);
       check_flags(b, tag, fault, quarantine, 1, end_clock);
+      check_end(b, tag, 0, e);
       run_to(b, 1, 100);
       uint32_t status = env.rd(HLD_JOB_STATUS(kPath));
       uint32_t want = uint32_t(kind_outcome(kind)) | (quarantine ? 1u << 4 : 0) | (fault ? 1u << 8 : 0);
@@ -343,7 +347,7 @@ void test_eng_late_fault_monitor(HldEnv& env) {
                 tag + "CAPTURE_INDEX " + num(index) + ", sample of slot clock " + num(a) + " expected");
 
       // next job: none in quarantine, otherwise the release of slot 1 or 2 commits
-      run_to(b, 3, 100);
+      run_to(b, late ? 3 : 2, 100);
       status = env.rd(HLD_JOB_STATUS(kPath));
       uint32_t complete = env.rd(HLD_COMPLETE_COUNT(kPath));
       if (quarantine) {
@@ -371,11 +375,8 @@ void test_eng_late_fault_monitor(HldEnv& env) {
 // candidate, so a case runs every six slots. A no-signal capture leaves the
 // candidate applied, and the next release is the next case.
 uint32_t adapt_slot(int n) {
-  const char* text = std::getenv("HLD_TB_ENG_SLOT");
-  if (text) return uint32_t(std::strtoul(text, nullptr, 0));
-  int passes = std::max(n + 1, (n * (n + 1) / 2 + n + 15) / 16);
-  int64_t work = 16000 + 4020 * int64_t(passes);
-  return uint32_t((work + work / 10 + 2000 + 999) / 1000 * 1000);
+  int64_t capture = kSettle + kObsOffset + kBeats + 100;
+  return uint32_t((capture + kAlignEnd + accumulate_clocks(n) + 999) / 1000 * 1000);
 }
 
 void late_fault_adapt(HldEnv& env, int kind) {
@@ -387,6 +388,7 @@ void late_fault_adapt(HldEnv& env, int kind) {
   setup.period = 3;
   setup.slot_len = adapt_slot(setup.num_basis);
   bench_reset(b, setup);
+  *b.stimulus = Stimulus();
 
   const bool swap_back = kind != kNoSignal;
   const int step = swap_back ? 6 : 3;
@@ -410,11 +412,9 @@ void late_fault_adapt(HldEnv& env, int kind) {
     Stimulus s;
     int64_t a = place_late(b, &s, slot, kind, e);
     *b.stimulus = s;
-    run_to(b, slot + 1, 0);
-    *b.stimulus = Stimulus();
-    check_end(b, tag, slot, e);
-
+    run_to(b, slot, b.last() - 20);
     check_flags(b, tag, fault, false, slot + 1, end_clock);
+    check_end(b, tag, slot, e);
     run_to(b, slot + 1, 100);
     uint32_t status = env.rd(HLD_JOB_STATUS(kPath));
     uint32_t want = uint32_t(kind_outcome(kind)) | (fault ? 1u << 8 : 0);
@@ -464,16 +464,99 @@ void late_fault_adapt(HldEnv& env, int kind) {
             "job after the cases: JOB_STATUS " + status_text(status));
 }
 
+void test_eng_late_loss_monitor(HldEnv& env) { late_fault_monitor(env, kGap, kFeedback); }
+void test_eng_late_checks_monitor(HldEnv& env) { late_fault_monitor(env, kSaturation, kNoSignal); }
+
 void test_eng_late_gap_adapt(HldEnv& env) { late_fault_adapt(env, kGap); }
 void test_eng_late_feedback_adapt(HldEnv& env) { late_fault_adapt(env, kFeedback); }
 void test_eng_late_saturation_adapt(HldEnv& env) { late_fault_adapt(env, kSaturation); }
 void test_eng_late_no_signal_adapt(HldEnv& env) { late_fault_adapt(env, kNoSignal); }
 
+// ============================================================================
+// Alignment end at the slot end
+// ============================================================================
+// A capture without fault ends in the last clock that still gives an outcome
+// and in the clock after it, which ends the job as an overrun in step 1. The
+// MONITOR job aligns only, the ADAPT job judges the starting vector in slot 3
+// and accumulates as well, with GAIN_REF latched by that capture.
+struct AlignCase {
+  uint32_t mode;
+  int slot;
+  int64_t e;
+  bool outcome;
+};
+
+void align_end_case(Bench& b, Setup setup, const AlignCase& c) {
+  HldEnv& env = b.env;
+  bench_reset(b, setup);
+  const bool adapt = c.mode == HLD_MODE_ADAPT;
+  if (adapt) *b.stimulus = Stimulus();
+  std::string tag = std::string(adapt ? "ADAPT" : "MONITOR") + " capture end in clock L-" + num(b.last() - c.e) + ": ";
+  env.check(!drains(c.e, b.last()), tag + "the case drains past the boundary, the alignment end is too short to test");
+
+  // observed beats from the slot start up to the capture are withheld
+  run_to(b, c.slot - 1, 100);
+  Stimulus s;
+  int64_t a = c.e - kObsOffset - (kBeats - 1);
+  place_start(b, &s, c.slot, a);
+  *b.stimulus = s;
+  env.wr_ok(HLD_IRQ_STATUS, HLD_IRQ_ALL_MASK);
+  run_to(b, c.slot, b.last() - 20);
+  check_flags(b, tag, !c.outcome, false, c.slot + 1, 0);
+  check_end(b, tag, c.slot, c.e);
+
+  // MONITOR ends in step 1, ADAPT once its set is loaded at the end of the solve slot
+  int seen_slot = adapt ? c.slot + 2 : c.slot + 1;
+  run_to(b, seen_slot, 100);
+  uint32_t status = env.rd(HLD_JOB_STATUS(kPath));
+  uint32_t want = c.outcome ? uint32_t(kHldOutCommitted) : uint32_t(kHldOutOverrun) | 1u << 8;
+  env.check(status == want, tag + "JOB_STATUS " + status_text(status) + ", " + status_text(want) + " expected");
+  uint32_t nmse = env.rd(HLD_LAST_NMSE(kPath));
+  env.check((nmse != 0) == c.outcome, tag + "LAST_NMSE " + hld_hex(nmse) + (c.outcome ? ", an NMSE" : ", none") + " expected");
+  uint32_t gain = env.rd(HLD_GAIN_REF(kPath));
+  if (adapt) env.check((gain != 0) == c.outcome, tag + "GAIN_REF " + hld_hex(gain) + (c.outcome ? ", latched" : ", 0") + " expected");
+  env.rd(HLD_ENG_DELAY(kPath));
+  uint32_t path_status = env.rd(HLD_PATH_STATUS(kPath));
+  env.check((path_status & HLD_PATH_STATUS_SWAP_ARMED) == 0, tag + "swap armed, PATH_STATUS " + hld_hex(path_status));
+
+  // the next job runs with no stimulus
+  int next = adapt ? c.slot + 3 : c.slot + 1;
+  run_to(b, next + (adapt ? 2 : 1), 100);
+  status = env.rd(HLD_JOB_STATUS(kPath));
+  env.check((status & 0xFF0F) == kHldOutCommitted || (adapt && c.outcome && (status & 0xF) == kHldOutRolledBack),
+            tag + "next job JOB_STATUS " + status_text(status));
+  env.note(tag + "JOB_STATUS " + status_text(want) + ", next " + status_text(status));
+}
+
+void test_eng_align_end(HldEnv& env) {
+  if (!bench_ready(env)) return;
+  Bench b(env);
+  bench_start(b);
+
+  Setup monitor;
+  monitor.slot_len = monitor_slot();
+  Setup adapt;
+  adapt.mode = HLD_MODE_ADAPT;
+  adapt.period = 3;
+  adapt.slot_len = adapt_slot(adapt.num_basis);
+
+  for (int k = 0; k < 2; k++) {
+    int64_t last = int64_t(monitor.slot_len) - 1;
+    align_end_case(b, monitor, AlignCase{HLD_MODE_MONITOR, 0, last_outcome_end(last, false, monitor.num_basis) + k, k == 0});
+  }
+  for (int k = 0; k < 2; k++) {
+    int64_t last = int64_t(adapt.slot_len) - 1;
+    align_end_case(b, adapt, AlignCase{HLD_MODE_ADAPT, 3, last_outcome_end(last, true, adapt.num_basis) + k, k == 0});
+  }
+}
+
 }  // namespace
 
 void hld_add_time_tests(std::vector<HldTestInfo>* list) {
   const std::vector<HldTestInfo> tests = {
-      {"eng_late_fault_monitor",     test_eng_late_fault_monitor,     true, false, {1}, 6000000},
+      {"eng_align_end",              test_eng_align_end,              true, false, {1}, 2000000},
+      {"eng_late_loss_monitor",      test_eng_late_loss_monitor,      true, false, {1}, 1500000},
+      {"eng_late_checks_monitor",    test_eng_late_checks_monitor,    true, false, {1}, 1500000},
       {"eng_late_gap_adapt",         test_eng_late_gap_adapt,         true, false, {1}, 3000000},
       {"eng_late_feedback_adapt",    test_eng_late_feedback_adapt,    true, false, {1}, 3000000},
       {"eng_late_saturation_adapt",  test_eng_late_saturation_adapt,  true, false, {1}, 3000000},
