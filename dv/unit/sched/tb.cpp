@@ -43,6 +43,8 @@ struct Script {
     Kind kind = J_MONITOR;
     int cap_delay = 0, align_delay = 0, acc_delay = 0, sol_delay = 0;
     int cap_result = 0, align_result = 0, sol_result = 0;
+    // result drained after the boundary abort, reported in clock late_clock
+    int late_result = 0, late_clock = 6;
     int16_t nmse = 0;
     int acc_bin = 0, sol_bin = 0, acc_bin_expect = 63;
     uint16_t gain = 0;
@@ -72,6 +74,7 @@ struct PathModel {
     int16_t ref = 0;
     int outcome = O_NONE, consec = 0;
     bool quar = false;
+    bool cut = false;  // capture still checking at the end of the dispatch slot
     int min_slack = 127;
     uint32_t faults = 0, misses = 0, completes = 0;
     bool bank = false;
@@ -88,6 +91,7 @@ struct Model {
     int front = -1;  // path of the job in its dispatch slot
     int back = -1;   // path of the job in its solve slot
     std::vector<int> arms;
+    std::vector<int> late_arms;  // swaps back armed in clock 7
     int dispatched = -1;
     int held_back = 0;
     bool late_dispatch = false;
@@ -119,6 +123,7 @@ struct Model {
     // Boundary of slot t, steps 1 to 4
     void boundary(long t) {
         arms.clear();
+        late_arms.clear();
         release_drops.clear();
         slack_drops.clear();
         dispatched = -1;
@@ -129,6 +134,7 @@ struct Model {
             switch (m.state) {
                 case S_FRONT:
                 case S_SOLVE:
+                    if (m.cut) break;
                     fault(m, O_OVERRUN, false);
                     if (m.arm_pending) m.state = S_ENDED;
                     else { m.state = S_IDLE; complete(m); }
@@ -205,6 +211,25 @@ struct Model {
             front = best;
             dispatched = best;
         }
+        // clock 7, jobs cut in capture end with their drained result
+        for (int i = 0; i < kPaths; ++i) {
+            PathModel& m = p[i];
+            if (!m.cut) continue;
+            m.cut = false;
+            int code = m.script.late_result;
+            bool capture_fault = code == O_GAP || code == O_FEEDBACK || code == O_SAT;
+            if (code == O_NOSIG) clean(m, O_NOSIG);
+            else fault(m, code == O_NONE ? O_OVERRUN : code, capture_fault);
+            if (capture_fault && m.arm_pending) {
+                m.state = S_SWAP; m.armed = true; m.arm_pending = false;
+                late_arms.push_back(i);
+            } else if (m.arm_pending) {
+                m.state = S_ENDED;
+            } else {
+                m.state = S_IDLE;
+                complete(m);
+            }
+        }
     }
 
     // Swap of path i took effect
@@ -230,7 +255,7 @@ struct Model {
             return;
         }
         int used = 5 + s.cap_delay;
-        if (used > budget) return;
+        if (used > budget) { m.cut = true; return; }
         if (s.cap_result != 0) {
             m.state = S_ENDED;
             if (s.cap_result == O_NOSIG) clean(m, O_NOSIG);
@@ -306,6 +331,11 @@ class Bench {
     int miss_events[kPaths] = {};
     long cap_done_at = -1;
     std::vector<std::pair<int, long>> cap_log;  // path, clock
+    long drain_at = -1;      // done of a capture aborted at the boundary
+    int drain_result = 0;
+    long index_at = -1;      // first beat of the capture, CAPTURE_INDEX taken
+    uint32_t index_next = 0;
+    long fault_at[kPaths] = {-1, -1, -1, -1};
 
     void check(bool ok, const std::string& what) {
         if (ok) { ++passed; return; }
@@ -338,9 +368,16 @@ class Bench {
             u.busy = false;
             return true;
         };
+        // A capture cut by the abort of clock 1 reports once, in clocks 1 to 6
+        if (dut->cap_abort && cap.busy) {
+            drain_at = cycle - 1 + front_script->late_clock;
+            drain_result = front_script->late_result;
+        }
         dut->cap_busy = cap.busy; dut->align_busy = align.busy;
         dut->acc_busy = acc.busy; dut->sol_busy = sol.busy;
         if (finish(cap)) { dut->cap_done = 1; dut->cap_result = front_script->cap_result; }
+        if (drain_at == cycle) { dut->cap_done = 1; dut->cap_result = drain_result; }
+        if (index_at == cycle) dut->cap_index = index_next;
         if (finish(align)) {
             dut->align_done = 1;
             dut->align_result = front_script->align_result;
@@ -384,7 +421,7 @@ class Bench {
         if (!dut->rst_n || dut->clear) return;
         for (int i = 0; i < kPaths; ++i) {
             if ((dut->quarantine_clear >> i) & 1u) clear_at[i] = cycle;
-            if ((dut->ev_fault >> i) & 1u) ++fault_events[i];
+            if ((dut->ev_fault >> i) & 1u) { ++fault_events[i]; fault_at[i] = cycle; }
             if ((dut->ev_quarantine >> i) & 1u) ++quarantine_events[i];
             if ((dut->ev_miss >> i) & 1u) ++miss_events[i];
         }
@@ -395,6 +432,10 @@ class Bench {
             seen_cap_path = dut->cap_path;
             front_script = &model.p[dut->cap_path].script;
             cap.busy = true; cap.left = front_script->cap_delay;
+            // the capture index changes with the first beat, clock 8 at the earliest
+            index_at = cycle + 3;
+            index_next = 0x10000u * static_cast<uint32_t>(dut->cap_path + 1) +
+                         static_cast<uint32_t>(cycle & 0xFFFF);
         }
         if (dut->cap_abort) cap.busy = false;
         if (dut->align_start) {
@@ -948,6 +989,7 @@ class Bench {
     struct Coverage {
         int dispatch = 0, convert = 0, overrun = 0, rollback = 0, promote = 0, drop = 0;
         int late = 0, quar = 0, held = 0, late_dispatch = 0, swap_clock0 = 0, swap_release = 0;
+        int cut = 0, late_arm = 0;
         int release_drop = 0, slack_drop = 0, slack_drop_pair = 0, slack_drop_idle = 0;
         int slack_drop_on_release = 0;
     };
@@ -973,6 +1015,11 @@ class Bench {
         } else {
             bool over = pick(0, 99) < 4;
             s.cap_delay = over && pick(0, 2) == 0 ? kSlotLen + 300 : pick(60, 300);
+            if (s.cap_delay > kSlotLen) {
+                int d = pick(0, 9);
+                s.late_result = d < 4 ? O_NONE : d < 6 ? O_GAP : d < 7 ? O_FEEDBACK : d < 8 ? O_SAT : O_NOSIG;
+                s.late_clock = pick(1, 6);
+            }
             s.align_delay = over && pick(0, 1) == 0 ? kSlotLen + 300 : pick(40, 150);
             s.acc_delay = over ? kSlotLen + 300 : pick(40, 150);
             s.sol_delay = pick(0, 99) < 4 ? kSlotLen + 300 : pick(60, 400);
@@ -1119,6 +1166,10 @@ class Bench {
                     directed ? 400 : swap_delay(pick(0, 99) < 12 ? 1 : 0);
             }
         }
+        for (int i : model.late_arms) {
+            model.p[i].script.swap_delay = directed ? 400 : swap_delay(pick(0, 99) < 12 ? 1 : 0);
+            ++cov.late_arm;
+        }
         if (model.held_back > 0) ++cov.held;
         if (model.late_dispatch) ++cov.late_dispatch;
         bool any_release = false;
@@ -1181,10 +1232,20 @@ class Bench {
                 model.swap_done(i);
             }
         }
+        for (int i : model.late_arms) {
+            PathModel& m = model.p[i];
+            m.swap_clock = slot_start + 7 + m.script.swap_delay;
+            if (m.swap_clock < slot_end) {
+                count_edge(m.swap_clock);
+                m.swap_clock = -1;
+                model.swap_done(i);
+            }
+        }
         int f = model.front;
         bool cand_before = f >= 0 && model.cand_applied(model.p[f]);
         model.run_front(kSlotLen - 20);
         if (f >= 0 && model.p[f].outcome == O_ROLLED && model.p[f].state == S_ENDED) ++cov.rollback;
+        if (f >= 0 && model.p[f].cut) ++cov.cut;
         if (f >= 0 && cand_before && !model.cand_applied(model.p[f])) ++cov.promote;
         model.run_back(kSlotLen - 20);
 
@@ -1192,10 +1253,13 @@ class Bench {
         char name[128];
         std::vector<int> arms;
         for (auto& a : seen_arms) {
-            check(a.second == 0, "arm_req in the first clock of the slot");
+            bool late = std::find(model.late_arms.begin(), model.late_arms.end(), a.first) !=
+                        model.late_arms.end();
+            check(a.second == (late ? 7 : 0), "arm_req in clock 0, or clock 7 after a cut capture");
             arms.push_back(a.first);
         }
         std::vector<int> want_arms = model.arms;
+        want_arms.insert(want_arms.end(), model.late_arms.begin(), model.late_arms.end());
         std::sort(arms.begin(), arms.end());
         std::sort(want_arms.begin(), want_arms.end());
         std::snprintf(name, sizeof name, "%s slot %ld arms", label.c_str(), t);
@@ -1266,11 +1330,188 @@ class Bench {
         std::printf("   coverage: %d slots holding back an older job, %d older jobs dispatched, "
                     "%d swaps in clock 0, %d swaps in clocks 1 to 3\n",
                     cov.held, cov.late_dispatch, cov.swap_clock0, cov.swap_release);
+        std::printf("   coverage: %d captures cut by the boundary, %d swaps back armed in clock 7\n",
+                    cov.cut, cov.late_arm);
         print_drops();
         check(cov.convert > 2 && cov.overrun > 0 && cov.rollback > 0 && cov.promote > 0 &&
                   cov.drop > 0 && cov.held > 0 && cov.late_dispatch > 0 && cov.swap_clock0 > 0 &&
-                  cov.swap_release > 0,
+                  cov.swap_release > 0 && cov.cut > 0,
               "schedule reached the interesting cases");
+    }
+
+    // ------------------------------------------------------------------------
+    // Capture results across the slot boundary, directed
+    // ------------------------------------------------------------------------
+    // The slot 8 job of path 0 ends its capture with a check decided in clock
+    // e = L - k of the slot, k = 0 to 7, reported in e + 7. From k = 5 down the
+    // report comes after step 1, so the job ends in clock 7 of slot 9. Path 1
+    // captures in slot 9 while that result drains. The variants are ADAPT
+    // with a candidate applied and MONITOR, both with a release of path 0 at
+    // slot 9, and MONITOR with a change to OFF written in slot 8.
+    enum Variant { V_ADAPT, V_MONITOR, V_MODE };
+
+    void test_late_capture() {
+        const int kinds[] = {O_GAP, O_FEEDBACK, O_SAT, O_NOSIG};
+        const char* variant_names[] = {"ADAPT", "MONITOR", "MONITOR to OFF"};
+        const uint32_t base = 0x200u;
+        const long last = kSlotLen - 1;
+        directed = true;
+        char name[160];
+        int cases = 0;
+        for (int variant = V_ADAPT; variant <= V_MODE; ++variant) {
+            for (int kind : kinds) {
+                for (int k = 0; k <= 7; ++k) {
+                    const Plan plan = {{4, 4, 4, 4}, {4, 3, 4, 4}, {0, 9, 2, 3},
+                                       {variant == V_ADAPT ? M_ADAPT : M_MONITOR, M_MONITOR,
+                                        M_OFF, M_OFF},
+                                       -1};
+                    std::snprintf(name, sizeof name, "late capture %s, outcome %d, clock L-%d",
+                                  variant_names[variant], kind, k);
+                    label = name;
+                    start_plan(plan);
+                    for (long t = 0; t < 8; ++t) {
+                        run_slot(t, false);
+                        if (t < 7) tick();
+                    }
+                    auto expect = [&](const char* what, bool ok) {
+                        std::snprintf(name, sizeof name, "%s: %s", label.c_str(), what);
+                        check(ok, name);
+                    };
+                    expect("candidate applied before slot 8",
+                           variant != V_ADAPT || model.cand_applied(model.p[0]));
+                    // in clock L of slot 7, so the release test of slot 9 takes it
+                    if (variant == V_MODE) tick();
+                    else reg_write(base + 0x04, 1);
+
+                    uint32_t faults0 = 0, misses0 = 0, completes0 = 0, status0 = 0;
+                    reg_peek(base + 0x14, faults0);
+                    reg_peek(base + 0x18, misses0);
+                    reg_peek(base + 0x30, completes0);
+                    reg_peek(base + 0x10, status0);
+
+                    // slot 8 job of path 0, slot 9 job of path 1
+                    Script late;
+                    late.path = 0;
+                    late.cap_delay = k == 7 ? last - 5 : k == 6 ? last - 4 : kSlotLen + 300;
+                    late.cap_result = k >= 6 ? kind : 0;
+                    late.late_result = kind;
+                    late.late_clock = 6 - k;
+                    late.swap_delay = 400;
+                    model.p[0].script = late;
+                    Script next;
+                    next.path = 1;
+                    next.cap_delay = 100;
+                    next.align_delay = 60;
+                    next.expect_gain_ref = 0x8000;
+                    model.p[1].script = next;
+
+                    const bool is_fault = kind != O_NOSIG;
+                    const bool swap_back = variant == V_ADAPT && is_fault;
+                    const bool cut = k <= 5;
+                    const bool dropped = variant != V_MODE && (cut || swap_back);
+                    const long s8 = cycle, s9 = s8 + kSlotLen;
+                    fault_at[0] = -1;
+                    cap_log.clear();
+                    seen_arms.clear();
+                    slot_start = s8;
+                    while (cycle < s9) {
+                        if (variant == V_MODE && cycle == s8 + 50) reg_write(base, M_OFF);
+                        else tick();
+                    }
+                    expect("slot 8 capture of path 0", cap_log.size() == 1 && cap_log[0].first == 0);
+                    const uint32_t want_index =
+                        0x10000u + static_cast<uint32_t>(cap_log.empty() ? 0 : cap_log[0].second & 0xFFFF);
+                    expect("nothing armed in slot 8", seen_arms.empty());
+
+                    // slot 9 up to clock 12
+                    slot_start = s9;
+                    uint32_t status2 = 0, mode2 = 0, faults4 = 0, completes4 = 0, status4 = 0;
+                    uint32_t faults12 = 0, completes12 = 0, status12 = 0;
+                    while (cycle < s9 + 13) {
+                        const long clock = cycle - s9;
+                        if (clock == 2) {
+                            reg_peek(base + 0x10, status2);
+                            mode2 = (dut->mode >> 0) & 3u;
+                        }
+                        if (clock == 4) {
+                            reg_peek(base + 0x14, faults4);
+                            reg_peek(base + 0x30, completes4);
+                            reg_peek(base + 0x10, status4);
+                        }
+                        if (clock == 12) {
+                            reg_peek(base + 0x14, faults12);
+                            reg_peek(base + 0x30, completes12);
+                            reg_peek(base + 0x10, status12);
+                        }
+                        tick();
+                    }
+                    const long want_fault = !is_fault ? -1 : k == 7 ? s9 : k == 6 ? s9 + 1 : s9 + 8;
+                    std::snprintf(name, sizeof name, "%s: fault event in clock %ld of slot 9, expected %ld",
+                                  label.c_str(), fault_at[0] < 0 ? -1 : fault_at[0] - s9,
+                                  want_fault < 0 ? -1 : want_fault - s9);
+                    check(fault_at[0] == want_fault, name);
+                    if (cut) {
+                        expect("no fault and no completion by clock 4", faults4 == faults0 && completes4 == completes0);
+                        expect("outcome in clock 4 is the drop or the last one",
+                               (status4 & 0xFu) == (dropped ? static_cast<uint32_t>(O_DROPPED) : (status0 & 0xFu)));
+                    } else {
+                        expect("outcome by step 1", (status2 & 0xFu) == static_cast<uint32_t>(kind));
+                        expect("fault counted by step 1", faults4 == faults0 + (is_fault ? 1u : 0u));
+                        expect("completed in step 1 unless swapping back",
+                               completes4 == completes0 + (swap_back ? 0u : 1u));
+                    }
+                    expect("outcome in clock 12", (status12 & 0xFu) == static_cast<uint32_t>(dropped && !cut ? O_DROPPED : kind));
+                    expect("FAULT_COUNT in clock 12", faults12 == faults0 + (is_fault ? 1u : 0u));
+                    expect("COMPLETE_COUNT in clock 12", completes12 == completes0 + (swap_back ? 0u : 1u));
+                    if (variant == V_MODE) {
+                        std::snprintf(name, sizeof name, "%s: mode in clock 2 of slot 9 is %u", label.c_str(), mode2);
+                        check(mode2 == static_cast<uint32_t>(cut ? M_MONITOR : M_OFF), name);
+                    }
+
+                    // arming clock of the swap back
+                    int arms0 = 0, arm_clock0 = -1;
+                    for (auto& a : seen_arms) {
+                        if (a.first == 0) { ++arms0; arm_clock0 = a.second; }
+                    }
+                    std::snprintf(name, sizeof name, "%s: %d swaps armed on path 0, in clock %d", label.c_str(),
+                                  arms0, arm_clock0);
+                    check(swap_back ? (arms0 == 1 && arm_clock0 == (cut ? 7 : 0)) : arms0 == 0, name);
+
+                    // rest of slot 9
+                    while (cycle < s9 + last) tick();
+                    uint32_t faults = 0, misses = 0, completes = 0, status = 0, index = 0, status1 = 0;
+                    reg_peek(base + 0x14, faults);
+                    reg_peek(base + 0x18, misses);
+                    reg_peek(base + 0x30, completes);
+                    reg_peek(base + 0x10, status);
+                    reg_peek(base + 0x24, index);
+                    reg_peek(base + 0x40 + 0x10, status1);
+                    const uint32_t consec0 = (status0 >> 8) & 0xFFu;
+                    expect("release of slot 9 dropped with one miss, or kept",
+                           misses == misses0 + (dropped ? 1u : 0u));
+                    expect("JOB_STATUS at the end of slot 9",
+                           status == (((is_fault ? consec0 + 1 : 0u) << 8) |
+                                      static_cast<uint32_t>(dropped && !cut ? O_DROPPED : kind)));
+                    expect("FAULT_COUNT at the end of slot 9", faults == faults0 + (is_fault ? 1u : 0u));
+                    expect("COMPLETE_COUNT at the end of slot 9", completes == completes0 + 1);
+                    std::snprintf(name, sizeof name, "%s: CAPTURE_INDEX 0x%x expected 0x%x", label.c_str(), index,
+                                  want_index);
+                    check(index == want_index, name);
+                    expect("slot 9 capture of path 1 from clock 5",
+                           cap_log.size() == 2 && cap_log[1].first == 1 && cap_log[1].second == s9 + 5);
+                    expect("slot 9 job of path 1 committed", (status1 & 0xFu) == static_cast<uint32_t>(O_COMMITTED));
+                    if (variant == V_MODE) {
+                        tick();
+                        while (cycle < s9 + kSlotLen + 2) tick();
+                        expect("mode OFF in clock 2 of slot 10", (dut->mode & 3u) == static_cast<uint32_t>(M_OFF));
+                    }
+                    ++cases;
+                }
+            }
+        }
+        std::printf("   %d cases\n", cases);
+        directed = false;
+        label = "schedule";
     }
 
     // ------------------------------------------------------------------------
@@ -1468,6 +1709,7 @@ int main(int argc, char** argv) {
                 " clocks against the model",
             &Bench::test_schedule);
     section("slack drops, directed", &Bench::test_slack_cases);
+    section("capture results across the slot boundary, directed", &Bench::test_late_capture);
     section(std::to_string(kDropRuns) + " schedules with short deadlines, " +
                 std::to_string(kDropSlots) + " slots each against the model",
             &Bench::test_drop_schedule);
