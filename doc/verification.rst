@@ -725,19 +725,72 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | loses the feedback: no swap, bank and     |                  |        |
 |                             | armed flag unchanged                      |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
-| ``eng_reset_engine``        | Engine reset in settling, capture,        | 3.1, 6.1, 6.2    | 1      |
-|                             | alignment (clock 9,000), accumulation     |                  |        |
-|                             | (clock 20,000), solve, load (just before  |                  |        |
-|                             | the solve work ends) and with a swap      |                  |        |
-|                             | armed, and with a software request held   |                  |        |
-|                             | by a MONITOR capture. Every row of the    |                  |        |
-|                             | engine reset table checked, a read and an |                  |        |
-|                             | observed beat accepted in the first clock |                  |        |
-|                             | after each reset, jobs resume             |                  |        |
+| ``eng_reset_engine``        | Engine reset beginning in settling,       | 3.1, 6.1, 6.2,   | 1      |
+|                             | capture, alignment and accumulation of an | 6.3              |        |
+|                             | ADAPT capture and in the first clock      |                  |        |
+|                             | after each of them ends, placed from its  |                  |        |
+|                             | capture end and the clocks of section     |                  |        |
+|                             | 6.3, in the solve and the load (placed by |                  |        |
+|                             | the solve busy bit, the conversion is not |                  |        |
+|                             | placed), with a swap armed and with a     |                  |        |
+|                             | software request held by a MONITOR        |                  |        |
+|                             | capture. Every row of the engine reset    |                  |        |
+|                             | table checked, a read and an observed     |                  |        |
+|                             | beat accepted in the first clock after    |                  |        |
+|                             | each reset, jobs resume                   |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_reset_rstn``          | ``rst_n`` in a capture, a read and a      | 3.1              | 1      |
 |                             | write in the first clock after it, engine |                  |        |
 |                             | registers at reset, no bank valid         |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_align_end``           | Capture without fault ending in the last  | 6.3, 6.7         | 1      |
+|                             | clock that gives an outcome and in the    |                  |        |
+|                             | clock after it: MONITOR (alignment only)  |                  |        |
+|                             | and the first ADAPT capture, which also   |                  |        |
+|                             | accumulates and latches ``GAIN_REF``.     |                  |        |
+|                             | Outcome or overrun, ``JOB_FAULT`` in      |                  |        |
+|                             | clock 0, ``LAST_NMSE``, ``GAIN_REF``, no  |                  |        |
+|                             | swap armed, the next job                  |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_late_loss_monitor``   | MONITOR capture ended by a capture gap    | 6.1, 6.2, 6.7    | 1      |
+|                             | (DAC beat refused) or a missing observed  |                  |        |
+|                             | beat in each of the last eight clocks of  |                  |        |
+|                             | its slot, a release in every slot, an     |                  |        |
+|                             | engine reset between cases. Outcome,      |                  |        |
+|                             | ``JOB_STATUS``, ``FAULT_COUNT``,          |                  |        |
+|                             | ``CAPTURE_INDEX``, ``JOB_FAULT`` raised   |                  |        |
+|                             | in step 1 or in clock 7 of the next slot, |                  |        |
+|                             | the release of that slot dropped with one |                  |        |
+|                             | miss when the checks drain past the       |                  |        |
+|                             | boundary, the next job committed          |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_late_checks_monitor`` | As ``eng_late_loss_monitor`` for a        | 6.1, 6.2, 6.6,   | 1      |
+|                             | saturated first observed segment, with a  | 6.7              |        |
+|                             | fault limit of one so that the fault      |                  |        |
+|                             | quarantines the path, and for a silent    |                  |        |
+|                             | first transmit segment (no signal, no     |                  |        |
+|                             | fault, consecutive count 0)               |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_late_gap_adapt``      | ADAPT capture with a candidate applied    | 6.1, 6.2, 6.6,   | 1      |
+|                             | ended by a capture gap in each of the     | 6.7              |        |
+|                             | last eight clocks of its slot, a boundary |                  |        |
+|                             | on every beat. Outcome, counts,           |                  |        |
+|                             | ``CAPTURE_INDEX``, ``JOB_FAULT``, the     |                  |        |
+|                             | swap back taken in clock 1 after step 1   |                  |        |
+|                             | or in clock 8 after a job ended in clock  |                  |        |
+|                             | 7, and the next job, which judges the     |                  |        |
+|                             | good set and applies a new candidate      |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_late_feedback_adapt`` | As ``eng_late_gap_adapt`` for a missing   | 6.1, 6.2, 6.6,   | 1      |
+|                             | observed beat                             | 6.7              |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_late_saturate_adapt`` | As ``eng_late_gap_adapt`` for a saturated | 6.1, 6.2, 6.6,   | 1      |
+|                             | first observed segment                    | 6.7              |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_late_silent_adapt``   | As ``eng_late_gap_adapt`` for a silent    | 6.2, 6.6, 6.7    | 1      |
+|                             | first transmit segment: no-signal         |                  |        |
+|                             | outcome, no fault, no swap, the candidate |                  |        |
+|                             | stays applied for the next case           |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_random``              | Four paths in ADAPT with carriers, one    | 6, 7             | 1 to 8 |
 |                             | release per slot, random basis count,     |                  |        |

@@ -1927,8 +1927,12 @@ struct ResetPoint {
 
 // Paths 0 and 1 in ADAPT, path 2 in MONITOR. After each engine reset path 0
 // loads its starting vector from slot 0, captures in slot 4, solves in slot 5
-// and arms its swap in slot 6. The alignment and accumulation clocks follow
-// the work figures of the specification (16,000 clocks, then 4,020 a pass).
+// and arms its swap in slot 6. Each reset of slot 4 begins in a phase of the
+// capture slot or in the first clock after one ends, placed from the first
+// transmit clock a and the capture end e of the first pass and the clocks of
+// the alignment and accumulation after e. The specification gives no clock
+// for the solve, conversion and load, so the solve-slot resets are placed by
+// the solve busy bit of ENG_STATUS.
 void test_eng_reset_engine(HldEnv& env) {
   if (!engine_ready(env)) return;
   Eng e(env);
@@ -1942,6 +1946,12 @@ void test_eng_reset_engine(HldEnv& env) {
   // end of the solve work of path 0 in slot 5
   int64_t solve_end = 0;
   run_to(e, 5, 0);
+
+  // capture of path 0 in slot 4, identical after every reset
+  int64_t end_slot = -1, end = -1;
+  HldEngineRef* model = env.engine_ref();
+  if (!env.check(model && model->capture_end(&end_slot, &end) && end_slot == 4, "no capture end of path 0 in slot 4"))
+    return;
   while (env.now() < e.slot_start(5) + int64_t(e.cfg.slot_len) / 2) {
     if ((env.rd(HLD_ENG_STATUS) >> 5) & 1) solve_end = env.now() - e.slot_start(5);
     env.run(20);
@@ -1952,10 +1962,28 @@ void test_eng_reset_engine(HldEnv& env) {
   env.wait(op);
   IndexClock base2{op->rdata, op->ar_hs + 1};
 
+  const int64_t first = end - 64 - 2047;
+  const int64_t align_end = end + HldEngineModel::kAlignEnd;
+  const int64_t accumulate_end = align_end + HldEngineModel::accumulate_clocks(e.cfg.num_basis);
+  env.check(first > kSelectClock + 160 && accumulate_end < int64_t(e.cfg.slot_len) - 1,
+            "capture of slot 4 from clock " + num(first) + " with its work up to clock " + num(accumulate_end) +
+                " leaves no room for the resets");
+  env.note("slot 4: first transmit clock " + num(first) + ", capture end " + num(end) + ", alignment end " +
+           num(align_end) + ", accumulation end " + num(accumulate_end));
+
   const std::vector<ResetPoint> points = {
-      {"held software swap", 6, 1500}, {"settling", 4, 100},  {"capture", 4, 1200},
-      {"alignment", 4, 9000},          {"accumulation", 4, 20000}, {"solve", 5, 800},
-      {"load", 5, std::max<int64_t>(solve_end - 60, 900)},   {"swap armed", 6, 2000},
+      {"held software swap", 6, 1500},
+      {"settling", 4, (kSelectClock + first) / 2},
+      {"the first clock after settling", 4, first},
+      {"capture", 4, (first + end) / 2},
+      {"the first clock after the capture", 4, end + 1},
+      {"alignment", 4, (end + align_end) / 2},
+      {"the first clock after the alignment", 4, align_end + 1},
+      {"accumulation", 4, (align_end + accumulate_end) / 2},
+      {"the first clock after the accumulation", 4, accumulate_end + 1},
+      {"solve", 5, 800},
+      {"load", 5, std::max<int64_t>(solve_end - 60, 900)},
+      {"swap armed", 6, 2000},
   };
   for (const ResetPoint& point : points) {
     std::string where = std::string("reset in ") + point.phase + ": ";
@@ -1972,15 +2000,19 @@ void test_eng_reset_engine(HldEnv& env) {
       run_to(e, point.slot - 1, int64_t(e.cfg.slot_len) / 2);
       env.wr_ok(HLD_BOUNDARY_PERIOD(0), uint32_t(e.cfg.slot_len * 2));
     }
-    run_to(e, point.slot, point.clock);
+    run_to(e, point.slot, point.clock - 160);
     ResetView before[kPaths];
     for (int p = 0; p < kPaths; p++) before[p] = reset_view(env, p);
     uint32_t irq_before = env.rd(HLD_IRQ_RAW);
     uint32_t mu = env.rd(HLD_ENG_MU);
 
-    auto assert_reset = env.post_write(HLD_CTRL, HLD_CTRL_ENGINE_RESET);
+    // the reset begins in the clock after the write is performed
+    const int64_t aim = e.slot_start(point.slot) + point.clock;
+    auto assert_reset = env.post_write(HLD_CTRL, HLD_CTRL_ENGINE_RESET, aim - 2, true);
     env.wait(assert_reset);
     int64_t reset_first = assert_reset->perform + 1;
+    env.check(reset_first == aim, where + "reset began " + num(reset_first - aim) + " clocks from slot " + num(point.slot) +
+                                      " clock " + num(point.clock));
     env.run(20);
 
     // in the reset
@@ -2386,7 +2418,7 @@ void hld_add_engine_tests(std::vector<HldTestInfo>* list) {
       {"eng_no_signal",           test_eng_no_signal,           true, false, {1},       1300000},
       {"eng_monitor",             test_eng_monitor,             true, false, {1},       600000},
       {"eng_monitor_fault",       test_eng_monitor_fault,       true, false, {1},       700000},
-      {"eng_reset_engine",        test_eng_reset_engine,        true, false, {1},       1800000},
+      {"eng_reset_engine",        test_eng_reset_engine,        true, false, {1},       3000000},
       {"eng_reset_rstn",          test_eng_reset_rstn,          true, false, {1},       450000},
       {"eng_random",              test_eng_random,              true, false, {1, 2, 3, 4, 5, 6, 7, 8}, 1200000},
   };

@@ -469,8 +469,8 @@ void test_eng_late_checks_monitor(HldEnv& env) { late_fault_monitor(env, kSatura
 
 void test_eng_late_gap_adapt(HldEnv& env) { late_fault_adapt(env, kGap); }
 void test_eng_late_feedback_adapt(HldEnv& env) { late_fault_adapt(env, kFeedback); }
-void test_eng_late_saturation_adapt(HldEnv& env) { late_fault_adapt(env, kSaturation); }
-void test_eng_late_no_signal_adapt(HldEnv& env) { late_fault_adapt(env, kNoSignal); }
+void test_eng_late_saturate_adapt(HldEnv& env) { late_fault_adapt(env, kSaturation); }
+void test_eng_late_silent_adapt(HldEnv& env) { late_fault_adapt(env, kNoSignal); }
 
 // ============================================================================
 // Alignment end at the slot end
@@ -559,8 +559,8 @@ void hld_add_time_tests(std::vector<HldTestInfo>* list) {
       {"eng_late_checks_monitor",    test_eng_late_checks_monitor,    true, false, {1}, 1500000},
       {"eng_late_gap_adapt",         test_eng_late_gap_adapt,         true, false, {1}, 3000000},
       {"eng_late_feedback_adapt",    test_eng_late_feedback_adapt,    true, false, {1}, 3000000},
-      {"eng_late_saturation_adapt",  test_eng_late_saturation_adapt,  true, false, {1}, 3000000},
-      {"eng_late_no_signal_adapt",   test_eng_late_no_signal_adapt,   true, false, {1}, 2000000},
+      {"eng_late_saturate_adapt",    test_eng_late_saturate_adapt,    true, false, {1}, 3000000},
+      {"eng_late_silent_adapt",      test_eng_late_silent_adapt,      true, false, {1}, 2000000},
   };
   list->insert(list->end(), tests.begin(), tests.end());
 }
