@@ -477,13 +477,18 @@ void test_eng_late_silent_adapt(HldEnv& env) { late_fault_adapt(env, kNoSignal);
 // ============================================================================
 // A capture without fault ends in the last clock that still gives an outcome
 // and in the clock after it, which ends the job as an overrun in step 1. The
-// MONITOR job aligns only, the ADAPT job judges the starting vector in slot 3
-// and accumulates as well, with GAIN_REF latched by that capture.
+// MONITOR job aligns only, and its capture also ends in the last clock whose
+// held-delay decision falls in the slot and in the clock after it. The ADAPT
+// job judges the starting vector in slot 3 and accumulates as well, with
+// GAIN_REF latched in its alignment end, so its alignment and its
+// accumulation each end in the last clock of the slot or in the clock after.
 struct AlignCase {
   uint32_t mode;
   int slot;
   int64_t e;
   bool outcome;
+  bool nmse;
+  bool held;
 };
 
 void align_end_case(Bench& b, Setup setup, const AlignCase& c) {
@@ -512,14 +517,16 @@ void align_end_case(Bench& b, Setup setup, const AlignCase& c) {
   uint32_t want = c.outcome ? uint32_t(kHldOutCommitted) : uint32_t(kHldOutOverrun) | 1u << 8;
   env.check(status == want, tag + "JOB_STATUS " + status_text(status) + ", " + status_text(want) + " expected");
   uint32_t nmse = env.rd(HLD_LAST_NMSE(kPath));
-  env.check((nmse != 0) == c.outcome, tag + "LAST_NMSE " + hld_hex(nmse) + (c.outcome ? ", an NMSE" : ", none") + " expected");
+  env.check((nmse != 0) == c.nmse, tag + "LAST_NMSE " + hld_hex(nmse) + (c.nmse ? ", an NMSE" : ", none") + " expected");
   uint32_t gain = env.rd(HLD_GAIN_REF(kPath));
-  if (adapt) env.check((gain != 0) == c.outcome, tag + "GAIN_REF " + hld_hex(gain) + (c.outcome ? ", latched" : ", 0") + " expected");
-  env.rd(HLD_ENG_DELAY(kPath));
+  if (adapt) env.check((gain != 0) == c.nmse, tag + "GAIN_REF " + hld_hex(gain) + (c.nmse ? ", latched" : ", 0") + " expected");
+  uint32_t delay = env.rd(HLD_ENG_DELAY(kPath));
+  env.check(((delay & HLD_ENG_DELAY_HELD) != 0) == c.held,
+            tag + "ENG_DELAY " + hld_hex(delay) + (c.held ? ", a held delay" : ", none held") + " expected");
   uint32_t path_status = env.rd(HLD_PATH_STATUS(kPath));
   env.check((path_status & HLD_PATH_STATUS_SWAP_ARMED) == 0, tag + "swap armed, PATH_STATUS " + hld_hex(path_status));
 
-  // the next job runs with no stimulus
+  // the next job runs with no stimulus, an ADAPT one solves and loads in the slot after it
   int next = adapt ? c.slot + 3 : c.slot + 1;
   run_to(b, next + (adapt ? 2 : 1), 100);
   status = env.rd(HLD_JOB_STATUS(kPath));
@@ -540,14 +547,21 @@ void test_eng_align_end(HldEnv& env) {
   adapt.period = 3;
   adapt.slot_len = adapt_slot(adapt.num_basis);
 
-  for (int k = 0; k < 2; k++) {
-    int64_t last = int64_t(monitor.slot_len) - 1;
-    align_end_case(b, monitor, AlignCase{HLD_MODE_MONITOR, 0, last_outcome_end(last, false, monitor.num_basis) + k, k == 0});
-  }
-  for (int k = 0; k < 2; k++) {
-    int64_t last = int64_t(adapt.slot_len) - 1;
-    align_end_case(b, adapt, AlignCase{HLD_MODE_ADAPT, 3, last_outcome_end(last, true, adapt.num_basis) + k, k == 0});
-  }
+  const int64_t decision = HldEngineModel::kDelayDecision;
+  int64_t last = int64_t(monitor.slot_len) - 1;
+  int64_t align_last = last_outcome_end(last, false, monitor.num_basis);
+  for (int k = 0; k < 2; k++)
+    align_end_case(b, monitor, AlignCase{HLD_MODE_MONITOR, 0, align_last + k, k == 0, k == 0, true});
+  for (int k = 0; k < 2; k++)
+    align_end_case(b, monitor, AlignCase{HLD_MODE_MONITOR, 0, last - decision + k, false, false, k == 0});
+
+  last = int64_t(adapt.slot_len) - 1;
+  align_last = last_outcome_end(last, false, adapt.num_basis);
+  int64_t accumulate_last = last_outcome_end(last, true, adapt.num_basis);
+  for (int k = 0; k < 2; k++)
+    align_end_case(b, adapt, AlignCase{HLD_MODE_ADAPT, 3, accumulate_last + k, k == 0, true, true});
+  for (int k = 0; k < 2; k++)
+    align_end_case(b, adapt, AlignCase{HLD_MODE_ADAPT, 3, align_last + k, false, k == 0, true});
 }
 
 }  // namespace
