@@ -765,9 +765,11 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | boundary, the next job committed          |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_late_checks_monitor`` | As ``eng_late_loss_monitor`` for a        | 6.1, 6.2, 6.6,   | 1      |
-|                             | saturated first observed segment, with a  | 6.7              |        |
+|                             | saturated first observed segment, with a  | 6.7, 6.8         |        |
 |                             | fault limit of one so that the fault      |                  |        |
-|                             | quarantines the path, and for a silent    |                  |        |
+|                             | quarantines the path and with ``MODE``    |                  |        |
+|                             | OFF pending, which a job ended in clock 7 |                  |        |
+|                             | holds back one slot, and for a silent     |                  |        |
 |                             | first transmit segment (no signal, no     |                  |        |
 |                             | fault, consecutive count 0)               |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+

@@ -300,7 +300,8 @@ void check_flags(Bench& b, const std::string& tag, bool fault, bool quarantine, 
 // capture of slot 0 ends by the fault in one of the last eight clocks. A job
 // whose checks drain past the boundary ends in clock 7 of slot 1, and the
 // release of slot 1 is dropped with one miss. Saturation runs with a fault
-// limit of one, so its fault also quarantines the path.
+// limit of one, so its fault also quarantines the path, and with MODE OFF
+// written in slot 0, which a job ended in clock 7 holds back to slot 2.
 uint32_t monitor_slot() {
   int64_t capture = kSettle + kObsOffset + kBeats + 100;
   return uint32_t((capture + kAlignEnd + 500 + 999) / 1000 * 1000);
@@ -327,6 +328,7 @@ void late_fault_monitor(HldEnv& env, int first_kind, int last_kind) {
       Stimulus s;
       int64_t a = place_late(b, &s, 0, kind, e);
       *b.stimulus = s;
+      if (quarantine) env.wr_ok(HLD_MODE(kPath), HLD_MODE_OFF);
 
       // outcome and flags in slot 1
       run_to(b, 0, b.last() - 20);
@@ -345,6 +347,12 @@ void late_fault_monitor(HldEnv& env, int first_kind, int last_kind) {
       uint32_t index = env.rd(HLD_CAPTURE_INDEX(kPath));
       env.check(index == index_at(b, b.slot_start(0) + a),
                 tag + "CAPTURE_INDEX " + num(index) + ", sample of slot clock " + num(a) + " expected");
+      auto mode_now = [&]() { return (env.rd(HLD_PATH_STATUS(kPath)) >> HLD_PATH_STATUS_MODE_SHIFT) & 3; };
+      if (quarantine) {
+        uint32_t mode = mode_now();
+        env.check(mode == (late ? HLD_MODE_MONITOR : HLD_MODE_OFF),
+                  tag + "effective MODE " + num(mode) + " in slot 1, the change " + (late ? "held back" : "made") + " expected");
+      }
 
       // next job: none in quarantine, otherwise the release of slot 1 or 2 commits
       run_to(b, late ? 3 : 2, 100);
@@ -353,6 +361,7 @@ void late_fault_monitor(HldEnv& env, int first_kind, int last_kind) {
       if (quarantine) {
         env.check(status == want && complete == 1, tag + "jobs after the quarantine, JOB_STATUS " + status_text(status) +
                                                        ", COMPLETE_COUNT " + num(complete));
+        env.check(mode_now() == HLD_MODE_OFF, tag + "MODE not OFF after slot 1");
       } else {
         env.check(status == kHldOutCommitted && complete >= 2,
                   tag + "next job JOB_STATUS " + status_text(status) + ", COMPLETE_COUNT " + num(complete));
