@@ -99,6 +99,7 @@ struct Setup {
   uint32_t period = 1;
   uint32_t deadline = 4;
   uint32_t fault_limit = 4;
+  uint32_t gain_ref = 0;
   int num_basis = 1;
 };
 
@@ -183,7 +184,7 @@ void bench_reset(Bench& b, const Setup& s) {
   env.wr_ok(HLD_JOB_PERIOD(kPath), s.period);
   env.wr_ok(HLD_JOB_DEADLINE(kPath), s.deadline);
   env.wr_ok(HLD_JOB_PHASE(kPath), 0);
-  env.wr_ok(HLD_GAIN_REF(kPath), 0);
+  env.wr_ok(HLD_GAIN_REF(kPath), s.gain_ref);
   for (int j = 0; j < s.num_basis; j++) {
     env.wr_ok(HLD_COEF_STORE(kPath, j), j == 0 ? 65536 : 0);
     env.wr_ok(HLD_COEF_STORE(kPath, j) + 4, 0);
@@ -549,8 +550,10 @@ void test_eng_align_end(HldEnv& env) {
   Bench b(env);
   bench_start(b);
 
+  // a MONITOR job with GAIN_REF 0 gets a zero gain and reports 0 dB
   Setup monitor;
   monitor.slot_len = monitor_slot();
+  monitor.gain_ref = 0x8000;
   Setup adapt;
   adapt.mode = HLD_MODE_ADAPT;
   adapt.period = 3;
