@@ -200,6 +200,18 @@ void bench_reset(Bench& b, const Setup& s) {
   b.slot0 = release->perform + 1;
 }
 
+// Only path 0 captures, so obs_path_sel never leaves it, and the slot
+// count runs from the last engine reset
+void check_engine_end(Bench& b) {
+  HldEnv& env = b.env;
+  int moved = 0;
+  for (const auto& sw : env.obs.switches) moved += sw.second != uint32_t(kPath);
+  env.check(moved == 0, num(moved) + " changes of obs_path_sel away from path 0");
+  int64_t slot = (env.now() - b.slot0) / int64_t(b.slot_len);
+  int64_t read = env.rd(HLD_ENG_SLOT_INDEX);
+  env.check(read == slot || read == slot - 1, "ENG_SLOT_INDEX reads " + num(read) + ", slot " + num(slot) + " expected");
+}
+
 void run_to(Bench& b, int slot, int64_t clock) {
   int64_t target = b.slot_start(slot) + clock;
   if (target > b.env.now()) b.env.run(target - b.env.now());
@@ -371,6 +383,7 @@ void late_fault_monitor(HldEnv& env, int first_kind, int last_kind) {
       env.note(tag + (late ? "ended in clock 7 of slot 1" : "ended in step 1 of slot 1"));
     }
   }
+  check_engine_end(b);
 }
 
 // ============================================================================
@@ -472,6 +485,7 @@ void late_fault_adapt(HldEnv& env, int kind) {
   uint32_t status = env.rd(HLD_JOB_STATUS(kPath));
   env.check((status & 0xF) == kHldOutCommitted || (status & 0xF) == kHldOutRolledBack,
             "job after the cases: JOB_STATUS " + status_text(status));
+  check_engine_end(b);
 }
 
 void test_eng_late_loss_monitor(HldEnv& env) { late_fault_monitor(env, kGap, kFeedback); }
@@ -574,6 +588,7 @@ void test_eng_align_end(HldEnv& env) {
     align_end_case(b, adapt, AlignCase{HLD_MODE_ADAPT, 3, accumulate_last + k, k == 0, true, true});
   for (int k = 0; k < 2; k++)
     align_end_case(b, adapt, AlignCase{HLD_MODE_ADAPT, 3, align_last + k, false, k == 0, true});
+  check_engine_end(b);
 }
 
 }  // namespace
