@@ -346,30 +346,32 @@ in-loop loss, so it was not adopted.
 The closed loop of ``engine_selftest`` (``recommended_mild`` and
 ``recommended_hard``, run by ``make -C dv/model engine``) runs the four
 paths of the fixed-point model with the recommended configuration and the
-double-precision loop on the same captures of each path. Its results after
-six refreshes are given in the table below. Path 0 at the mild point misses
-the 1 dB limit by 0.2 dB. Its fixed-point loop settles at an in-loop NMSE
-about 4 dB above the double-precision loop, which matches the cost of the
-fractional-delay filter on the half-band images above.
+double-precision loop on the same captures of each path. Its slots cover
+the alignment and accumulation clocks of section 6.3 (124,926 clocks at 24
+basis functions). Its results after six refreshes are given in the table
+below. Paths 0 and 2 at the mild point miss the 1 dB limit by 0.7 and
+0.4 dB. The fixed-point loop of ``closed_loop_nmse`` settles at an in-loop
+NMSE about 5 dB above the double-precision loop, which matches the cost of
+the fractional-delay filter on the half-band images above.
 
 +-------------+-------------+------------+-------------+------------+-------------+
 | Point, path | ACLR before | ACLR after | Improvement | NMSE fixed | NMSE double |
 +=============+=============+============+=============+============+=============+
-| Mild, 0     | -47.3       | -74.8      | 27.5        | -64.72     | -65.95      |
+| Mild, 0     | -47.3       | -73.2      | 25.9        | -64.21     | -65.87      |
 +-------------+-------------+------------+-------------+------------+-------------+
-| Mild, 1     | -46.6       | -68.4      | 21.8        | -60.68     | -61.11      |
+| Mild, 1     | -46.6       | -69.1      | 22.5        | -61.68     | -62.17      |
 +-------------+-------------+------------+-------------+------------+-------------+
-| Mild, 2     | -45.8       | -72.2      | 26.4        | -63.60     | -64.03      |
+| Mild, 2     | -45.8       | -69.9      | 24.1        | -61.79     | -63.17      |
 +-------------+-------------+------------+-------------+------------+-------------+
-| Mild, 3     | -44.5       | -71.9      | 27.5        | -63.31     | -63.28      |
+| Mild, 3     | -44.5       | -67.7      | 23.2        | -59.26     | -59.16      |
 +-------------+-------------+------------+-------------+------------+-------------+
-| Hard, 0     | -33.2       | -60.4      | 27.2        | -52.15     | -52.40      |
+| Hard, 0     | -33.2       | -60.1      | 26.9        | -52.08     | -52.42      |
 +-------------+-------------+------------+-------------+------------+-------------+
-| Hard, 1     | -31.7       | -56.6      | 24.8        | -49.23     | -49.13      |
+| Hard, 1     | -31.7       | -56.5      | 24.7        | -49.16     | -49.06      |
 +-------------+-------------+------------+-------------+------------+-------------+
-| Hard, 2     | -30.5       | -56.5      | 26.0        | -49.10     | -49.04      |
+| Hard, 2     | -30.5       | -56.7      | 26.2        | -48.96     | -48.86      |
 +-------------+-------------+------------+-------------+------------+-------------+
-| Hard, 3     | -29.2       | -57.7      | 28.5        | -49.37     | -49.38      |
+| Hard, 3     | -29.2       | -57.8      | 28.6        | -49.18     | -49.22      |
 +-------------+-------------+------------+-------------+------------+-------------+
 
 The two operating points of each path are given in the table below, with

@@ -22,6 +22,13 @@ namespace {
 int g_passed = 0;
 int g_failed = 0;
 
+// Slots that hold a capture ending by clock 3,000 with its alignment, and its accumulation at n basis
+// functions when it solves
+uint32_t monitor_slot() { return uint32_t(3000 + HldEngineModel::kAlignEnd + 1000); }
+uint32_t work_slot(int basis) {
+  return uint32_t(3000 + HldEngineModel::kAlignEnd + HldEngineModel::accumulate_clocks(basis) + 1000);
+}
+
 void check(bool condition, const std::string& what) {
   if (condition) {
     g_passed++;
@@ -462,7 +469,7 @@ void setup_basis(Bench& bench, int count, int path) {
 
 void test_starting_vector_select() {
   Bench bench(0.25);
-  bench.write(kSlotLen, 8000);
+  bench.write(kSlotLen, work_slot(4));
   bench.write(kObsOffset, 16);
   setup_basis(bench, 4, 1);
   bench.write(path_reg(1, kMode), 2);
@@ -534,7 +541,7 @@ const uint32_t kCorrMin            = 0x012C;
 
 // MONITOR path 0 with its capture in slot 3 and a boundary on every beat
 void setup_swap(Bench& bench) {
-  bench.write(kSlotLen, 8000);
+  bench.write(kSlotLen, monitor_slot());
   bench.write(kSettle, 64);
   bench.write(kObsOffset, kSwapObsOffset);
   bench.write(path_reg(0, kJobPeriod), 3);
@@ -673,7 +680,8 @@ void test_swap_hold() {
                                                        swap_index(bench) - last, abort_beats));
   }
 
-  // Abort with a period of one slot: the hand-over comes before the next capture of the path holds again
+  // Abort with a period of one slot: the hand-over comes before the next capture of the path holds again.
+  // The cut capture ends its job in clock 7, so the release of slot 4 is dropped and slot 5 captures.
   {
     Bench bench(0.25);
     setup_swap(bench);
@@ -691,10 +699,16 @@ void test_swap_hold() {
     check(swap_index(bench) == last + abort_beats && !bench.path[0].swap_held(),
           fmt("abort: swap beat %.0f after the last beat of the slot, %.0f expected", swap_index(bench) - last,
               abort_beats));
-    bench.run_to_slot(5);
-    bool dispatched = false;
-    for (const auto& job : bench.engine->jobs()) dispatched |= job.slot == 4 && job.path == 0;
+    bench.run_to_slot(6);
+    bool dispatched = false, dropped = false, early = false;
+    for (const auto& job : bench.engine->jobs()) {
+      if (job.path != 0) continue;
+      dispatched |= job.slot == 5;
+      early |= job.slot == 4;
+      dropped |= job.release == 4 && job.outcome == kHldOutDropped;
+    }
     check(dispatched && bench.read(path_reg(0, kCaptureIndex)) > swap_index(bench), "next capture after the swap beat");
+    check(dropped && !early, "release of the slot of the cut capture's end dropped");
   }
 
   // Engine reset during the capture
@@ -817,7 +831,8 @@ void test_mode_change() {
   }
 
   // A request held by a MONITOR capture holds the change back until its swap has been taken. The
-  // capture never settles, so the hand-over is clock 2 of the next slot. The hold alone holds nothing.
+  // capture never settles, so the hand-over is clock 2 of the next slot, and the job counts as in capture
+  // at that boundary, so the change waits one slot with or without a request.
   for (bool request : {true, false}) {
     Bench bench(0.25);
     setup_swap(bench);
@@ -830,7 +845,7 @@ void test_mode_change() {
     bench.run_to_slot(4);
     bench.run(20);
     std::string tag = request ? "held request" : "hold without a request";
-    check(bench.engine->effective_mode(0) == (request ? 1 : 2),
+    check(bench.engine->effective_mode(0) == 1,
           tag + fmt(": mode %.0f in the slot of the hand-over", bench.engine->effective_mode(0)));
     if (request) check(swap_index(bench) != 0 && !bench.path[0].swap_armed(), tag + ": swap taken after the hand-over");
     bench.run_to_slot(5);
@@ -903,10 +918,10 @@ void dump_normal(const char* file, const HldEngNormal& normal, uint32_t lambda) 
 const char* g_dump = nullptr;
 
 void test_closed_loop(int iterations) {
-  const uint32_t slot_len = 40000;
   const uint32_t lambda = 2;
   Bench bench;
   HldEngBasis basis = loop_basis();
+  const uint32_t slot_len = work_slot(basis.count);
 
   bench.write(kSlotLen, slot_len);
   bench.write(kSettle, 256);
@@ -1060,7 +1075,7 @@ StartRun run_capture_start(uint32_t settle) {
   const uint32_t capture_slot = 8;
   Bench bench;
   HldEngBasis basis = loop_basis();
-  bench.write(kSlotLen, 6000);
+  bench.write(kSlotLen, work_slot(basis.count));
   bench.write(kSettle, settle);
   bench.write(kObsOffset, 16);
   bench.write(kNumBasis, basis.count);
@@ -1103,7 +1118,7 @@ void test_capture_start() {
 
   // MONITOR job without a fault
   Bench monitor;
-  monitor.write(kSlotLen, 6000);
+  monitor.write(kSlotLen, monitor_slot());
   monitor.write(kObsOffset, 16);
   monitor.write(path_reg(0, kMode), 1);
   monitor.run_to_slot(6);
@@ -1682,10 +1697,10 @@ int g_rec_refreshes = 6;
 uint32_t g_rec_lambda = 64;
 
 void test_recommended(int point, const char* name) {
-  const uint32_t slot_len = 40000;
   const uint32_t lambda = g_rec_lambda;
   const int refreshes = g_rec_refreshes;
   HldEngBasis basis = parse_basis("0:0:0-6,1:1:0-4,2:2:0-4,0:1:1-4,3:3:0-2");
+  const uint32_t slot_len = work_slot(basis.count);
   const bool hard = point == kHldPaHard;
   Bench bench(0.244, 36.0 / 368.64, hard ? kStudyHardPapr : 0.0, point);
 
