@@ -754,8 +754,8 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | clock 0, ``LAST_NMSE``, ``GAIN_REF``, no  |                  |        |
 |                             | swap armed, the next job                  |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
-| ``eng_late_loss_monitor``   | MONITOR capture ended by a capture gap    | 6.1, 6.2, 6.7    | 1      |
-|                             | (DAC beat refused) or a missing observed  |                  |        |
+| ``eng_late_loss_monitor``   | MONITOR capture ended by a capture gap    | 3.1, 6.1, 6.2,   | 1      |
+|                             | (DAC beat refused) or a missing observed  | 6.7              |        |
 |                             | beat in each of the last eight clocks of  |                  |        |
 |                             | its slot, a release in every slot, an     |                  |        |
 |                             | engine reset between cases. Outcome,      |                  |        |
@@ -764,7 +764,9 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | in step 1 or in clock 7 of the next slot, |                  |        |
 |                             | the release of that slot dropped with one |                  |        |
 |                             | miss when the checks drain past the       |                  |        |
-|                             | boundary, the next job committed          |                  |        |
+|                             | boundary, the next job committed. An      |                  |        |
+|                             | engine reset from clock 3 while the       |                  |        |
+|                             | checks drain abandons the job             |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_late_checks_monitor`` | As ``eng_late_loss_monitor`` for a        | 6.1, 6.2, 6.6,   | 1      |
 |                             | saturated first observed segment, with a  | 6.7, 6.8         |        |

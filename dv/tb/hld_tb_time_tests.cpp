@@ -383,6 +383,35 @@ void late_fault_monitor(HldEnv& env, int first_kind, int last_kind) {
       env.note(tag + (late ? "ended in clock 7 of slot 1" : "ended in step 1 of slot 1"));
     }
   }
+
+  // An engine reset from clock 3 of slot 1 meets a job whose checks still drain, which counts as in
+  // capture, so the job is abandoned after the release of slot 1 was dropped
+  if (first_kind == kGap) {
+    setup.fault_limit = 4;
+    bench_reset(b, setup);
+    const int64_t e = b.last() - 3;
+    const std::string tag = "engine reset in clock 3 after a capture gap in clock L-3: ";
+    Stimulus s;
+    place_late(b, &s, 0, kGap, e);
+    *b.stimulus = s;
+    run_to(b, 0, b.last() - 20);
+    auto hold = env.post_write(HLD_CTRL, HLD_CTRL_ENGINE_RESET, b.slot_start(1) + 1, true);
+    env.wait(hold);
+    env.check(hold->perform + 1 == b.slot_start(1) + 3, tag + "reset began in clock " + num(hold->perform + 1 - b.slot_start(1)));
+    check_end(b, tag, 0, e);
+    env.run(40);
+    uint32_t status = env.rd(HLD_JOB_STATUS(kPath)), faults = env.rd(HLD_FAULT_COUNT(kPath));
+    uint32_t complete = env.rd(HLD_COMPLETE_COUNT(kPath)), misses = env.rd(HLD_MISS_COUNT(kPath));
+    uint32_t raw = env.rd(HLD_IRQ_RAW);
+    env.check(status == 0 && faults == 0 && complete == 0 && (raw & HLD_IRQ_JOB_FAULT(kPath)) == 0,
+              tag + "JOB_STATUS " + status_text(status) + ", FAULT_COUNT " + num(faults) + ", COMPLETE_COUNT " +
+                  num(complete) + ", JOB_FAULT " + num((raw >> 16) & 1) + ", the job abandoned expected");
+    env.check(misses == 1, tag + "MISS_COUNT " + num(misses) + ", the release of slot 1 dropped before the reset");
+    auto release = env.post_write(HLD_CTRL, 0);
+    env.wait(release);
+    b.slot0 = release->perform + 1;
+    run_to(b, 0, 100);
+  }
   check_engine_end(b);
 }
 
