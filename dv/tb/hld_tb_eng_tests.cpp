@@ -2210,9 +2210,10 @@ RandomPlan random_plan(HldRng& rng) {
     }
     plan.events.push_back(ev);
     if (k + 1 == reset_after) {
-      // after the work of the slot, where every job has either ended or waits for its solve
-      int64_t work = int64_t(work_clocks(c.num_basis));
-      plan.events.push_back(RandomEvent{kEngineReset, 0, slot + 1, work + rng.range(1000, 2000)});
+      // After the work of the slot, where every job has either ended or waits for its solve. The
+      // accumulation of a capture that ends near clock 2,400 ends by clock 28,000, inside the slot.
+      int64_t work = 2400 + HldEngineModel::kAlignEnd + HldEngineModel::accumulate_clocks(c.num_basis);
+      plan.events.push_back(RandomEvent{kEngineReset, 0, slot + 1, work + rng.range(100, 600)});
       slot = int(period);
       clock = 0;
     }
