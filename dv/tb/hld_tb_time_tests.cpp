@@ -1,0 +1,636 @@
+// ============================================================================
+// hld_tb_time_tests.cpp : engine job timing at the slot end
+// ============================================================================
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdlib>
+#include <memory>
+#include <string>
+
+#include "hld_engine_model.h"
+#include "hld_tb_tests.h"
+
+namespace {
+
+const int kPaths = 4;
+const int kPath = 0;
+const double kFsIn = 368.64e6;
+const int kRecordLen = 8192;
+
+std::string num(int64_t v) { return std::to_string(v); }
+
+// ============================================================================
+// Clocks of the specification
+// ============================================================================
+// Capture windows and checks (section 6.2)
+const int64_t kBeats = 2048;
+const int64_t kSegmentBeats = 256;
+const int64_t kObsOffset = 64;
+const int64_t kSettle = 16;
+
+// Clocks of the job after its capture end (sections 6.2 and 6.3), kept with the model
+const int64_t kCheckLatency = HldEngineModel::kCheckLatency;
+const int64_t kDrainEnd = HldEngineModel::kDrainEndClock;
+const int64_t kAlignEnd = HldEngineModel::kAlignEnd;
+int64_t accumulate_clocks(int n) { return HldEngineModel::accumulate_clocks(n); }
+
+// Status fields may follow their event by up to 3 clocks (section 5.1)
+const int64_t kStatusLag = 3;
+
+// A capture that ends in clock e of a slot whose last clock is last ends its
+// job in step 1 when its checks report by clock 0 of the next slot
+bool drains(int64_t e, int64_t last) { return e + kCheckLatency > last + 1; }
+
+// Last capture end that still gives an outcome, with or without the
+// accumulation
+int64_t last_outcome_end(int64_t last, bool accumulates, int n) {
+  return last - kAlignEnd - (accumulates ? accumulate_clocks(n) : 0);
+}
+
+// ============================================================================
+// Bench
+// ============================================================================
+enum LateKind { kGap, kFeedback, kSaturation, kNoSignal };
+
+const char* kind_name(int kind) {
+  static const char* const names[] = {"capture gap", "feedback loss", "saturation", "no signal"};
+  return names[kind];
+}
+
+int kind_outcome(int kind) {
+  static const int outcomes[] = {kHldOutCaptureGap, kHldOutFeedback, kHldOutSaturation, kHldOutNoSignal};
+  return outcomes[kind];
+}
+
+bool kind_fault(int kind) { return kind != kNoSignal; }
+
+// Stimulus of one capture, in absolute clocks. Observed ranges are port
+// clocks, the receiver runs cable_delay clocks ahead of the port.
+struct Stimulus {
+  int64_t blind_from = -1, blind_until = -1;
+  int64_t lost = -1;
+  int64_t stall = -1;
+  int64_t hot_from = -1, hot_until = -1;
+  int64_t quiet_from = -1, quiet_until = -1;
+};
+
+struct IndexStamp {
+  uint32_t value = 0;
+  int64_t clock = 0;
+};
+
+struct Bench {
+  HldEnv& env;
+  uint32_t slot_len = 0;
+  int64_t slot0 = 0;
+  std::shared_ptr<double> level = std::make_shared<double>(1.0);
+  std::shared_ptr<Stimulus> stimulus = std::make_shared<Stimulus>();
+  IndexStamp stamp;
+
+  explicit Bench(HldEnv& e) : env(e) {}
+  int64_t slot_start(int slot) const { return slot0 + int64_t(slot) * slot_len; }
+  int64_t last() const { return int64_t(slot_len) - 1; }
+};
+
+struct Setup {
+  uint32_t slot_len = 0;
+  uint32_t mode = HLD_MODE_MONITOR;
+  uint32_t period = 1;
+  uint32_t deadline = 4;
+  uint32_t fault_limit = 4;
+  uint32_t gain_ref = 0;
+  int num_basis = 1;
+};
+
+bool bench_ready(HldEnv& env) {
+  bool ok = true;
+  if (!env.engine_model()) ok = env.check(false, "the engine model is not built into this testbench");
+  if (!env.obs.available()) ok = env.check(false, "the PA model is not built into this testbench") && ok;
+  return ok;
+}
+
+// traffic on path 0 only, a linear PA and the stimulus hook
+void bench_start(Bench& b) {
+  HldEnv& env = b.env;
+  auto record = std::make_shared<std::vector<HldIq>>(hld_tb_multitone(env.seed * 7919 + 1, kRecordLen, kFsIn, 36e6, 8000.0));
+  auto next = std::make_shared<size_t>(0);
+  auto level = b.level;
+  env.obs.setup(false);
+  for (int p = 0; p < kPaths; p++) {
+    env.tx[p].enabled = p == kPath;
+    env.dac[p].ready = 1.0;
+    env.dac[p].stalled = false;
+  }
+  env.tx[kPath].gap = 0.0;
+  env.tx[kPath].source = [record, next, level]() {
+    const HldIq& s = (*record)[(*next)++ % record->size()];
+    return HldIq{int32_t(std::lround(s.i * *level)), int32_t(std::lround(s.q * *level))};
+  };
+  env.mark_unhealthy(kPath);
+  // real beats fill the path before the first capture
+  env.run(400);
+
+  // The DAC ready and the input level are drawn before the hook in each
+  // clock, so the hook sets them for the next clock
+  auto stimulus = b.stimulus;
+  HldEnv* ep = &env;
+  env.obs.on_clock = [stimulus, level, ep](int64_t now, uint32_t, int64_t) {
+    const Stimulus& s = *stimulus;
+    int64_t port = now + ep->obs.cable_delay;
+    bool blind = port >= s.blind_from && port < s.blind_until;
+    ep->obs.valid = blind || port == s.lost ? 0.0 : 1.0;
+    ep->obs.overdrive[kPath] = port >= s.hot_from && port < s.hot_until ? 4.0 : 1.0;
+    ep->dac[kPath].stalled = now + 1 == s.stall;
+    *level = now + 1 >= s.quiet_from && now + 1 < s.quiet_until ? 0.0 : 1.0;
+  };
+}
+
+// sample index of path 0 at a known clock, valid while the path advances in every clock
+void stamp_index(Bench& b) {
+  auto op = b.env.post_read(HLD_SAMPLE_INDEX(kPath));
+  b.env.wait(op);
+  b.stamp = IndexStamp{op->rdata, op->ar_hs + 1};
+}
+
+uint32_t index_at(const Bench& b, int64_t clock) {
+  return b.stamp.value + uint32_t(clock - b.stamp.clock) - HLD_DPD_INDEX_OFFSET;
+}
+
+int64_t clock_of(const Bench& b, uint32_t index) {
+  return b.stamp.clock + int64_t(int32_t(index + HLD_DPD_INDEX_OFFSET - b.stamp.value));
+}
+
+// configuration in the engine reset, counters and flags cleared, slot 0 after it
+void bench_reset(Bench& b, const Setup& s) {
+  HldEnv& env = b.env;
+
+  // Observed beats reach the port cable_delay clocks after the hook sees
+  // them, so the first capture waits for its stimulus from here
+  *b.stimulus = Stimulus();
+  b.stimulus->blind_from = env.now();
+  b.stimulus->blind_until = INT64_MAX;
+  auto hold = env.post_write(HLD_CTRL, HLD_CTRL_ENGINE_RESET);
+  env.wait(hold);
+  b.slot_len = s.slot_len;
+  env.wr_ok(HLD_ENG_SLOT_LEN, s.slot_len);
+  env.wr_ok(HLD_ENG_SETTLE, uint32_t(kSettle));
+  env.wr_ok(HLD_ENG_OBS_OFFSET, uint32_t(kObsOffset));
+  env.wr_ok(HLD_ENG_NUM_BASIS, uint32_t(s.num_basis));
+  for (int j = 0; j < s.num_basis; j++) env.wr_ok(HLD_ENG_BASIS(j), uint32_t(j) << 3);
+  env.wr_ok(HLD_ENG_TERM_CFG(0), 0);
+  env.wr_ok(HLD_ENG_FAULT_LIMIT, s.fault_limit);
+  for (int p = 0; p < kPaths; p++) env.wr_ok(HLD_MODE(p), p == kPath ? s.mode : HLD_MODE_OFF);
+  env.wr_ok(HLD_JOB_PERIOD(kPath), s.period);
+  env.wr_ok(HLD_JOB_DEADLINE(kPath), s.deadline);
+  env.wr_ok(HLD_JOB_PHASE(kPath), 0);
+  env.wr_ok(HLD_GAIN_REF(kPath), s.gain_ref);
+  for (int j = 0; j < s.num_basis; j++) {
+    env.wr_ok(HLD_COEF_STORE(kPath, j), j == 0 ? 65536 : 0);
+    env.wr_ok(HLD_COEF_STORE(kPath, j) + 4, 0);
+  }
+  env.wr_ok(HLD_BOUNDARY_OFFSET(kPath), 0);
+  env.wr_ok(HLD_BOUNDARY_PERIOD(kPath), 1);
+  for (uint32_t addr : {HLD_FAULT_COUNT(kPath), HLD_MISS_COUNT(kPath), HLD_COMPLETE_COUNT(kPath)}) env.wr_ok(addr, 0);
+  env.wr_ok(HLD_IRQ_ENABLE, HLD_IRQ_ALL_MASK);
+  env.wr_ok(HLD_IRQ_STATUS, HLD_IRQ_ALL_MASK);
+  stamp_index(b);
+  auto release = env.post_write(HLD_CTRL, 0);
+  env.wait(release);
+  b.slot0 = release->perform + 1;
+}
+
+// Only path 0 captures, so obs_path_sel never leaves it, and the slot
+// count runs from the last engine reset
+void check_engine_end(Bench& b) {
+  HldEnv& env = b.env;
+  int moved = 0;
+  for (const auto& sw : env.obs.switches) moved += sw.second != uint32_t(kPath);
+  env.check(moved == 0, num(moved) + " changes of obs_path_sel away from path 0");
+  int64_t slot = (env.now() - b.slot0) / int64_t(b.slot_len);
+  int64_t read = env.rd(HLD_ENG_SLOT_INDEX);
+  env.check(read == slot || read == slot - 1, "ENG_SLOT_INDEX reads " + num(read) + ", slot " + num(slot) + " expected");
+}
+
+void run_to(Bench& b, int slot, int64_t clock) {
+  int64_t target = b.slot_start(slot) + clock;
+  if (target > b.env.now()) b.env.run(target - b.env.now());
+}
+
+// read sampled in the given clock of a slot, compared by the scoreboard
+uint32_t read_at(Bench& b, uint32_t addr, int slot, int64_t clock) {
+  HldEnv& env = b.env;
+  int64_t sample = b.slot_start(slot) + clock;
+  if (sample - 1 > env.now() + 1) env.run(sample - 2 - env.now());
+  auto op = env.post_read(addr, sample - 1, true);
+  env.wait(op);
+  env.check(op->ar_hs + 1 == sample, "read of " + hld_hex(addr) + " sampled " + num(op->ar_hs + 1 - sample) +
+                                         " clocks from its aim");
+  return op->rdata;
+}
+
+// Observed beats withheld from clock 0 of the slot, so that the first
+// transmit clock of the capture is slot clock a
+void place_start(Bench& b, Stimulus* s, int slot, int64_t a) {
+  bool waiting = b.stimulus->blind_until == INT64_MAX;
+  s->blind_from = waiting ? b.stimulus->blind_from : b.slot_start(slot);
+  s->blind_until = b.slot_start(slot) + a - kSettle;
+}
+
+// Stimulus that ends the capture of the slot by the kind in slot clock e.
+// Returns the slot clock of the first transmit clock.
+int64_t place_late(Bench& b, Stimulus* s, int slot, int kind, int64_t e) {
+  int64_t base = b.slot_start(slot);
+  int64_t a = 0;
+  switch (kind) {
+    case kGap:
+      // a DAC beat refused in clock e - 1 fills the output slice, so the path does not advance in clock e
+      a = e - 1000;
+      s->stall = base + e - 1;
+      break;
+    case kFeedback:
+      a = e - kObsOffset - 1000;
+      s->lost = base + e;
+      break;
+    case kSaturation:
+      // the first observed segment ends the capture
+      a = e - kObsOffset - (kSegmentBeats - 1);
+      s->hot_from = base;
+      s->hot_until = b.slot_start(slot + 1);
+      break;
+    default:
+      // the first transmit segment ends the capture, zero traffic reaches the actuator 103 advances later
+      a = e - (kSegmentBeats - 1);
+      s->quiet_from = base + e - 700;
+      s->quiet_until = base + e - 60;
+      break;
+  }
+  place_start(b, s, slot, a);
+  return a;
+}
+
+// the model ended the capture of the slot in the intended clock
+bool check_end(Bench& b, const std::string& tag, int slot, int64_t e) {
+  int64_t model_slot = -1, model_clock = -1;
+  HldEngineRef* model = b.env.engine_ref();
+  bool known = model && model->capture_end(&model_slot, &model_clock);
+  return b.env.check(known && model_slot == slot && model_clock == e,
+                     tag + "the model ends the capture in slot " + num(model_slot) + " clock " + num(model_clock) +
+                         ", slot " + num(slot) + " clock " + num(e) + " intended");
+}
+
+std::string status_text(uint32_t status) {
+  return "outcome " + num(status & 0xF) + ", quarantine " + num((status >> 4) & 1) + ", consecutive " +
+         num((status >> 8) & 0xFF);
+}
+
+// JOB_FAULT and QUARANTINE of path 0 raised in the clock of the job end, read
+// two clocks before it and once the lag allowed has passed
+void check_flags(Bench& b, const std::string& tag, bool fault, bool quarantine, int slot, int64_t clock) {
+  uint32_t before = read_at(b, HLD_IRQ_RAW, slot, clock - 2);
+  uint32_t after = read_at(b, HLD_IRQ_RAW, slot, clock + kStatusLag + 1);
+  struct Flag {
+    const char* name;
+    uint32_t bit;
+    bool raised;
+  };
+  for (const Flag& f : {Flag{"JOB_FAULT", HLD_IRQ_JOB_FAULT(kPath), fault}, Flag{"QUARANTINE", HLD_IRQ_QUARANTINE(kPath), quarantine}}) {
+    bool was = (before & f.bit) != 0, is = (after & f.bit) != 0;
+    if (!f.raised) {
+      b.env.check(!is, tag + f.name + " raised, none expected");
+      continue;
+    }
+    b.env.check(!was && is, tag + f.name + (was ? " already set in clock " + num(clock - 2) :
+                                                  " not set in clock " + num(clock + kStatusLag + 1)) +
+                                " of slot " + num(slot) + ", raised in clock " + num(clock) + " expected");
+  }
+}
+
+// ============================================================================
+// Late capture faults, MONITOR
+// ============================================================================
+// Each case runs from an engine reset with a release in every slot. The
+// capture of slot 0 ends by the fault in one of the last eight clocks. A job
+// whose checks drain past the boundary ends in clock 7 of slot 1, and the
+// release of slot 1 is dropped with one miss. Saturation runs with a fault
+// limit of one, so its fault also quarantines the path, and with MODE OFF
+// written in slot 0, which a job ended in clock 7 holds back to slot 2.
+uint32_t monitor_slot() {
+  int64_t capture = kSettle + kObsOffset + kBeats + 100;
+  return uint32_t((capture + kAlignEnd + 500 + 999) / 1000 * 1000);
+}
+
+void late_fault_monitor(HldEnv& env, int first_kind, int last_kind) {
+  if (!bench_ready(env)) return;
+  Bench b(env);
+  bench_start(b);
+  Setup setup;
+  setup.slot_len = monitor_slot();
+
+  for (int kind = first_kind; kind <= last_kind; kind++) {
+    for (int64_t back = 7; back >= 0; back--) {
+      setup.fault_limit = kind == kSaturation ? 1 : 4;
+      bench_reset(b, setup);
+      int64_t e = b.last() - back;
+      std::string tag = std::string("MONITOR ") + kind_name(kind) + " in clock L-" + num(back) + ": ";
+      bool late = drains(e, b.last());
+      bool fault = kind_fault(kind);
+      bool quarantine = kind == kSaturation;
+      int64_t end_clock = late ? kDrainEnd : 0;
+
+      Stimulus s;
+      int64_t a = place_late(b, &s, 0, kind, e);
+      *b.stimulus = s;
+      if (quarantine) env.wr_ok(HLD_MODE(kPath), HLD_MODE_OFF);
+
+      // outcome and flags in slot 1
+      run_to(b, 0, b.last() - 20);
+      check_flags(b, tag, fault, quarantine, 1, end_clock);
+      check_end(b, tag, 0, e);
+      run_to(b, 1, 100);
+      uint32_t status = env.rd(HLD_JOB_STATUS(kPath));
+      uint32_t want = uint32_t(kind_outcome(kind)) | (quarantine ? 1u << 4 : 0) | (fault ? 1u << 8 : 0);
+      env.check(status == want, tag + "JOB_STATUS " + status_text(status) + ", " + status_text(want) + " expected");
+      uint32_t faults = env.rd(HLD_FAULT_COUNT(kPath)), misses = env.rd(HLD_MISS_COUNT(kPath));
+      env.check(faults == (fault ? 1u : 0u), tag + "FAULT_COUNT " + num(faults));
+      env.check(misses == (late ? 1u : 0u), tag + "MISS_COUNT " + num(misses) + ", the release of slot 1 " +
+                                                 (late ? "dropped" : "pending") + " expected");
+      env.check((env.rd(HLD_IRQ_RAW) & HLD_IRQ_DEADLINE_MISS(kPath)) == (late ? HLD_IRQ_DEADLINE_MISS(kPath) : 0u),
+                tag + "DEADLINE_MISS flag differs from the dropped release");
+      uint32_t index = env.rd(HLD_CAPTURE_INDEX(kPath));
+      env.check(index == index_at(b, b.slot_start(0) + a),
+                tag + "CAPTURE_INDEX " + num(index) + ", sample of slot clock " + num(a) + " expected");
+      auto mode_now = [&]() { return (env.rd(HLD_PATH_STATUS(kPath)) >> HLD_PATH_STATUS_MODE_SHIFT) & 3; };
+      if (quarantine) {
+        uint32_t mode = mode_now();
+        env.check(mode == (late ? HLD_MODE_MONITOR : HLD_MODE_OFF),
+                  tag + "effective MODE " + num(mode) + " in slot 1, the change " + (late ? "held back" : "made") + " expected");
+      }
+
+      // next job: none in quarantine, otherwise the release of slot 1 or 2 commits
+      run_to(b, late ? 3 : 2, 100);
+      status = env.rd(HLD_JOB_STATUS(kPath));
+      uint32_t complete = env.rd(HLD_COMPLETE_COUNT(kPath));
+      if (quarantine) {
+        env.check(status == want && complete == 1, tag + "jobs after the quarantine, JOB_STATUS " + status_text(status) +
+                                                       ", COMPLETE_COUNT " + num(complete));
+        env.check(mode_now() == HLD_MODE_OFF, tag + "MODE not OFF after slot 1");
+      } else {
+        env.check(status == kHldOutCommitted && complete >= 2,
+                  tag + "next job JOB_STATUS " + status_text(status) + ", COMPLETE_COUNT " + num(complete));
+      }
+      env.check(env.rd(HLD_MISS_COUNT(kPath)) == (late ? 1u : 0u), tag + "a miss after slot 1");
+      env.note(tag + (late ? "ended in clock 7 of slot 1" : "ended in step 1 of slot 1"));
+    }
+  }
+
+  // An engine reset from clock 3 of slot 1 meets a job whose checks still drain, which counts as in
+  // capture, so the job is abandoned after the release of slot 1 was dropped
+  if (first_kind == kGap) {
+    setup.fault_limit = 4;
+    bench_reset(b, setup);
+    const int64_t e = b.last() - 3;
+    const std::string tag = "engine reset in clock 3 after a capture gap in clock L-3: ";
+    Stimulus s;
+    place_late(b, &s, 0, kGap, e);
+    *b.stimulus = s;
+    run_to(b, 0, b.last() - 20);
+    auto hold = env.post_write(HLD_CTRL, HLD_CTRL_ENGINE_RESET, b.slot_start(1) + 1, true);
+    env.wait(hold);
+    env.check(hold->perform + 1 == b.slot_start(1) + 3, tag + "reset began in clock " + num(hold->perform + 1 - b.slot_start(1)));
+    check_end(b, tag, 0, e);
+    env.run(40);
+    uint32_t status = env.rd(HLD_JOB_STATUS(kPath)), faults = env.rd(HLD_FAULT_COUNT(kPath));
+    uint32_t complete = env.rd(HLD_COMPLETE_COUNT(kPath)), misses = env.rd(HLD_MISS_COUNT(kPath));
+    uint32_t raw = env.rd(HLD_IRQ_RAW);
+    env.check(status == 0 && faults == 0 && complete == 0 && (raw & HLD_IRQ_JOB_FAULT(kPath)) == 0,
+              tag + "JOB_STATUS " + status_text(status) + ", FAULT_COUNT " + num(faults) + ", COMPLETE_COUNT " +
+                  num(complete) + ", JOB_FAULT " + num((raw >> 16) & 1) + ", the job abandoned expected");
+    env.check(misses == 1, tag + "MISS_COUNT " + num(misses) + ", the release of slot 1 dropped before the reset");
+    auto release = env.post_write(HLD_CTRL, 0);
+    env.wait(release);
+    b.slot0 = release->perform + 1;
+    run_to(b, 0, 100);
+  }
+  check_engine_end(b);
+}
+
+// ============================================================================
+// Late capture faults, ADAPT with a candidate applied
+// ============================================================================
+// One path in ADAPT with a period of three slots and a boundary on every
+// beat. The starting vector is applied in slot 2, the capture of slot 3
+// solves a candidate that is applied in slot 5, so the capture of slot 6
+// judges it. A capture-gap, feedback-loss or saturation fault swaps back
+// to the last good bank, in clock 1 after step 1 or in clock 8 after a job
+// that ends in clock 7. The next job judges the good set and applies a new
+// candidate, so a case runs every six slots. A no-signal capture leaves the
+// candidate applied, and the next release is the next case.
+uint32_t adapt_slot(int n) {
+  int64_t capture = kSettle + kObsOffset + kBeats + 100;
+  return uint32_t((capture + kAlignEnd + accumulate_clocks(n) + 999) / 1000 * 1000);
+}
+
+void late_fault_adapt(HldEnv& env, int kind) {
+  if (!bench_ready(env)) return;
+  Bench b(env);
+  bench_start(b);
+  Setup setup;
+  setup.mode = HLD_MODE_ADAPT;
+  setup.period = 3;
+  setup.slot_len = adapt_slot(setup.num_basis);
+  bench_reset(b, setup);
+  *b.stimulus = Stimulus();
+
+  const bool swap_back = kind != kNoSignal;
+  const int step = swap_back ? 6 : 3;
+  uint32_t faults = 0;
+  run_to(b, 5, 100);
+  stamp_index(b);
+  uint32_t swap_index = env.rd(HLD_SWAP_INDEX(kPath));
+  uint32_t bank = env.rd(HLD_PATH_STATUS(kPath)) & HLD_PATH_STATUS_DPD_BANK;
+
+  for (int64_t back = 7; back >= 0; back--) {
+    int slot = 6 + step * int(7 - back);
+    int64_t e = b.last() - back;
+    std::string tag = std::string("ADAPT ") + kind_name(kind) + " in clock L-" + num(back) + ", slot " + num(slot) + ": ";
+    bool late = drains(e, b.last());
+    bool fault = kind_fault(kind);
+    int64_t end_clock = late ? kDrainEnd : 0;
+
+    // the stimulus is in place before the capture of the slot settles
+    run_to(b, slot - 1, 100);
+    env.wr_ok(HLD_IRQ_STATUS, HLD_IRQ_ALL_MASK);
+    Stimulus s;
+    int64_t a = place_late(b, &s, slot, kind, e);
+    *b.stimulus = s;
+    run_to(b, slot, b.last() - 20);
+    check_flags(b, tag, fault, false, slot + 1, end_clock);
+    check_end(b, tag, slot, e);
+    run_to(b, slot + 1, 100);
+    uint32_t status = env.rd(HLD_JOB_STATUS(kPath));
+    uint32_t want = uint32_t(kind_outcome(kind)) | (fault ? 1u << 8 : 0);
+    env.check(status == want, tag + "JOB_STATUS " + status_text(status) + ", " + status_text(want) + " expected");
+    faults += fault ? 1 : 0;
+    uint32_t count = env.rd(HLD_FAULT_COUNT(kPath));
+    env.check(count == faults, tag + "FAULT_COUNT " + num(count) + ", " + num(faults) + " expected");
+    env.check(env.rd(HLD_MISS_COUNT(kPath)) == 0, tag + "a deadline miss counted");
+    uint32_t index = env.rd(HLD_CAPTURE_INDEX(kPath));
+    env.check(index == index_at(b, b.slot_start(slot) + a),
+              tag + "CAPTURE_INDEX " + num(index) + ", sample of slot clock " + num(a) + " expected");
+
+    // swap back, armed from clock 1 after step 1 or from clock 8 after a job ended in clock 7
+    stamp_index(b);
+    uint32_t path_status = env.rd(HLD_PATH_STATUS(kPath));
+    uint32_t now_index = env.rd(HLD_SWAP_INDEX(kPath));
+    env.check((path_status & HLD_PATH_STATUS_SWAP_ARMED) == 0, tag + "swap still armed, PATH_STATUS " + hld_hex(path_status));
+    if (swap_back) {
+      int64_t aim = b.slot_start(slot + 1) + (late ? kDrainEnd + 1 : 1);
+      int64_t seen = clock_of(b, now_index);
+      env.check(now_index != swap_index && seen == aim,
+                tag + "swap back in clock " + num(seen - b.slot_start(slot + 1)) + " of slot " + num(slot + 1) + ", clock " +
+                    num(aim - b.slot_start(slot + 1)) + " expected");
+      env.check((path_status & HLD_PATH_STATUS_DPD_BANK) != bank, tag + "bank not swapped back");
+      bank = path_status & HLD_PATH_STATUS_DPD_BANK;
+
+      // the next job judges the good set and applies a new candidate
+      run_to(b, slot + 5, 100);
+      status = env.rd(HLD_JOB_STATUS(kPath));
+      env.check(status == kHldOutCommitted, tag + "next job JOB_STATUS " + status_text(status) + ", committed expected");
+      path_status = env.rd(HLD_PATH_STATUS(kPath));
+      env.check((path_status & HLD_PATH_STATUS_DPD_BANK) != bank, tag + "no candidate applied after the next job");
+      bank = path_status & HLD_PATH_STATUS_DPD_BANK;
+      swap_index = env.rd(HLD_SWAP_INDEX(kPath));
+    } else {
+      env.check(now_index == swap_index && (path_status & HLD_PATH_STATUS_DPD_BANK) == bank,
+                tag + "the candidate was swapped out");
+    }
+    env.note(tag + (late ? "ended in clock 7" : "ended in step 1"));
+  }
+
+  // a last normal job judges the candidate
+  int slot = 6 + step * 8;
+  run_to(b, slot + 2, 100);
+  uint32_t status = env.rd(HLD_JOB_STATUS(kPath));
+  env.check((status & 0xF) == kHldOutCommitted || (status & 0xF) == kHldOutRolledBack,
+            "job after the cases: JOB_STATUS " + status_text(status));
+  check_engine_end(b);
+}
+
+void test_eng_late_loss_monitor(HldEnv& env) { late_fault_monitor(env, kGap, kFeedback); }
+void test_eng_late_checks_monitor(HldEnv& env) { late_fault_monitor(env, kSaturation, kNoSignal); }
+
+void test_eng_late_gap_adapt(HldEnv& env) { late_fault_adapt(env, kGap); }
+void test_eng_late_feedback_adapt(HldEnv& env) { late_fault_adapt(env, kFeedback); }
+void test_eng_late_saturate_adapt(HldEnv& env) { late_fault_adapt(env, kSaturation); }
+void test_eng_late_silent_adapt(HldEnv& env) { late_fault_adapt(env, kNoSignal); }
+
+// ============================================================================
+// Alignment end at the slot end
+// ============================================================================
+// A capture without fault ends in the last clock that still gives an outcome
+// and in the clock after it, which ends the job as an overrun in step 1. The
+// MONITOR job aligns only, and its capture also ends in the last clock whose
+// held-delay decision falls in the slot and in the clock after it. The ADAPT
+// job judges the starting vector in slot 3 and accumulates as well, with
+// GAIN_REF latched in its alignment end, so its alignment and its
+// accumulation each end in the last clock of the slot or in the clock after.
+struct AlignCase {
+  uint32_t mode;
+  int slot;
+  int64_t e;
+  bool outcome;
+  bool nmse;
+  bool held;
+};
+
+void align_end_case(Bench& b, Setup setup, const AlignCase& c) {
+  HldEnv& env = b.env;
+  bench_reset(b, setup);
+  const bool adapt = c.mode == HLD_MODE_ADAPT;
+  if (adapt) *b.stimulus = Stimulus();
+  std::string tag = std::string(adapt ? "ADAPT" : "MONITOR") + " capture end in clock L-" + num(b.last() - c.e) + ": ";
+  env.check(!drains(c.e, b.last()), tag + "the case drains past the boundary, the alignment end is too short to test");
+
+  // observed beats from the slot start up to the capture are withheld
+  run_to(b, c.slot - 1, 100);
+  Stimulus s;
+  int64_t a = c.e - kObsOffset - (kBeats - 1);
+  place_start(b, &s, c.slot, a);
+  *b.stimulus = s;
+  env.wr_ok(HLD_IRQ_STATUS, HLD_IRQ_ALL_MASK);
+  run_to(b, c.slot, b.last() - 20);
+  check_flags(b, tag, !c.outcome, false, c.slot + 1, 0);
+  check_end(b, tag, c.slot, c.e);
+
+  // MONITOR ends in step 1, ADAPT once its set is loaded at the end of the solve slot
+  int seen_slot = adapt ? c.slot + 2 : c.slot + 1;
+  run_to(b, seen_slot, 100);
+  uint32_t status = env.rd(HLD_JOB_STATUS(kPath));
+  uint32_t want = c.outcome ? uint32_t(kHldOutCommitted) : uint32_t(kHldOutOverrun) | 1u << 8;
+  env.check(status == want, tag + "JOB_STATUS " + status_text(status) + ", " + status_text(want) + " expected");
+  uint32_t nmse = env.rd(HLD_LAST_NMSE(kPath));
+  env.check((nmse != 0) == c.nmse, tag + "LAST_NMSE " + hld_hex(nmse) + (c.nmse ? ", an NMSE" : ", none") + " expected");
+  uint32_t gain = env.rd(HLD_GAIN_REF(kPath));
+  if (adapt) env.check((gain != 0) == c.nmse, tag + "GAIN_REF " + hld_hex(gain) + (c.nmse ? ", latched" : ", 0") + " expected");
+  uint32_t delay = env.rd(HLD_ENG_DELAY(kPath));
+  env.check(((delay & HLD_ENG_DELAY_HELD) != 0) == c.held,
+            tag + "ENG_DELAY " + hld_hex(delay) + (c.held ? ", a held delay" : ", none held") + " expected");
+  uint32_t path_status = env.rd(HLD_PATH_STATUS(kPath));
+  env.check((path_status & HLD_PATH_STATUS_SWAP_ARMED) == 0, tag + "swap armed, PATH_STATUS " + hld_hex(path_status));
+
+  // the next job runs with no stimulus, an ADAPT one solves and loads in the slot after it
+  int next = adapt ? c.slot + 3 : c.slot + 1;
+  run_to(b, next + (adapt ? 2 : 1), 100);
+  status = env.rd(HLD_JOB_STATUS(kPath));
+  env.check((status & 0xFF0F) == kHldOutCommitted || (adapt && c.outcome && (status & 0xF) == kHldOutRolledBack),
+            tag + "next job JOB_STATUS " + status_text(status));
+  env.note(tag + "JOB_STATUS " + status_text(want) + ", next " + status_text(status));
+}
+
+void test_eng_align_end(HldEnv& env) {
+  if (!bench_ready(env)) return;
+  Bench b(env);
+  bench_start(b);
+
+  // a MONITOR job with GAIN_REF 0 gets a zero gain and reports 0 dB
+  Setup monitor;
+  monitor.slot_len = monitor_slot();
+  monitor.gain_ref = 0x8000;
+  Setup adapt;
+  adapt.mode = HLD_MODE_ADAPT;
+  adapt.period = 3;
+  adapt.slot_len = adapt_slot(adapt.num_basis);
+
+  const int64_t decision = HldEngineModel::kDelayDecision;
+  int64_t last = int64_t(monitor.slot_len) - 1;
+  int64_t align_last = last_outcome_end(last, false, monitor.num_basis);
+  for (int k = 0; k < 2; k++)
+    align_end_case(b, monitor, AlignCase{HLD_MODE_MONITOR, 0, align_last + k, k == 0, k == 0, true});
+  for (int k = 0; k < 2; k++)
+    align_end_case(b, monitor, AlignCase{HLD_MODE_MONITOR, 0, last - decision + k, false, false, k == 0});
+
+  last = int64_t(adapt.slot_len) - 1;
+  align_last = last_outcome_end(last, false, adapt.num_basis);
+  int64_t accumulate_last = last_outcome_end(last, true, adapt.num_basis);
+  for (int k = 0; k < 2; k++)
+    align_end_case(b, adapt, AlignCase{HLD_MODE_ADAPT, 3, accumulate_last + k, k == 0, true, true});
+  for (int k = 0; k < 2; k++)
+    align_end_case(b, adapt, AlignCase{HLD_MODE_ADAPT, 3, align_last + k, false, k == 0, true});
+  check_engine_end(b);
+}
+
+}  // namespace
+
+void hld_add_time_tests(std::vector<HldTestInfo>* list) {
+  const std::vector<HldTestInfo> tests = {
+      {"eng_align_end",              test_eng_align_end,              true, false, {1}, 2000000},
+      {"eng_late_loss_monitor",      test_eng_late_loss_monitor,      true, false, {1}, 1500000},
+      {"eng_late_checks_monitor",    test_eng_late_checks_monitor,    true, false, {1}, 1500000},
+      {"eng_late_gap_adapt",         test_eng_late_gap_adapt,         true, false, {1}, 3000000},
+      {"eng_late_feedback_adapt",    test_eng_late_feedback_adapt,    true, false, {1}, 3000000},
+      {"eng_late_saturate_adapt",    test_eng_late_saturate_adapt,    true, false, {1}, 3000000},
+      {"eng_late_silent_adapt",      test_eng_late_silent_adapt,      true, false, {1}, 2000000},
+  };
+  list->insert(list->end(), tests.begin(), tests.end());
+}
