@@ -1443,6 +1443,10 @@ the set applied during it:
   fault. Otherwise the candidate becomes the last good set with its NMSE
   as the reference, and a new candidate is solved.
 
+The judgement is made at the alignment end. A candidate accepted there stays
+the last good set when the accumulation of the same job then overruns, and
+only the new candidate is lost.
+
 A capture-gap, feedback-loss, saturation or alignment fault while a
 candidate is applied also arms the swap back to the last good bank. Every
 fault increments ``FAULT_COUNT`` and the consecutive-fault count, which a
