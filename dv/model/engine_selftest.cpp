@@ -682,14 +682,15 @@ void test_swap_hold() {
 
   // Abort with a period of one slot: the hand-over comes before the next capture of the path holds again.
   // The cut capture ends its job in clock 7, so the release of slot 4 is dropped and slot 5 captures.
+  // JOB_PERIOD is written in clock 0 of slot 3, before its clock 3, so that it rules the release of slot 4.
   {
     Bench bench(0.25);
     setup_swap(bench);
     bench.write(kSlotLen, 2000);
     bench.write(kSettle, 2048);
-    bench.write(path_reg(0, kJobPeriod), 1);
     bench.run_to_slot(3);
-    bench.run(30);
+    bench.write(path_reg(0, kJobPeriod), 1);
+    bench.run(29);
     check(request_swap(bench), "SWAP_REQ accepted while the capture settles");
     bench.write(kSlotLen, 8000);
     bench.run_to_slot(4);
