@@ -890,6 +890,13 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | outcome, no fault, no swap, the candidate |                  |        |
 |                             | stays applied for the next case           |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_overrun_keeps_good``  | ADAPT capture judging an applied          | 5.7, 6.6, 6.7    | 1      |
+|                             | candidate in a slot cut between its       |                  |        |
+|                             | alignment end and its accumulation end.   |                  |        |
+|                             | Overrun outcome, no swap back, and the    |                  |        |
+|                             | last good window reads the candidate      |                  |        |
+|                             | taken from the solve window               |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_random``              | Four paths in ADAPT with carriers, one    | 6, 7             | 1 to 8 |
 |                             | release per slot, random basis count,     |                  |        |
 |                             | level, period, phases and deadlines. On   |                  |        |
