@@ -346,30 +346,32 @@ in-loop loss, so it was not adopted.
 The closed loop of ``engine_selftest`` (``recommended_mild`` and
 ``recommended_hard``, run by ``make -C dv/model engine``) runs the four
 paths of the fixed-point model with the recommended configuration and the
-double-precision loop on the same captures of each path. Its results after
-six refreshes are given in the table below. Path 0 at the mild point misses
-the 1 dB limit by 0.2 dB. Its fixed-point loop settles at an in-loop NMSE
-about 4 dB above the double-precision loop, which matches the cost of the
-fractional-delay filter on the half-band images above.
+double-precision loop on the same captures of each path. Its slots cover
+the alignment and accumulation clocks of section 6.3 (124,926 clocks at 24
+basis functions). Its results after six refreshes are given in the table
+below. Paths 0 and 2 at the mild point miss the 1 dB limit by 0.7 and
+0.4 dB. The fixed-point loop of ``closed_loop_nmse`` settles at an in-loop
+NMSE about 5 dB above the double-precision loop, which matches the cost of
+the fractional-delay filter on the half-band images above.
 
 +-------------+-------------+------------+-------------+------------+-------------+
 | Point, path | ACLR before | ACLR after | Improvement | NMSE fixed | NMSE double |
 +=============+=============+============+=============+============+=============+
-| Mild, 0     | -47.3       | -74.8      | 27.5        | -64.72     | -65.95      |
+| Mild, 0     | -47.3       | -73.2      | 25.9        | -64.21     | -65.87      |
 +-------------+-------------+------------+-------------+------------+-------------+
-| Mild, 1     | -46.6       | -68.4      | 21.8        | -60.68     | -61.11      |
+| Mild, 1     | -46.6       | -69.1      | 22.5        | -61.68     | -62.17      |
 +-------------+-------------+------------+-------------+------------+-------------+
-| Mild, 2     | -45.8       | -72.2      | 26.4        | -63.60     | -64.03      |
+| Mild, 2     | -45.8       | -69.9      | 24.1        | -61.79     | -63.17      |
 +-------------+-------------+------------+-------------+------------+-------------+
-| Mild, 3     | -44.5       | -71.9      | 27.5        | -63.31     | -63.28      |
+| Mild, 3     | -44.5       | -67.7      | 23.2        | -59.26     | -59.16      |
 +-------------+-------------+------------+-------------+------------+-------------+
-| Hard, 0     | -33.2       | -60.4      | 27.2        | -52.15     | -52.40      |
+| Hard, 0     | -33.2       | -60.1      | 26.9        | -52.08     | -52.42      |
 +-------------+-------------+------------+-------------+------------+-------------+
-| Hard, 1     | -31.7       | -56.6      | 24.8        | -49.23     | -49.13      |
+| Hard, 1     | -31.7       | -56.5      | 24.7        | -49.16     | -49.06      |
 +-------------+-------------+------------+-------------+------------+-------------+
-| Hard, 2     | -30.5       | -56.5      | 26.0        | -49.10     | -49.04      |
+| Hard, 2     | -30.5       | -56.7      | 26.2        | -48.96     | -48.86      |
 +-------------+-------------+------------+-------------+------------+-------------+
-| Hard, 3     | -29.2       | -57.7      | 28.5        | -49.37     | -49.38      |
+| Hard, 3     | -29.2       | -57.8      | 28.6        | -49.18     | -49.22      |
 +-------------+-------------+------------+-------------+------------+-------------+
 
 The two operating points of each path are given in the table below, with
@@ -817,19 +819,83 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | loses the feedback: no swap, bank and     |                  |        |
 |                             | armed flag unchanged                      |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
-| ``eng_reset_engine``        | Engine reset in settling, capture,        | 3.1, 6.1, 6.2    | 1      |
-|                             | alignment (clock 9,000), accumulation     |                  |        |
-|                             | (clock 20,000), solve, load (just before  |                  |        |
-|                             | the solve work ends) and with a swap      |                  |        |
-|                             | armed, and with a software request held   |                  |        |
-|                             | by a MONITOR capture. Every row of the    |                  |        |
-|                             | engine reset table checked, a read and an |                  |        |
-|                             | observed beat accepted in the first clock |                  |        |
-|                             | after each reset, jobs resume             |                  |        |
+| ``eng_reset_engine``        | Engine reset beginning in settling,       | 3.1, 6.1, 6.2,   | 1      |
+|                             | capture, alignment and accumulation of an | 6.3              |        |
+|                             | ADAPT capture and in the first clock      |                  |        |
+|                             | after each of them ends, placed from its  |                  |        |
+|                             | capture end and the clocks of section     |                  |        |
+|                             | 6.3, in the solve and the load (placed by |                  |        |
+|                             | the solve busy bit, the conversion is not |                  |        |
+|                             | placed), with a swap armed and with a     |                  |        |
+|                             | software request held by a MONITOR        |                  |        |
+|                             | capture. Every row of the engine reset    |                  |        |
+|                             | table checked, a read and an observed     |                  |        |
+|                             | beat accepted in the first clock after    |                  |        |
+|                             | each reset, jobs resume                   |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_reset_rstn``          | ``rst_n`` in a capture, a read and a      | 3.1              | 1      |
 |                             | write in the first clock after it, engine |                  |        |
 |                             | registers at reset, no bank valid         |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_align_end``           | Capture without fault ending in the last  | 6.3, 6.7         | 1      |
+|                             | clock that gives an outcome and in the    |                  |        |
+|                             | clock after it: MONITOR (alignment only)  |                  |        |
+|                             | and the first ADAPT capture, which also   |                  |        |
+|                             | accumulates and latches ``GAIN_REF``.     |                  |        |
+|                             | Outcome or overrun, ``JOB_FAULT`` in      |                  |        |
+|                             | clock 0, ``LAST_NMSE``, ``GAIN_REF``, no  |                  |        |
+|                             | swap armed, the next job                  |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_late_loss_monitor``   | MONITOR capture ended by a capture gap    | 3.1, 6.1, 6.2,   | 1      |
+|                             | (DAC beat refused) or a missing observed  | 6.7              |        |
+|                             | beat in each of the last eight clocks of  |                  |        |
+|                             | its slot, a release in every slot, an     |                  |        |
+|                             | engine reset between cases. Outcome,      |                  |        |
+|                             | ``JOB_STATUS``, ``FAULT_COUNT``,          |                  |        |
+|                             | ``CAPTURE_INDEX``, ``JOB_FAULT`` raised   |                  |        |
+|                             | in step 1 or in clock 7 of the next slot, |                  |        |
+|                             | the release of that slot dropped with one |                  |        |
+|                             | miss when the checks drain past the       |                  |        |
+|                             | boundary, the next job committed. An      |                  |        |
+|                             | engine reset from clock 3 while the       |                  |        |
+|                             | checks drain abandons the job             |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_late_checks_monitor`` | As ``eng_late_loss_monitor`` for a        | 6.1, 6.2, 6.6,   | 1      |
+|                             | saturated first observed segment, with a  | 6.7, 6.8         |        |
+|                             | fault limit of one so that the fault      |                  |        |
+|                             | quarantines the path and with ``MODE``    |                  |        |
+|                             | OFF pending, which a job ended in clock 7 |                  |        |
+|                             | holds back one slot, and for a silent     |                  |        |
+|                             | first transmit segment (no signal, no     |                  |        |
+|                             | fault, consecutive count 0)               |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_late_gap_adapt``      | ADAPT capture with a candidate applied    | 6.1, 6.2, 6.6,   | 1      |
+|                             | ended by a capture gap in each of the     | 6.7              |        |
+|                             | last eight clocks of its slot, a boundary |                  |        |
+|                             | on every beat. Outcome, counts,           |                  |        |
+|                             | ``CAPTURE_INDEX``, ``JOB_FAULT``, the     |                  |        |
+|                             | swap back taken in clock 1 after step 1   |                  |        |
+|                             | or in clock 8 after a job ended in clock  |                  |        |
+|                             | 7, and the next job, which judges the     |                  |        |
+|                             | good set and applies a new candidate      |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_late_feedback_adapt`` | As ``eng_late_gap_adapt`` for a missing   | 6.1, 6.2, 6.6,   | 1      |
+|                             | observed beat                             | 6.7              |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_late_saturate_adapt`` | As ``eng_late_gap_adapt`` for a saturated | 6.1, 6.2, 6.6,   | 1      |
+|                             | first observed segment                    | 6.7              |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_late_silent_adapt``   | As ``eng_late_gap_adapt`` for a silent    | 6.2, 6.6, 6.7    | 1      |
+|                             | first transmit segment: no-signal         |                  |        |
+|                             | outcome, no fault, no swap, the candidate |                  |        |
+|                             | stays applied for the next case           |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_overrun_keeps_good``  | ADAPT capture judging an applied          | 5.7, 6.6, 6.7    | 1      |
+|                             | candidate in a slot cut between its       |                  |        |
+|                             | alignment end and its accumulation end.   |                  |        |
+|                             | Overrun outcome, no swap back, and the    |                  |        |
+|                             | last good window reads the candidate      |                  |        |
+|                             | taken from the solve window               |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_random``              | Four paths in ADAPT with carriers, one    | 6, 7             | 1 to 8 |
 |                             | release per slot, random basis count,     |                  |        |

@@ -630,7 +630,6 @@ void HldEngineModel::clear_runtime() {
     held_[p] = HldEngHeldDelay();
     held_read_clock_[p] = -1;
     held_write_clock_[p] = -1;
-    analysis_clock_[p] = -1;
     if (mode_[p] != 0) {
       mode_[p] = 0;
       if (paths_[p]) {
@@ -973,6 +972,9 @@ void HldEngineModel::capture_end(int outcome, int64_t hand_over_clock) {
   Job& job = job_[p];
   capture_.active = false;
   capture_.phase = kDone;
+  job.capture_end = (int64_t)clock_;
+  capture_end_slot_ = slot_;
+  capture_end_clock_ = slot_clock_;
   // The hand-over never falls after clock 2 of the next slot
   int64_t latest = slot_start_clock() + (int64_t)slot_len_active_ + kAbortHandOver;
   release_hold(p, std::min(hand_over_clock, latest));
@@ -1095,6 +1097,33 @@ void HldEngineModel::capture_step(const ClockRecord& record, uint32_t clock) {
   if (k >= kHldEngBeats - 1 && ko >= kHldEngBeats - 1) {
     capture_end(kHldOutNone, hand_over_clock);
     capture_analysed(p);
+    job_[p].align_due = (int64_t)clock_ + kAlignEnd;
+  }
+}
+
+int HldEngineModel::accumulate_clocks(int basis) {
+  static const int clocks[kHldEngMaxBasis + 1] = {
+      4022,  11962, 11962, 19902, 19912, 31854, 27842,  39790,  35780,  47726,  47726,
+      51654, 55668, 63600, 63598, 71534, 71536, 79476,  79482,  91426,  87406,  95352,
+      99362, 103286, 107298, 111228, 115238, 123170, 123170, 127104, 127102, 135038, 140720};
+  return clocks[std::max(0, std::min(basis, kHldEngMaxBasis))];
+}
+
+// Alignment with its outcome, then the accumulation, each in its own end clock
+void HldEngineModel::work_ends() {
+  for (int p = 0; p < kHldEngPaths; p++) {
+    Job& job = job_[p];
+    if (job.state != kCapture || job.draining) continue;
+    if (job.align_due == (int64_t)clock_) {
+      job.align_due = -1;
+      analyse(p);
+      publish_capture(p);
+    }
+    if (job.accumulate_due == (int64_t)clock_) {
+      job.accumulate_due = -1;
+      job.solve = true;
+      publish_capture(p);
+    }
   }
 }
 
@@ -1161,7 +1190,7 @@ void HldEngineModel::analyse(int path) {
   // Normal equations of the set applied during the capture
   HldEngBasis basis = config_basis(config);
   job.normal = hld_eng_accumulate(c.u, align_.error, basis, h.good.data(), h.good_bin, config.mu);
-  job.solve = true;
+  job.accumulate_due = (int64_t)clock_ + accumulate_clocks(basis.count);
 }
 
 // ----------------------------------------------------------------------------
@@ -1180,7 +1209,19 @@ void HldEngineModel::end_capture_slot(int path) {
 
   publish_capture(path);
 
-  // Overrun abort in step 1, with clock_ already the first clock of the next slot
+  // Checks still in flight, or the capture still running: no beat is taken from clock 0 on and the job ends
+  // in clock kDrainEndClock. clock_ is already the first clock of the next slot.
+  bool running = capture_.active && capture_.path == path;
+  bool in_flight = job.capture_end >= 0 && job.capture_end + kCheckLatency > (int64_t)clock_;
+  if (running || in_flight) {
+    if (running) capture_end(kHldOutNone, (int64_t)clock_ + kAbortHandOver);
+    job.draining = true;
+    job.align_due = -1;
+    job.accumulate_due = -1;
+    return;
+  }
+
+  // Overrun abort in step 1
   if (!job.ended && !job.solve) {
     if (capture_.active && capture_.path == path) capture_end(kHldOutNone, (int64_t)clock_ + kAbortHandOver);
     job.ended = true;
@@ -1230,6 +1271,23 @@ void HldEngineModel::publish_capture(int path) {
     for (const HldEngEntry& e : job.normal.b) ne_window_[k++] = e;
     normal_ = job.normal;
   }
+}
+
+// The job ends with the first check result among the beats up to the end of its dispatch slot, or as an
+// overrun. Its swap back reaches the path in this clock.
+void HldEngineModel::end_drained_job(int path) {
+  Job& job = job_[path];
+  int outcome = job.ended ? job.outcome : kHldOutOverrun;
+  if (job.roll_back) {
+    if (paths_[path]) paths_[path]->engine_arm_swap();
+    health_[path].applied = kAppliedGood;
+    record_outcome(path, outcome);
+    if (job.record >= 0) jobs_[job.record].outcome = outcome;
+    job.draining = false;
+    job.state = kWaitSwap;
+    return;
+  }
+  finish_job(path, outcome, (int)slot_);
 }
 
 void HldEngineModel::end_solve_slot(int path) {
@@ -1465,11 +1523,10 @@ void HldEngineModel::clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1
     pending_.clear();
     take_release_rule();
     // A job that ended with a fault in its dispatch slot is no longer in flight, so the fault still
-    // counts. The model decides alignment faults and roll-backs at the capture end, which matches the
-    // design only for a reset after the work of the slot.
+    // counts. A job whose capture checks drain into the next slot is still in capture there.
     for (int p = 0; p < kHldEngPaths; p++) {
       const Job& job = job_[p];
-      if (job.state != kCapture || !job.ended || !hld_eng_outcome_is_fault(job.outcome)) continue;
+      if (job.state != kCapture || job.draining || !job.ended || !hld_eng_outcome_is_fault(job.outcome)) continue;
       count_up(&fault_count_[p]);
       ev_fault_[p] = true;
       irq_events_ |= 1u << (16 + p);
@@ -1498,6 +1555,10 @@ void HldEngineModel::clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1
       begin_capture();
       take_job_config();
       break;
+    case kDrainEndClock:
+      for (int p = 0; p < kHldEngPaths; p++)
+        if (job_[p].state == kCapture && job_[p].draining) end_drained_job(p);
+      break;
     default: break;
   }
 
@@ -1525,6 +1586,7 @@ void HldEngineModel::clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1
 
   capture_step(record_clock(obs_tvalid, obs0, obs1), slot_clock_);
   held_delay_step();
+  work_ends();
   latch_gain();
 
   // Requests performed from clock 6 on are held, and obs_path_sel shows the path from clock 6
@@ -1629,20 +1691,19 @@ void HldEngineModel::take_release_rule() {
 // Held delay against QUARANTINE_CLEAR
 // ----------------------------------------------------------------------------
 // Capture end e: the decision reads HELD and DH in clock e + kHeldReadDelay and writes them in clock
-// e + kHeldWriteDelay. The analysis of the capture waits for the decision.
+// e + kHeldWriteDelay. The analysis at the alignment end uses the HELD and DH that the decision read.
 void HldEngineModel::capture_analysed(int path) {
   held_capture_end_[path] = (int64_t)clock_;
   held_read_clock_[path] = (int64_t)clock_ + kHeldReadDelay;
   held_write_clock_[path] = (int64_t)clock_ + kHeldWriteDelay;
-  analysis_clock_[path] = (int64_t)clock_ + std::max(kHeldReadDelay, kHeldWriteDelay);
-  held_delay_step();
 }
 
 // A clear performed in the write clock acts after the capture's write, so DH keeps the capture's value
-// and HELD ends 0. A job aborted before these clocks leaves DH and HELD as they are.
+// and HELD ends 0. A job aborted before these clocks, a draining one included, leaves DH and HELD as they
+// are.
 void HldEngineModel::held_delay_step() {
   for (int p = 0; p < kHldEngPaths; p++) {
-    if (job_[p].state != kCapture) held_read_clock_[p] = held_write_clock_[p] = analysis_clock_[p] = -1;
+    if (job_[p].state != kCapture || job_[p].draining) held_read_clock_[p] = held_write_clock_[p] = -1;
     if (held_read_clock_[p] == (int64_t)clock_) {
       held_read_clock_[p] = -1;
       held_seen_[p] = held_start_[p];
@@ -1654,11 +1715,6 @@ void HldEngineModel::held_delay_step() {
       held_write_clock_[p] = -1;
       held_[p] = held_next_[p];
       if (held_cleared_[p]) held_[p].held = false;
-    }
-    if (analysis_clock_[p] == (int64_t)clock_) {
-      analysis_clock_[p] = -1;
-      analyse(p);
-      publish_capture(p);
     }
   }
 }

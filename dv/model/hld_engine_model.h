@@ -213,6 +213,9 @@ class HldEngineModel {
   const std::string& model_error() const { return error_; }
   // Slot clock of the first transmit clock of this slot's capture, or -1
   int64_t capture_start_clock() const { return capture_start_clock_; }
+  // Slot and slot clock of the beat that ended the last capture, slot -1 before the first
+  int64_t capture_end_slot() const { return capture_end_slot_; }
+  int64_t capture_end_clock() const { return capture_end_clock_; }
 
   // Address map
   static constexpr uint32_t kTermCfgBase = 0x0140;
@@ -234,13 +237,22 @@ class HldEngineModel {
   static constexpr int kHandOverDelay = 7;
   static constexpr int kAbortHandOver = 2;
 
-  // Clocks from a capture end to the GAIN_REF latch of a job that took 0, its alignment end
-  static constexpr int kGainLatchDelay = 13628;
+  // The checks of a beat report this many clocks after it. A job whose checks are still in flight at the
+  // end of its dispatch slot ends in the given clock of the next slot.
+  static constexpr int kCheckLatency = 7;
+  static constexpr uint32_t kDrainEndClock = 7;
 
-  // Clocks from a capture end to the held-delay decision, which reads HELD and DH as they stand at the
-  // start of that clock, and to the clock in which the capture writes them, shown from the clock after
-  static constexpr int kHeldReadDelay = 5453;
-  static constexpr int kHeldWriteDelay = 5453;
+  // Clocks from the capture end e to the held-delay decision and to the alignment end, and from there to
+  // the accumulation end
+  static constexpr int kDelayDecision = 5453;
+  static constexpr int kAlignEnd = 13628;
+  static int accumulate_clocks(int basis);
+
+  // A job that took GAIN_REF 0 latches at its alignment end. The held-delay decision reads HELD and DH as
+  // they stand at the start of its clock and writes them in the same clock, shown from the clock after.
+  static constexpr int kGainLatchDelay = kAlignEnd;
+  static constexpr int kHeldReadDelay = kDelayDecision;
+  static constexpr int kHeldWriteDelay = kDelayDecision;
 
  private:
   enum JobState { kIdle = 0, kPending, kCapture, kSolve, kWaitSwap };
@@ -289,6 +301,12 @@ class HldEngineModel {
     HldEngNormal normal;
     bool have_config = false;
     JobConfig config;
+    // clock of the beat that ended the capture, and checks in flight past the slot end
+    int64_t capture_end = -1;
+    bool draining = false;
+    // clocks of the alignment and accumulation ends, -1 when none is due
+    int64_t align_due = -1;
+    int64_t accumulate_due = -1;
   };
 
   // Beat at the actuator input of one path in one clock
@@ -349,6 +367,8 @@ class HldEngineModel {
   void begin_capture();
   void end_capture_slot(int path);
   void end_solve_slot(int path);
+  void end_drained_job(int path);
+  void work_ends();
   void publish_capture(int path);
   void finish_job(int path, int outcome, int last_slot);
   void record_outcome(int path, int outcome);
@@ -464,7 +484,6 @@ class HldEngineModel {
   bool held_cleared_[kHldEngPaths] = {};
   int64_t held_capture_end_[kHldEngPaths] = {-1, -1, -1, -1};
   int64_t held_read_clock_[kHldEngPaths] = {-1, -1, -1, -1};
-  int64_t analysis_clock_[kHldEngPaths] = {-1, -1, -1, -1};
   int64_t held_write_clock_[kHldEngPaths] = {-1, -1, -1, -1};
   HldEngHeldDelay held_seen_[kHldEngPaths];
   HldEngHeldDelay held_next_[kHldEngPaths];
@@ -489,6 +508,8 @@ class HldEngineModel {
   HldEngAlign align_;
 
   int64_t capture_start_clock_ = -1;
+  int64_t capture_end_slot_ = -1;
+  int64_t capture_end_clock_ = -1;
   std::string error_;
 };
 

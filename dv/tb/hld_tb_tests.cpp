@@ -1537,6 +1537,7 @@ const std::vector<HldTestInfo>& hld_tests() {
     hld_add_lin_tests(&list);
     hld_add_meeting_tests(&list);
     hld_add_coverage_tests(&list);
+    hld_add_time_tests(&list);
     return list;
   }();
   return tests;
