@@ -57,6 +57,12 @@ The adaptation engine refreshes the tables of every path in ADAPT.
    later jobs refine it. ``COMPLETE_COUNT`` and ``LAST_NMSE`` follow the
    progress.
 
+The engine settings may be changed while the engine runs. Each job takes
+them in clock 5 of its dispatch slot and keeps them through its solve, so a
+change reaches the next job whole and never part of a running one. A new
+``ENG_SLOT_LEN`` takes effect at the next slot boundary. A ``GAIN_REF``
+written while a job latches the gain wins over the latch.
+
 4. Fault recovery
 =================
 
