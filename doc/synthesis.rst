@@ -38,9 +38,10 @@ The main settings are given in the table below.
 +------------------------+---------------------------------------------------+
 
 The whole design (``hld_dfe_top``) is synthesized in one run by
-``make synth``. On the 8-core machine the Yosys step took 79 minutes and
-2.3 GB of memory, and the timing report on the flattened netlist took 10
-minutes and 11 GB. ``make synth`` fails when the Yosys log reports an
+``make synth``. On the 8-core machine, shared with two layout runs and
+the CI run, the Yosys step took 37 minutes and 2.3 GB of memory. The
+timing report on the flattened netlist takes about 11 GB, so it was held
+until the CI run had ended and then took about 5 minutes. ``make synth`` fails when the Yosys log reports an
 undriven net. ``HLD_TOP`` still selects a unit for a shorter run.
 
 Timing is checked by OpenSTA on the synthesized netlist. The paths from
@@ -50,73 +51,69 @@ placement.
 2. Cells and area
 =================
 
-The figures of sections 2 and 3 were measured on the previous release. The
-solver, the alignment and the engine registers have since been split into
-smaller modules, and the mode-change rules, the capture drain at the slot
-boundary and the term sum for reduced actuators were added. ``make synth``
-has not been run on the current RTL.
-
 The cells and area of the whole design and of its units are given in the
-table below, measured by ``make synth``. A unit's figure includes its
-submodules and macros (275.2 um^2 for each table macro, 3,370 um^2 for each
-engine buffer macro). The design totals 2,812,786 cells and
-388,571.9 um^2.
+table below, measured by ``make synth`` on this release. A unit's figure
+includes its submodules and macros (275.2 um^2 for each table macro, 3,368
+um^2 for each engine buffer macro), counted from the per-module statistics
+of the run. The design totals 2,777,178 cells and 386,978.9 um^2.
 
-+--------------------------------------------+-----------+-----------+
-| Unit                                       | Cells     | Area      |
-|                                            |           | (um^2)    |
-+============================================+===========+===========+
-| Whole design (``hld_dfe_top``)             | 2,812,786 | 388,571.9 |
-+--------------------------------------------+-----------+-----------+
-| Four transmit paths                        | 2,009,700 | 267,186.7 |
-+--------------------------------------------+-----------+-----------+
-| One transmit path (``hld_tx_path``)        | 502,425   | 66,796.7  |
-+--------------------------------------------+-----------+-----------+
-| CFR stage, each of two                     | 142,158   | 17,326.6  |
-+--------------------------------------------+-----------+-----------+
-| Pulse generator, each of 8 per stage       | 12,957    | 1,552.1   |
-+--------------------------------------------+-----------+-----------+
-| CORDIC, one per stage                      | 15,455    | 1,830.0   |
-+--------------------------------------------+-----------+-----------+
-| Pulse builder                              | 31,070    | 4,355.1   |
-+--------------------------------------------+-----------+-----------+
-| Half-band interpolator                     | 17,783    | 2,250.0   |
-+--------------------------------------------+-----------+-----------+
-| DPD actuator, with 16 table macros         | 167,703   | 25,289.8  |
-+--------------------------------------------+-----------+-----------+
-| Complex multiplier, each of 16             | 8,593     | 1,050.0   |
-+--------------------------------------------+-----------+-----------+
-| Input and output slices                    | 800       | 131.2     |
-+--------------------------------------------+-----------+-----------+
-| Adaptation engine (``hld_engine``), with   | 768,903   | 116,999.3 |
-| five buffer macros                         |           |           |
-+--------------------------------------------+-----------+-----------+
-| Alignment                                  | 223,029   | 27,704.7  |
-+--------------------------------------------+-----------+-----------+
-| Lag correlator of the alignment            | 135,758   | 16,800.0  |
-+--------------------------------------------+-----------+-----------+
-| Capture                                    | 18,092    | 2,250.2   |
-+--------------------------------------------+-----------+-----------+
-| Correlation accumulator, with the          | 371,477   | 47,387.9  |
-| normal-equation macro                      |           |           |
-+--------------------------------------------+-----------+-----------+
-| Basis generators (32)                      | 152,096   | 17,121.3  |
-+--------------------------------------------+-----------+-----------+
-| Multiply-accumulators (16)                 | 167,152   | 20,320.0  |
-+--------------------------------------------+-----------+-----------+
-| Solver                                     | 107,695   | 16,507.5  |
-+--------------------------------------------+-----------+-----------+
-| Scheduler and coefficient store            | 38,144    | 8,409.2   |
-+--------------------------------------------+-----------+-----------+
-| Engine registers                           | 8,937     | 1,121.5   |
-+--------------------------------------------+-----------+-----------+
-| Four capture buffer macros                 | 160       | 13,480.0  |
-+--------------------------------------------+-----------+-----------+
-| Register file (``hld_regfile``)            | 33,695    | 4,337.5   |
-+--------------------------------------------+-----------+-----------+
++--------------------------------------------+-----------+-------------+
+| Unit                                       | Cells     | Area (um^2) |
++============================================+===========+=============+
+| Whole design (``hld_dfe_top``)             | 2,777,178 | 386,978.9   |
++--------------------------------------------+-----------+-------------+
+| Four transmit paths                        | 1,974,260 | 265,377.6   |
++--------------------------------------------+-----------+-------------+
+| One transmit path (``hld_tx_path``)        | 493,565   | 66,344.4    |
++--------------------------------------------+-----------+-------------+
+| CFR stage, each of two                     | 137,709   | 17,104.9    |
++--------------------------------------------+-----------+-------------+
+| Pulse generator, each of 8 per stage       | 12,817    | 1,541.4     |
++--------------------------------------------+-----------+-------------+
+| CORDIC, one per stage                      | 16,098    | 1,921.7     |
++--------------------------------------------+-----------+-------------+
+| Pulse pool, one per stage                  | 7,436     | 1,002.2     |
++--------------------------------------------+-----------+-------------+
+| Pulse builder                              | 31,066    | 4,357.8     |
++--------------------------------------------+-----------+-------------+
+| Half-band interpolator                     | 17,783    | 2,247.6     |
++--------------------------------------------+-----------+-------------+
+| DPD actuator, with 16 table macros         | 167,752   | 25,280.6    |
++--------------------------------------------+-----------+-------------+
+| Complex multiplier, each of 16             | 8,593     | 1,048.4     |
++--------------------------------------------+-----------+-------------+
+| Input and output slices                    | 800       | 131.2       |
++--------------------------------------------+-----------+-------------+
+| Adaptation engine (``hld_engine``), with   | 767,869   | 117,104.9   |
+| five buffer macros                         |           |             |
++--------------------------------------------+-----------+-------------+
+| Alignment                                  | 224,405   | 27,784.2    |
++--------------------------------------------+-----------+-------------+
+| Lag correlator of the alignment            | 136,920   | 16,869.1    |
++--------------------------------------------+-----------+-------------+
+| Capture                                    | 18,127    | 2,252.6     |
++--------------------------------------------+-----------+-------------+
+| Correlation accumulator, with the          | 367,861   | 46,977.3    |
+| normal-equation macro                      |           |             |
++--------------------------------------------+-----------+-------------+
+| Basis generators (32)                      | 152,096   | 17,121.4    |
++--------------------------------------------+-----------+-------------+
+| Multiply-accumulators (16)                 | 163,392   | 19,899.0    |
++--------------------------------------------+-----------+-------------+
+| Solver                                     | 104,617   | 16,362.6    |
++--------------------------------------------+-----------+-------------+
+| Scheduler and coefficient store            | 39,533    | 8,564.4     |
++--------------------------------------------+-----------+-------------+
+| Engine registers, with the per-job         | 11,807    | 1,553.2     |
+| configuration                              |           |             |
++--------------------------------------------+-----------+-------------+
+| Four capture buffer macros                 | 160       | 13,472.3    |
++--------------------------------------------+-----------+-------------+
+| Register file (``hld_regfile``)            | 34,134    | 4,448.1     |
++--------------------------------------------+-----------+-------------+
 
-The 16 pulse generators take 41 % of a transmit path's cells and the 16
-complex multipliers of the actuator 27 %. A generator's area is mostly its
+The 16 pulse generators take 42 % of a transmit path's cells and the 16
+complex multipliers of the actuator 28 %. A generator's area is mostly its
 four 20 x 18 bit real products. Forming the complex product with three
 multipliers and pre-adders instead of four would remove about a quarter of
 the product area. It changes the rounding of every generator and has not
@@ -126,24 +123,27 @@ been made.
 =========
 
 No setup path fails at the WC corner before placement. The worst setup
-slack of the whole design is 872.1 ps, and the total negative slack is 0.
+slack of the whole design is 873.8 ps, and the total negative slack is 0.
 The worst setup slack of each unit is given in the table below, measured
-by ``make synth`` (report ``synth_unit_slack.rpt``). Each row holds the
-endpoints inside the unit and not inside a unit listed below it, and the
-four paths share their rows.
+by ``make synth`` on this release (report ``synth_unit_slack.rpt``). Each
+row holds the endpoints inside the unit and not inside a unit listed below
+it, and the four paths share their rows.
 
 +---------------------------------------------+-----------------+
-| Unit (endpoints inside it)                  | Worst slack (ps)|
+| Unit (endpoints inside it)                  | Worst slack     |
+|                                             | (ps)            |
 +=============================================+=================+
-| Top-level outputs                           | 1401.4          |
+| Top-level outputs                           | 1395.7          |
 +---------------------------------------------+-----------------+
-| CFR stage, own logic                        | 1351.3          |
+| CFR stage, own logic                        | 1430.7          |
 +---------------------------------------------+-----------------+
-| CFR stage, pulse generators                 | 1249.5          |
+| CFR stage, pulse generators                 | 1233.3          |
 +---------------------------------------------+-----------------+
-| CFR stage, CORDIC                           | 1255.8          |
+| CFR stage, CORDIC                           | 1336.9          |
 +---------------------------------------------+-----------------+
-| Pulse builder, own logic                    | 1660.2          |
+| CFR stage, pulse pool                       | 1672.7          |
++---------------------------------------------+-----------------+
+| Pulse builder, own logic                    | 1421.2          |
 +---------------------------------------------+-----------------+
 | Pulse builder, tap pipeline                 | 1297.2          |
 +---------------------------------------------+-----------------+
@@ -151,53 +151,59 @@ four paths share their rows.
 +---------------------------------------------+-----------------+
 | Half-band interpolator                      | 1390.8          |
 +---------------------------------------------+-----------------+
-| DPD actuator, own logic                     | 1280.5          |
+| DPD actuator, own logic                     | 1199.8          |
 +---------------------------------------------+-----------------+
-| DPD actuator, magnitude root                | 951.2           |
+| DPD actuator, magnitude root                | 873.8           |
 +---------------------------------------------+-----------------+
-| DPD actuator, term sums                     | 1013.9          |
+| DPD actuator, term sums                     | 933.9           |
 +---------------------------------------------+-----------------+
-| DPD actuator, complex multipliers           | 1014.8          |
+| DPD actuator, complex multipliers           | 937.4           |
 +---------------------------------------------+-----------------+
-| DPD actuator, table macros                  | 1172.6          |
+| DPD actuator, table macros                  | 1095.2          |
 +---------------------------------------------+-----------------+
-| Input and output slices                     | 1366.9          |
+| Input and output slices                     | 1366.6          |
 +---------------------------------------------+-----------------+
-| Transmit path, own logic                    | 2165.9          |
+| Transmit path, own logic                    | 2107.7          |
 +---------------------------------------------+-----------------+
-| Engine, own logic and capture buffer macros | 2111.3          |
+| Engine, own logic and capture buffer macros | 1599.9          |
 +---------------------------------------------+-----------------+
-| Alignment, lag correlator                   | 966.4           |
+| Alignment, lag correlator                   | 921.1           |
 +---------------------------------------------+-----------------+
-| Alignment, other parts                      | 1077.8          |
+| Alignment, other parts                      | 1090.1          |
 +---------------------------------------------+-----------------+
 | Capture                                     | 1214.0          |
 +---------------------------------------------+-----------------+
-| Correlation accumulator                     | 1127.0          |
+| Correlation accumulator                     | 1141.0          |
 +---------------------------------------------+-----------------+
-| Solver, front end                           | 872.1           |
+| Solver, front end                           | 914.2           |
 +---------------------------------------------+-----------------+
-| Solver, other parts                         | 1080.0          |
+| Solver, other parts                         | 957.9           |
 +---------------------------------------------+-----------------+
-| Scheduler and coefficient store             | 1618.8          |
+| Scheduler and coefficient store             | 1563.2          |
 +---------------------------------------------+-----------------+
-| Engine registers and counters               | 1943.8          |
+| Engine registers, per-job configuration and | 1574.2          |
+| counters                                    |                 |
 +---------------------------------------------+-----------------+
-| Register file                               | 1474.7          |
+| Register file                               | 1426.8          |
 +---------------------------------------------+-----------------+
 
-The worst path of the design runs from the shift amount register to the
-exponent register of the solver's front end. In the transmit path the
-smallest slack (951.2 ps, actuator magnitude root) starts at the count of
-the output slice, which decodes the advance enable that loads every
-register of the path. Before placement its buffer trees are the ones Yosys
-builds inside each module, so the report also lists slews up to 1.26 ns
-and load capacitances over the limit on that enable in each actuator.
-These are left to the buffering of placement. The worst path of each unit
-is written to ``synth_unit_paths.rpt``.
+The worst path of the design (873.8 ps) ends at the actuator's magnitude
+root in each transmit path. It starts at the count of the output slice,
+which decodes the advance enable that loads every register of the path.
+Before placement its buffer trees are the ones Yosys builds inside each
+module, so these are left to the buffering of placement. The worst engine
+path runs from the shift amount register to the exponent register of the
+solver's front end (914.2 ps). The refusal of a register write, from the
+scheduler's mode change through ``engine_owns_next`` to the AXI4-Lite write
+response, ends at ``bresp_reg`` of the AXI4-Lite slave, whose endpoints
+have at least 1474.7 ps of slack, so it needs no pipeline stage. The worst
+path of each unit is written to ``synth_unit_paths.rpt``.
 
-Before clock tree synthesis no hold check fails. The smallest hold slack is
-13.1 ps, at the write data pins of the normal-equation macro.
+Before clock tree synthesis one hold check fails, by 1.0 ps, at the write
+enable of the normal-equation macro, which its store now drives straight
+from a register. Hold is repaired after clock tree synthesis, and the
+laid-out ``corr_ne`` unit meets hold after routing (section 4.3). The next
+smallest hold slack is 13.0 ps, at the write data pins of the same macro.
 
 4. Layout
 =========
@@ -226,12 +232,14 @@ misses a criterion.
 |                        | and 40 ps minimum in, 1085 ps maximum and -20 ps  |
 |                        | minimum out; the budget is given in the SDC       |
 +------------------------+---------------------------------------------------+
-| Floorplan              | 45 % core utilization (20 % for ``cfr_gen``),     |
-|                        | square core, 2 um margin, placement density 0.60  |
+| Floorplan              | 45 % core utilization (20 % for ``cfr_gen``, 12 % |
+|                        | for ``corr_ne``), square core, 2 um margin,       |
+|                        | placement density 0.60                            |
 +------------------------+---------------------------------------------------+
 | Timing repair          | every failing endpoint (``TNS_END_PERCENT`` 100)  |
 |                        | after placement, clock tree and global routing,   |
-|                        | hold repaired to a 10 ps margin                   |
+|                        | hold repaired to a 10 ps margin (0 for            |
+|                        | ``corr_ne``)                                      |
 +------------------------+---------------------------------------------------+
 | Corners                | WC (SS) for setup and repair, BC (FF) checked     |
 |                        | too; parasitics extracted from the routed wires   |
@@ -265,26 +273,26 @@ unless defines are given.
 +=====================+=============================+============================+=========+================================+
 | ``halfband``        | ``hld_halfband``            | none                       | 17,783  | Full size                      |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``capture``         | ``hld_eng_capture``         | none                       | 18,092  | Full size                      |
+| ``capture``         | ``hld_eng_capture``         | none                       | 18,127  | Full size                      |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``builder``         | ``hld_pulse_builder``       | none                       | 31,070  | Full size                      |
+| ``builder``         | ``hld_pulse_builder``       | none                       | 31,066  | Full size                      |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``sched``           | ``hld_eng_sched``           | none                       | 38,144  | Full size, with the health     |
+| ``sched``           | ``hld_eng_sched``           | none                       | 39,533  | Full size, with the health     |
 |                     |                             |                            |         | monitor and the coefficient    |
 |                     |                             |                            |         | store                          |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``regfile``         | ``hld_regfile``             | none                       | 33,695  | Full size, apart from the      |
+| ``regfile``         | ``hld_regfile``             | none                       | 34,134  | Full size, apart from the      |
 |                     |                             |                            |         | engine registers               |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``eng_regs``        | ``hld_eng_regs``            | none                       | 8,937   | Full size                      |
+| ``eng_regs``        | ``hld_eng_regs``            | none                       | 11,807  | Full size                      |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
 | ``actuator``        | ``hld_dpd_actuator``        | ``HLD_DPD_NUM_TERMS=1``,   | 32,993  | 1 of 8 terms, with 2 table     |
 |                     |                             | ``HLD_DPD_TERM_W=1``       |         | macros                         |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``cfr_gen``         | ``hld_cfr_gen``             | none                       | 12,957  | Stage split, one pulse         |
+| ``cfr_gen``         | ``hld_cfr_gen``             | none                       | 12,817  | Stage split, one pulse         |
 |                     |                             |                            |         | generator on a 20 % core       |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``cfr_cordic``      | ``hld_cfr_cordic``          | none                       | 15,455  | Stage split, its CORDIC        |
+| ``cfr_cordic``      | ``hld_cfr_cordic``          | none                       | 16,098  | Stage split, its CORDIC        |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
 | ``cfr_pool``        | ``hld_cfr_pool``            | none                       | 7,166   | Stage split, pulse pool        |
 |                     |                             |                            |         | (allocation and contribution   |
@@ -347,8 +355,8 @@ unless defines are given.
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
 
 The cells of the first nine units apart from ``actuator`` were measured by
-``make synth`` on the previous release. The others were measured on this
-release by a synthesis-only run of the flow with the settings of ``make
+``make synth`` on this release (section 2). The others were measured by a
+synthesis-only run of the flow with the settings of ``make
 pnr``, each with its submodules. ``actuator``, ``cfr_pool``,
 ``cfr_stage``, ``corr_ne``, ``solver_datapath`` and ``align_lag`` were
 synthesized as their own top. The other modules of a split unit were
@@ -361,6 +369,11 @@ multiplier has 13,206 cells in the solver and 12,960 in the datapath run.
 10 ps margin rather than to zero, because detailed routing can take a few
 picoseconds off a hold slack that was repaired on global-route parasitics
 (a table macro pin of the actuator ended 1.3 ps short at BC).
+``corr_ne`` holds the 166.6 um tall buffer macro, so its square core is
+sized for the macro (12 %). Over 2,000 of its flops take a port directly,
+and hold repair to the 10 ps margin reached the buffer limit of the
+resizer (RSZ-0060) after clock tree synthesis, so its hold is repaired to
+zero.
 
 The reductions and splits are as follows:
 
@@ -406,7 +419,7 @@ The reductions and splits are as follows:
   alignment gives it, and neither is the alignment's own logic (1,325
   cells).
 
-The register file and the engine registers hold 42,632 cells together,
+The register file and the engine registers hold 45,941 cells together,
 but no module holds both but the whole design (one sits in the top, the
 other in the engine), so the two are laid out separately. The input and
 output slices are not laid out.
