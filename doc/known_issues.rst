@@ -21,13 +21,14 @@ them without failing.
 | double precision, model closed     |                | every path. The model's own closed loop  |
 | loop                               |                | misses it after six refreshes with the   |
 |                                    |                | recommended configuration                |
-|                                    |                | (``recommended_mild``: -65.2 against     |
-|                                    |                | -66.3 dB on path 0, every other path and |
-|                                    |                | the hard point within 0.5 dB,            |
-|                                    |                | ``closed_loop_nmse``: -60.3 against      |
-|                                    |                | -64.6 dB in-loop). The linearization     |
-|                                    |                | study of the verification plan traces    |
-|                                    |                | most of the gap to the 8-tap             |
+|                                    |                | (``recommended_mild``: -64.2 against     |
+|                                    |                | -65.9 dB on path 0 and -61.8 against     |
+|                                    |                | -63.2 dB on path 2 at the mild point,    |
+|                                    |                | the other paths and the hard point       |
+|                                    |                | within 0.5 dB, ``closed_loop_nmse``:     |
+|                                    |                | -60.4 against -65.1 dB in-loop). The     |
+|                                    |                | linearization study of the verification  |
+|                                    |                | plan traces most of the gap to the 8-tap |
 |                                    |                | fractional-delay filter, which cannot    |
 |                                    |                | follow the half-band images near half    |
 |                                    |                | the DAC rate. A 16-tap filter recovered  |
@@ -57,26 +58,58 @@ them without failing.
 |                                    |                | ``eng_linearization_32`` can reach the   |
 |                                    |                | run limit of the coverage build          |
 +------------------------------------+----------------+------------------------------------------+
-| Layout and gate-level checks       | Partly run     | ``make pnr`` lays out the design unit by |
-|                                    |                | unit (``doc/synthesis.rst`` section 4):  |
-|                                    |                | nine units are defined, the half-band    |
-|                                    |                | interpolator, capture, pulse builder,    |
-|                                    |                | scheduler with store, register file,     |
-|                                    |                | engine registers, a reduced actuator     |
-|                                    |                | with its table macros, and the           |
-|                                    |                | crest-reduction generator and CORDIC. No |
-|                                    |                | unit has finished routing (rows below).  |
-|                                    |                | The correlation                          |
-|                                    |                | accumulator, the solver, the alignment,  |
-|                                    |                | the crest-reduction stage's own logic    |
-|                                    |                | and the stream slices are not laid out,  |
-|                                    |                | and the whole design is not laid out in  |
-|                                    |                | one piece. The shared modules come from  |
-|                                    |                | an option of the slang front end that    |
-|                                    |                | its authors call experimental. The       |
-|                                    |                | whole-design netlist is not simulated    |
-|                                    |                | (next row) and not checked for           |
-|                                    |                | equivalence                              |
+| Layout of the units                | Partly run     | ``make pnr`` defines 30 units (section   |
+|                                    |                | 4.2 of the synthesis results). On this   |
+|                                    |                | release 9 of them were laid out, and     |
+|                                    |                | each passes every criterion:             |
+|                                    |                | ``halfband``, ``capture``, ``actuator``, |
+|                                    |                | ``cfr_gen``, ``cfr_cordic``,             |
+|                                    |                | ``corr_ne``, ``solver_front``,           |
+|                                    |                | ``solver_conv``, ``align_lag``.          |
+|                                    |                | ``corr_stream``, ``cfr_pool`` had not    |
+|                                    |                | finished routing when this release was   |
+|                                    |                | made. The other 19 were not started, for |
+|                                    |                | lack of time on the shared machine,      |
+|                                    |                | where a unit took 20 to 80 minutes:      |
+|                                    |                | ``builder``, ``sched``, ``regfile``,     |
+|                                    |                | ``eng_regs``, ``cfr_stage``,             |
+|                                    |                | ``corr_target``, ``corr_mac``,           |
+|                                    |                | ``corr_gen``, ``solver_control``,        |
+|                                    |                | ``solver_reader``, ``solver_datapath``,  |
+|                                    |                | ``align_filter``, ``align_error``,       |
+|                                    |                | ``align_peak``, ``align_gain``,          |
+|                                    |                | ``align_seq``, ``align_mul``,            |
+|                                    |                | ``align_hold``, ``align_log``. The       |
+|                                    |                | routed figures of ``halfband``,          |
+|                                    |                | ``cfr_gen`` and ``cfr_cordic`` come from |
+|                                    |                | a copy whose shared header lacked the    |
+|                                    |                | size macro of the lag correlator, which  |
+|                                    |                | none of them uses; the sources of every  |
+|                                    |                | laid-out unit are otherwise those of     |
+|                                    |                | this release                             |
++------------------------------------+----------------+------------------------------------------+
+| Crest-reduction stage above 40,000 | Missed target  | No size macro gets the stage below       |
+| cells                              |                | 40,000 cells: at 1 of its 8 generators   |
+|                                    |                | it still holds 41,124, because its       |
+|                                    |                | CORDIC, one generator and its sample     |
+|                                    |                | delay do not shrink. Its generator,      |
+|                                    |                | CORDIC and pulse pool (``hld_cfr_pool``) |
+|                                    |                | are laid out at full size, and the rest  |
+|                                    |                | of the stage (sample delay, detection,   |
+|                                    |                | clip and rounding) in the stage at 1     |
+|                                    |                | generator, the only unit above 40,000    |
+|                                    |                | cells                                    |
++------------------------------------+----------------+------------------------------------------+
+| Logic of split units not laid out  | Not run        | The accumulator, the solver and the      |
+|                                    |                | alignment are laid out as their modules  |
+|                                    |                | (section 4.2 of the synthesis results).  |
+|                                    |                | Their own top-level logic is not laid    |
+|                                    |                | out: the accumulator's 2,658 cells, the  |
+|                                    |                | solver's working RAM macro and the       |
+|                                    |                | alignment's 1,325 cells and divider. The |
+|                                    |                | input and output slices are not laid out |
+|                                    |                | either, and the whole design is not laid |
+|                                    |                | out in one piece                         |
 +------------------------------------+----------------+------------------------------------------+
 | Gate-level simulation of the whole | Not run        | Both builds of the whole-design netlist  |
 | design                             |                | (the top-level test in Verilator and the |
@@ -109,84 +142,25 @@ them without failing.
 |                                    |                | traffic can reach this state is not      |
 |                                    |                | known                                    |
 +------------------------------------+----------------+------------------------------------------+
-| Layout figures of the nine units   | Not measured   | No unit of ``syn/pnr_units.mk`` has      |
-|                                    |                | finished routing. The half-band          |
-|                                    |                | interpolator and the capture reached     |
-|                                    |                | detailed routing, where their runs       |
-|                                    |                | ended, and the capture RTL has changed   |
-|                                    |                | since. The other seven units were not    |
-|                                    |                | started. The timing repair after global  |
-|                                    |                | routing found no setup or hold violation |
-|                                    |                | in either unit, and on global-route      |
-|                                    |                | parasitics the worst setup slack at WC   |
-|                                    |                | was 989.9 ps (half-band interpolator)    |
-|                                    |                | and 1017.6 ps (capture)                  |
+| Verilog cell models in Verilator   | Weakness       | With the platform's Verilog cell models, |
+|                                    |                | Verilator updated the flip-flops of the  |
+|                                    |                | builder's product pipeline in the wrong  |
+|                                    |                | order (73,801 mismatches against the     |
+|                                    |                | RTL, none with the Liberty cell views),  |
+|                                    |                | so the gate-level checks in Verilator    |
+|                                    |                | take the Liberty views and Icarus keeps  |
+|                                    |                | the Verilog models                       |
 +------------------------------------+----------------+------------------------------------------+
-| Predistortion actuator layout      | Weakness       | The actuator is laid out at 2 of its 8   |
-| above 40,000 cells                 |                | terms, estimated at about 56,000 cells:  |
-|                                    |                | the magnitude roots, the sample pipeline |
-|                                    |                | and the term sums do not shrink with the |
-|                                    |                | terms, and one term would need a 0-bit   |
-|                                    |                | term select. It is the unit that holds   |
-|                                    |                | its table macros, so it is kept whole    |
-|                                    |                | rather than split into sub-units without |
-|                                    |                | macros                                   |
-+------------------------------------+----------------+------------------------------------------+
-| Crest-reduction stage not laid out | Not run        | No reduction gets the stage (142,158     |
-| whole                              |                | cells) below 40,000: its pair sum is     |
-|                                    |                | written for 8 generators, and with 2     |
-|                                    |                | generators the CORDIC, the sample delay  |
-|                                    |                | and the rounding would still leave about |
-|                                    |                | 60,000 cells. Its generator and CORDIC   |
-|                                    |                | are laid out instead; the stage's own    |
-|                                    |                | logic (allocation, sample delay,         |
-|                                    |                | contribution sum, rounding) is not       |
-+------------------------------------+----------------+------------------------------------------+
-| Correlation accumulator not laid   | Not run        | Not attempted. The 16                    |
-| out                                |                | multiply-accumulators and 32 basis       |
-|                                    |                | generators can be reduced through        |
-|                                    |                | ``HLD_CORR_MACS`` and ``HLD_MAX_BASIS``  |
-|                                    |                | with their derived widths (guarded in    |
-|                                    |                | ``hld_defs.vh``), but the size of the    |
-|                                    |                | remaining target unit and                |
-|                                    |                | normal-equation store (about 52,000      |
-|                                    |                | cells at full size) was not measured, so |
-|                                    |                | no reduced size is chosen                |
-+------------------------------------+----------------+------------------------------------------+
-| Solver not laid out                | Not run        | Not attempted. The solver (107,695 cells |
-|                                    |                | in synthesis) is past 40,000 cells and   |
-|                                    |                | no reduced size has been chosen. Its     |
-|                                    |                | sub-units are the candidates: the front  |
-|                                    |                | end, which holds the worst path before   |
-|                                    |                | placement, the control, the datapath and |
-|                                    |                | the conversion                           |
-+------------------------------------+----------------+------------------------------------------+
-| Alignment not laid out             | Not run        | Not attempted. Its lag correlator        |
-|                                    |                | (135,758 cells) works on 16 lags at a    |
-|                                    |                | time, a count fixed inside the module,   |
-|                                    |                | so fewer lags (``HLD_CORR_LAGS``) do not |
-|                                    |                | shrink it; it needs a size macro for the |
-|                                    |                | lags in flight before it can be reduced  |
-+------------------------------------+----------------+------------------------------------------+
-| CI run time on two cores           | Missed target  | Two attempts were made at the 75-minute  |
-|                                    |                | aim. The best, ``taskset -c 0,1 bash     |
-|                                    |                | .ci/run`` on a clean clone with an empty |
-|                                    |                | HOME while other runs loaded the other   |
-|                                    |                | six cores, took 4,276 s (71 minutes):    |
-|                                    |                | coverage 4,270 s, mutants 3,268 s on one |
-|                                    |                | job, formal 877 s, lint with             |
-|                                    |                | elaboration 358 s, side by side, about   |
-|                                    |                | 8,460 s of processor time. That commit's |
-|                                    |                | mutant copy lacked ``syn/``, so the      |
-|                                    |                | ``make lint`` baseline of m25 failed and |
-|                                    |                | the stage exited 2. The fix adds about   |
-|                                    |                | 200 s of processor time to a stage that  |
-|                                    |                | ended 1,000 s before the coverage stage. |
-|                                    |                | A passing two-core run of this release   |
-|                                    |                | has not been measured. The first attempt |
-|                                    |                | took 4,920 s. On four cores this release |
-|                                    |                | passed in 2,527 s. The eight-core time   |
-|                                    |                | has not been measured                    |
+| CI run time on two cores           | Not measured   | A run on two cores has not been measured |
+|                                    |                | on this release. On eight cores shared   |
+|                                    |                | with two layout runs and the synthesis,  |
+|                                    |                | ``.ci/run`` passed in 1,985 s with 7,152 |
+|                                    |                | s of processor time (coverage 1,982 s,   |
+|                                    |                | mutants 1,601 s, formal 642 s, lint with |
+|                                    |                | elaboration 207 s). Divided over two     |
+|                                    |                | cores that processor time alone is about |
+|                                    |                | 60 minutes, an estimate and not a        |
+|                                    |                | measurement                              |
 +------------------------------------+----------------+------------------------------------------+
 | Mutant m09 waived                  | Weakness       | The fault changes a reset value that     |
 |                                    |                | only empty beats read, so no test can    |
@@ -211,60 +185,55 @@ them without failing.
 |                                    |                | and models held software requests but no |
 |                                    |                | armed software swap                      |
 +------------------------------------+----------------+------------------------------------------+
-| Requests the specification leaves  | Weakness       | These meetings have no stated outcome    |
-| open                               |                | and no test: a ``GAIN_REF`` write in the |
-|                                    |                | clock the engine latches it, the         |
-|                                    |                | ``ENG_DELAY`` kept when a quarantine     |
-|                                    |                | clear or mode change meets a capture     |
-|                                    |                | that acquires a delay, engine            |
-|                                    |                | configuration writes (``ENG_NUM_BASIS``, |
-|                                    |                | ``ENG_BASIS``, ``ENG_TERM_CFG``,         |
-|                                    |                | ``ENG_MU``, ``ENG_LAMBDA``) during a     |
-|                                    |                | job, an ``ENG_SLOT_LEN`` write in the    |
-|                                    |                | last clock of a slot, a ``CFR_COMMIT``   |
-|                                    |                | or shadow write in the clock of the      |
-|                                    |                | switch sample, an engine load into the   |
-|                                    |                | bank of a path held in reset, and the    |
-|                                    |                | last good window after a path leaves     |
-|                                    |                | ADAPT                                    |
+| Alignment end clock sized by       | Weakness       | The alignment ends 13,620 clocks after   |
+| analysis                           |                | its start for every capture. The padding |
+|                                    |                | was sized by working through the slowest |
+|                                    |                | path (a latched gain after 26 scaling    |
+|                                    |                | shifts, a late error write-back and a    |
+|                                    |                | logarithm of 47 shifts). No test reaches |
+|                                    |                | that path (the unit bench reaches 24     |
+|                                    |                | shifts), and the checker                 |
+|                                    |                | ``hld_eng_timing_chk`` asserts the end   |
+|                                    |                | clock in every run, so a longer path     |
+|                                    |                | would fail a test rather than pass       |
+|                                    |                | unseen                                   |
 +------------------------------------+----------------+------------------------------------------+
-| Capture ended in the last six      | Weakness       | The capture checks take 7 clocks, so a   |
-| clocks of its slot                 |                | capture that ends with a check in one of |
-|                                    |                | the last six clocks of its slot reports  |
-|                                    |                | it up to clock 6 of the next slot, after |
-|                                    |                | step 1. Step 1 ends the job as an        |
-|                                    |                | overrun fault, and the late result then  |
-|                                    |                | sets its own outcome and                 |
-|                                    |                | ``CAPTURE_INDEX``. A capture-gap,        |
-|                                    |                | feedback-loss or saturation fault is     |
-|                                    |                | then counted as section 6.6 gives, but   |
-|                                    |                | in ADAPT with a candidate applied it     |
-|                                    |                | arms no swap back, and the next job      |
-|                                    |                | judges the candidate. A no-signal        |
-|                                    |                | outcome clears the consecutive-fault     |
-|                                    |                | count, while ``FAULT_COUNT``,            |
-|                                    |                | ``JOB_FAULT`` and a quarantine keep the  |
-|                                    |                | overrun. ``eng_mode_held_edge`` checks   |
-|                                    |                | the MONITOR feedback-loss case only      |
+| Accumulation clocks taken from the | Weakness       | The accumulation clocks ``C(N)`` of      |
+| design                             |                | section 6.3 of the specification were    |
+|                                    |                | measured on the RTL for every ``N`` and  |
+|                                    |                | written into the specification, which    |
+|                                    |                | the model follows. They were not derived |
+|                                    |                | by an independent count of the           |
+|                                    |                | accumulator's passes                     |
 +------------------------------------+----------------+------------------------------------------+
-| Alignment time in the engine model | Weakness       | The model aligns and judges a capture in |
-|                                    |                | the clock in which it ends, so a capture |
-|                                    |                | that ends too late in its slot for the   |
-|                                    |                | alignment to finish gets its outcome     |
-|                                    |                | there instead of an overrun. No test     |
-|                                    |                | ends a good capture that late, and       |
-|                                    |                | ``eng_mode_held_edge`` ends its late     |
-|                                    |                | captures with a fault, which needs no    |
-|                                    |                | alignment                                |
+| Engine reset phases of the solve   | Weakness       | ``eng_reset_engine`` places its resets   |
+| slot                               |                | in settling, capture, alignment and      |
+|                                    |                | accumulation and in the first clock      |
+|                                    |                | after each ends, by the clocks of        |
+|                                    |                | section 6.3. The specification gives no  |
+|                                    |                | clocks for the solve, the conversion and |
+|                                    |                | the load, so the resets of the solve     |
+|                                    |                | slot are placed by the diagnostic busy   |
+|                                    |                | bit of ``ENG_STATUS``, and none is       |
+|                                    |                | placed in the conversion or after the    |
+|                                    |                | end of the load                          |
 +------------------------------------+----------------+------------------------------------------+
-| Engine reset phases                | Weakness       | ``eng_reset_engine`` places its          |
-|                                    |                | alignment and accumulation resets by the |
-|                                    |                | approximate work figures of section 5.6, |
-|                                    |                | because no register shows those phases,  |
-|                                    |                | and the clock at which alignment ends is |
-|                                    |                | not specified. ``ENG_DELAY`` after an    |
-|                                    |                | engine reset is checked by               |
-|                                    |                | ``eng_delay_hold`` only                  |
+| Short slots                        | Weakness       | The specification states no smallest     |
+|                                    |                | ``ENG_SLOT_LEN``. In a slot shorter than |
+|                                    |                | 8 clocks a job cut in capture ends in    |
+|                                    |                | the last clock of the slot rather than   |
+|                                    |                | in clock 7, which the specification does |
+|                                    |                | not state. Such slots cannot hold a      |
+|                                    |                | capture, and no test uses them.          |
+|                                    |                | ``work_slot`` of the engine tests does   |
+|                                    |                | not cover the work of 5 or 7 basis       |
+|                                    |                | functions, which no test uses            |
++------------------------------------+----------------+------------------------------------------+
+| Candidate kept through an          | Weakness       | ``eng_overrun_keeps_good`` checks, with  |
+| accumulation overrun               |                | one basis function and one seed, that a  |
+|                                    |                | candidate accepted at the alignment end  |
+|                                    |                | stays the last good set when the         |
+|                                    |                | accumulation of the same job overruns    |
 +------------------------------------+----------------+------------------------------------------+
 | Receiver coupling in twin runs     | Weakness       | The harness receiver leaks the previous  |
 |                                    |                | path into the next capture at about      |
@@ -275,7 +244,7 @@ them without failing.
 |                                    |                | trace. ``eng_isolation`` and             |
 |                                    |                | ``eng_late_swap`` keep the default       |
 +------------------------------------+----------------+------------------------------------------+
-| Area of the pulse generators       | Weakness       | One transmit path is 502,425 cells, 41 % |
+| Area of the pulse generators       | Weakness       | One transmit path is 493,565 cells, 42 % |
 |                                    |                | of it in the 16 pulse generators         |
 +------------------------------------+----------------+------------------------------------------+
 | PAPR at the 0.01 % point           | Weakness       | The measured point rests on about 20     |

@@ -434,78 +434,80 @@ hold slack at each corner on the extracted parasitics, violations after
 the router's last iteration and signal nets without a routed wire. A unit
 passes with every net routed, no router violation and no negative slack.
 
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| Unit                | Cells | Area   | Util. | WNS WC | Hold   | WNS BC | Hold   | DRC | Unrouted | Status      |
-|                     |       | (um^2) | (%)   | (ps)   | WC     | (ps)   | BC     |     |          |             |
-|                     |       |        |       |        | (ps)   |        | (ps)   |     |          |             |
-+=====================+=======+========+=======+========+========+========+========+=====+==========+=============+
-| ``halfband``        |       |        |       |        |        |        |        |     |          | stopped     |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``capture``         |       |        |       |        |        |        |        |     |          | stopped     |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``builder``         |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``sched``           |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``regfile``         |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``eng_regs``        |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``actuator``        |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``cfr_gen``         |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``cfr_cordic``      |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``cfr_pool``        |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``cfr_stage``       |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``corr_target``     |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``corr_mac``        |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``corr_gen``        |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``corr_stream``     |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``corr_ne``         |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``solver_front``    |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``solver_conv``     |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``solver_control``  |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``solver_reader``   |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``solver_datapath`` |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``align_lag``       |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``align_filter``    |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``align_error``     |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``align_peak``      |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``align_gain``      |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``align_seq``       |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``align_mul``       |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``align_hold``      |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
-| ``align_log``       |       |        |       |        |        |        |        |     |          | not yet run |
-+---------------------+-------+--------+-------+--------+--------+--------+--------+-----+----------+-------------+
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| Unit                | Cells  | Area    | Util. | WNS WC | Hold   | WNS BC | Hold   | DRC | Unrouted | Status  |
+|                     |        | (um^2)  | (%)   | (ps)   | WC     | (ps)   | BC     |     |          |         |
+|                     |        |         |       |        | (ps)   |        | (ps)   |     |          |         |
++=====================+========+=========+=======+========+========+========+========+=====+==========+=========+
+| ``halfband``        | 17,221 | 2276.0  | 45.0  | 1008.9 | 47.5   | 1323.5 | 27.4   | 0   | 0        | pass    |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``capture``         | 20,000 | 2429.0  | 50.0  | 1009.0 | 70.2   | 1440.5 | 33.5   | 0   | 0        | pass    |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``builder``         |        |         |       |        |        |        |        |     |          | not run |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``sched``           |        |         |       |        |        |        |        |     |          | not run |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``regfile``         |        |         |       |        |        |        |        |     |          | not run |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``eng_regs``        |        |         |       |        |        |        |        |     |          | not run |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``actuator``        | 34,055 | 4910.0  | 47.0  | 625.5  | 97.1   | 1193.1 | 18.1   | 0   | 0        | pass    |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``cfr_gen``         | 16,295 | 1842.0  | 24.0  | 887.3  | 19.0   | 1261.5 | 14.3   | 0   | 0        | pass    |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``cfr_cordic``      | 15,753 | 1946.0  | 45.0  | 771.7  | 47.2   | 1249.4 | 28.6   | 0   | 0        | pass    |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``cfr_pool``        |        |         |       |        |        |        |        |     |          | running |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``cfr_stage``       |        |         |       |        |        |        |        |     |          | not run |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``corr_target``     |        |         |       |        |        |        |        |     |          | not run |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``corr_mac``        |        |         |       |        |        |        |        |     |          | not run |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``corr_gen``        |        |         |       |        |        |        |        |     |          | not run |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``corr_stream``     |        |         |       |        |        |        |        |     |          | running |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``corr_ne``         | 8,862  | 4349.0  | 13.0  | 865.4  | 51.2   | 1237.5 | 16.5   | 0   | 0        | pass    |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``solver_front``    | 16,621 | 1925.0  | 47.0  | 85.7   | 66.6   | 320.0  | 35.9   | 0   | 0        | pass    |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``solver_conv``     | 13,787 | 1738.0  | 47.0  | 61.7   | 56.1   | 323.3  | 32.8   | 0   | 0        | pass    |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``solver_control``  |        |         |       |        |        |        |        |     |          | not run |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``solver_reader``   |        |         |       |        |        |        |        |     |          | not run |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``solver_datapath`` |        |         |       |        |        |        |        |     |          | not run |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``align_lag``       | 21,776 | 2726.0  | 46.0  | 826.0  | 65.3   | 1354.2 | 37.2   | 0   | 0        | pass    |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``align_filter``    |        |         |       |        |        |        |        |     |          | not run |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``align_error``     |        |         |       |        |        |        |        |     |          | not run |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``align_peak``      |        |         |       |        |        |        |        |     |          | not run |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``align_gain``      |        |         |       |        |        |        |        |     |          | not run |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``align_seq``       |        |         |       |        |        |        |        |     |          | not run |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``align_mul``       |        |         |       |        |        |        |        |     |          | not run |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``align_hold``      |        |         |       |        |        |        |        |     |          | not run |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``align_log``       |        |         |       |        |        |        |        |     |          | not run |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
 
-No unit has finished routing. The runs of the half-band interpolator and
-the capture ended in detailed routing (``stopped``), and the capture RTL
-has changed since. The timing repair after global routing found no setup
-or hold violation in either unit, and on global-route parasitics the worst
-setup slack at WC was 989.9 ps in the half-band interpolator and 1017.6 ps
-in the capture.
+Nine of the 30 units were laid out on this release, and each passes.
+The three units laid out first (``halfband``, ``cfr_gen``, ``cfr_cordic``)
+ran on a copy whose shared header lacked the size macro of the lag
+correlator, which none of them uses. The runs of ``corr_stream`` and ``cfr_pool`` had not
+finished when this release was made (``running``). The other 19 units were not started
+(``not run``), for lack of time on the shared 8-core machine, where a
+unit took 20 to 80 minutes beside the other runs. The hold slack at BC is
+the smallest margin of most units, between 14 and 37 ps.
 
 5. What was not run
 ===================
@@ -513,5 +515,8 @@ in the capture.
 The following steps have not been run:
 
 * floorplan to routing of the whole design in one piece, and of the units
-  listed as not laid out in section 4.2;
-* simulation of the synthesized or routed netlist.
+  marked ``running`` or ``not run`` in section 4.3;
+* simulation of the whole-design netlist, which exceeds the memory of the
+  build machine (verification plan, section 11); the gate-level checks ran
+  on the routed netlists of three units and on unit modules taken out of
+  the whole-design netlist.

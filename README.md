@@ -22,9 +22,11 @@ runs on one 368.64 MHz clock and targets the ASAP7 PDK.
 ## Release
 
 This release is not yet 1.0. Every feature is built and tested at the top
-level, but the layout of the block has not passed: `make pnr` defines the
-layout of nine units on ASAP7, and no unit has finished routing yet (see
-the known issues).
+level, and `make synth` times the whole design with no failing setup path
+before placement. The layout has not passed: `make pnr` defines 30 units
+on ASAP7, of which 9 were laid out on this release and pass, and the
+whole-design netlist is too large for gate-level simulation on the
+build machine (see the known issues).
 
 ## Features
 
@@ -39,7 +41,10 @@ the known issues).
 | AXI4-Lite register file, counters, interrupt, C register header | Built and tested |
 | Adaptation engine: capture, alignment with a held loop delay per path, accumulator, Cholesky solver with regularization centred on the applied set, EDF scheduler, health monitor | Built and tested; the fixed-point NMSE target is met at the top level and missed in two model self-tests (see the known issues) |
 | Mode changes that wait for swaps armed or held by the old owner, writes in the clock of a change judged by the new mode, whole-vector read of the last good window | Built and tested |
-| Layout unit by unit with the OpenROAD flow (`make pnr`), reduced unit sizes through the shared header | Flow built; no unit has finished routing (see the known issues) |
+| Requests of software and engine on one register, bank or store decided in the specification: engine configuration taken per job, slot length taken at the boundary, `GAIN_REF` latch against writes, held delay against `QUARANTINE_CLEAR`, commit writes in the switch clock, loads into a path held in reset, last good window outside ADAPT | Built and tested, each in the deciding clock and the clocks beside it |
+| Fixed job timing of the engine (alignment end 13,628 clocks after the capture end, accumulation end a stated count later), capture results at the end of a slot kept with their own class | Built and tested |
+| Layout unit by unit with the OpenROAD flow (`make pnr`), reduced sizes and splits through the shared header | Flow built; 9 of 30 units laid out on this release, each passing (`doc/synthesis.rst` section 4.3) |
+| Gate-level checks of netlists against the RTL and from unknown state (`make gls`, `make gls-reset`) | Built; run on three routed units and eight unit modules of the whole-design netlist, not on the whole design (see the known issues) |
 
 ## Measured results
 
@@ -67,16 +72,14 @@ after six refreshes.
 | Healthy paths: deadline misses and refresh interval | none, at most 2 ms | checked in every top-level test with healthy paths, none failed the check | every `hld_tb` test |
 | Isolation: other paths bit-identical to a twin run without the injected events | bit-identical | identical on eight seeds | `hld_tb --test eng_random`, `eng_late_swap` |
 | Solver against `numpy.linalg.lstsq` | agreement | extra fit error -100.0 dB (lambda 0) and -98.8 dB (lambda 200) | `hld_tb --test eng_lstsq` |
-| RTL line and branch coverage | at least 90 % each | 99.6 % of line points, 98.6 % of branch points, 58 of 58 cover points, with the runs marked `plain` in `dv/tb/long_runs.txt` built without counters | `make coverage` |
+| RTL line and branch coverage | at least 90 % each | 99.3 % of line points, 98.8 % of branch points, 63 of 63 cover points, with the runs marked `plain` in `dv/tb/long_runs.txt` built without counters | `make coverage` |
 | Formal proofs | every proof passes | 19 of 19 tasks pass (k-induction or proof where the table of the verification plan says so, the scheduler bounded at 24 clocks) | `make formal` |
 | Mutants run in CI | every row killed, proved equivalent or waived (at most two) | 35 rows of 9 units: 30 killed (m25 by `make lint`), 4 proved equivalent by proofs that the target runs, 1 waived (m09); m28 left the table because synthesis refuses it | `make mutants` as `.ci/run` calls it |
-| CI run time, two cores | under 75 minutes (CI limit 120) | 4,276 s (71 min) on the commit before the last runner fix, whose mutant stage then failed on the copy of `make lint` (see the known issues); a passing two-core run of this release has not been measured | `env -i HOME=... PATH=... CI=true taskset -c 0,1 bash .ci/run` on a clean clone |
-| CI run time, more cores | about half an hour on eight cores | 2,527 s (42 min) on four cores, passed, with the mutant stage last on one job; 1,918 s on six cores on the commit before the runner fix; eight cores not measured | the same command with `taskset -c 2-5` and `taskset -c 2-7` |
-
-`make synth` has not been run on this release. The cells, area and worst
-slack in `doc/synthesis.rst` were measured on the previous release, before
-the solver, alignment and engine register files were split and before the
-mode-change and capture-drain logic was added.
+| Setup slack before placement, whole design, WC corner | no failing path | 873.8 ps worst, no failing path (2,777,178 cells, 386,978.9 um^2) | `make synth` |
+| Layout after routing: every net routed, no router violation, no negative setup or hold slack at WC and BC | every unit | 9 of 30 units laid out, each passing; the others not run on this release | `make pnr PNR_UNITS=...` |
+| Routed netlists against the RTL and from X | bit-exact outputs, control outputs known from reset | `halfband`, `cfr_gen` and `cfr_cordic`: no mismatch on seeds 1 and 2, every output known from the first clock | `make gls GLS_UNIT=...`, `make gls-reset GLS_UNIT=...` |
+| CI run time, eight cores | about half an hour | 1,985 s (33 min), passed, on a clean clone with an empty HOME, with two layout runs and the synthesis on the same machine | `env -i HOME=... PATH=... CI=true bash .ci/run` |
+| CI run time, two cores | under 75 minutes (CI limit 120) | not measured on this release (see the known issues) | the same command under `taskset -c 0,1` |
 
 ## Use
 
