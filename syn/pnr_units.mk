@@ -14,7 +14,8 @@ PNR_ALL_UNITS := halfband capture builder sched regfile eng_regs actuator \
                  solver_front solver_conv solver_control solver_reader \
                  solver_datapath \
                  align_lag align_filter align_error align_peak align_gain \
-                 align_seq align_mul align_hold align_log
+                 align_seq align_mul align_hold align_log \
+                 align_divider
 
 # Half-band interpolator, full size (17,783 cells)
 PNR_TOP_halfband     := hld_halfband
@@ -27,16 +28,25 @@ PNR_DEFINES_capture  :=
 # Pulse builder, full size (31,070 cells)
 PNR_TOP_builder      := hld_pulse_builder
 PNR_DEFINES_builder  :=
+# Its 4,490 port bits do not fit along the edge of a 45 % core (pin
+# placement fails), so the core is sized for 30 %.
+PNR_VARS_builder     := HLD_CORE_UTILIZATION=30
 
 # Scheduler with health monitor and coefficient store, full size (38,144)
 PNR_TOP_sched        := hld_eng_sched
 PNR_DEFINES_sched    :=
+# The coefficient store holds a RAM macro 166.6 um tall, which does not fit
+# in the square core of 45 %, so the core is sized for 25 %.
+PNR_VARS_sched       := HLD_CORE_UTILIZATION=25
 
 # Register file with the engine registers: 42,632 cells together, with no
 # module holding both but the whole design (one is in the top, the other in
 # the engine), so each is laid out on its own at full size.
 PNR_TOP_regfile      := hld_regfile
 PNR_DEFINES_regfile  :=
+# Its 4,873 port bits do not fit along the edge of a 45 % core, so the core
+# is sized for 30 %.
+PNR_VARS_regfile     := HLD_CORE_UTILIZATION=30
 PNR_TOP_eng_regs     := hld_eng_regs
 PNR_DEFINES_eng_regs :=
 
@@ -123,8 +133,9 @@ PNR_DEFINES_align_lag := -D HLD_ALIGN_GROUP_LAGS=2
 # at full size) and has no size of its own, so its modules are laid out on
 # their own at full size, with the cells they have inside the alignment:
 # filter 34,329, error 29,118, peak search 7,109, gain 6,312, sequencer
-# 5,012, multiplier 1,606, hold 488, logarithm 330. The divider's default
-# widths are not those of the alignment, so it is not laid out (1,496).
+# 5,012, multiplier 1,606, hold 488, logarithm 330, divider 1,501. The
+# divider takes the widths of its instance in the alignment as parameters
+# of the top.
 PNR_TOP_align_filter := hld_eng_align_filter
 PNR_DEFINES_align_filter :=
 PNR_TOP_align_error  := hld_eng_align_error
@@ -141,3 +152,6 @@ PNR_TOP_align_hold   := hld_eng_align_hold
 PNR_DEFINES_align_hold :=
 PNR_TOP_align_log    := hld_eng_align_log
 PNR_DEFINES_align_log :=
+PNR_TOP_align_divider := hld_seq_divider
+PNR_DEFINES_align_divider :=
+PNR_VARS_align_divider := VERILOG_TOP_PARAMS="DIVIDEND_W 58 DIVISOR_W 55 QUOTIENT_W 5"
