@@ -83,6 +83,8 @@ module hld_pulse_builder (
 
     reg                 active_bank_reg;
     reg                 active_bank_next;
+    reg                 build_bank_reg;
+    reg                 build_bank_next;
     reg                 cfr_active_reg;
     reg                 cfr_active_next;
     reg                 pending_reg;
@@ -109,6 +111,8 @@ module hld_pulse_builder (
     reg                 carrier_next;
     reg                 quadrature_reg;
     reg                 quadrature_next;
+    reg                 first_item_reg;
+    reg                 first_item_next;
     reg  [  FREQ_W-1:0] phase0_reg;
     reg  [  FREQ_W-1:0] phase0_next;
     reg  [  FREQ_W-1:0] phase1_reg;
@@ -126,7 +130,14 @@ module hld_pulse_builder (
     wire [ INDEX_W-1:0] switch_lead = sample_index - switch_index_reg + 1'b1;
     wire                last_old = pending_reg & ~switch_lead[INDEX_W-1];
     wire                switching = last_old & adv & ~clear;
-    wire                build_bank = ~active_bank_reg;
+    wire                inactive_bank = ~active_bank_reg;
+
+    // The path never reaches the switch sample during a build, but the target
+    // is still taken at the build start and held, so an early switch cannot
+    // spread the entries over both banks. The target stays null until its
+    // last entry is written.
+    wire                building = (state_reg != BUILD_IDLE) & (state_reg != BUILD_WAIT);
+    wire                build_bank = building ? build_bank_reg : inactive_bank;
 
     assign sample_bank = active_bank_reg;
 
@@ -248,6 +259,9 @@ module hld_pulse_builder (
     wire [    TAP_W-1:0] entry_tap;
     wire [  ENTRY_W-1:0] entry;
 
+    // The first item of a tap is marked by a flag and not by comparing the
+    // carrier with the shadow enable, so the column sums restart even if the
+    // shadow changes during a build.
     hld_pulse_tap_pipe u_pipe (
         .clk            (clk),
         .rst_n          (rst_n),
@@ -255,7 +269,7 @@ module hld_pulse_builder (
         .s_valid        (issue_valid),
         .s_denominator  (denominator),
         .s_quadrature   (quadrature_reg),
-        .s_first        (carrier_reg == first_carrier),
+        .s_first        (first_item_reg),
         .s_last         (issue_last),
         .s_tap          (tap_reg),
         .s_weight       (issue_weight),
@@ -285,6 +299,7 @@ module hld_pulse_builder (
         tap_next        = tap_reg;
         carrier_next    = carrier_reg;
         quadrature_next = quadrature_reg;
+        first_item_next = first_item_reg;
         phase0_next     = phase0_reg;
         phase1_next     = phase1_reg;
         denom_next      = denom_reg;
@@ -322,6 +337,7 @@ module hld_pulse_builder (
                 tap_next        = {TAP_W{1'b0}};
                 carrier_next    = first_carrier;
                 quadrature_next = 1'b0;
+                first_item_next = 1'b1;
                 if (divide_done0 && divide_done1) begin
                     state_next = BUILD_TAPS;
                 end
@@ -329,13 +345,15 @@ module hld_pulse_builder (
             BUILD_TAPS: begin
                 quadrature_next = ~quadrature_reg;
                 if (quadrature_reg && !last_item) begin
-                    carrier_next = 1'b1;
+                    carrier_next    = 1'b1;
+                    first_item_next = 1'b0;
                 end
                 if (last_item) begin
-                    carrier_next = first_carrier;
-                    tap_next     = tap_reg + 1'b1;
-                    phase0_next  = phase0_reg + freq0;
-                    phase1_next  = phase1_reg + freq1;
+                    carrier_next    = first_carrier;
+                    first_item_next = 1'b1;
+                    tap_next        = tap_reg + 1'b1;
+                    phase0_next     = phase0_reg + freq0;
+                    phase1_next     = phase1_reg + freq1;
                     if (tap_reg == LAST_TAP) begin
                         state_next = BUILD_DRAIN;
                     end
@@ -359,6 +377,7 @@ module hld_pulse_builder (
 
     always @* begin
         active_bank_next   = active_bank_reg;
+        build_bank_next    = build_bank_reg;
         cfr_active_next    = cfr_active_reg;
         pending_next       = pending_reg;
         ev_switch_next     = switching;
@@ -376,12 +395,13 @@ module hld_pulse_builder (
 
         if (switching) begin
             pending_next     = 1'b0;
-            active_bank_next = build_bank;
-            cfr_active_next  = ~null_reg[build_bank];
+            active_bank_next = inactive_bank;
+            cfr_active_next  = ~null_reg[inactive_bank];
         end
 
         // the target reads as null until its last entry is written
         if (build_start) begin
+            build_bank_next       = build_bank;
             null_next[build_bank] = 1'b1;
         end
 
@@ -404,7 +424,7 @@ module hld_pulse_builder (
         if (clear) begin
             pending_next = 1'b0;
             if (pending_reg || commit) begin
-                null_next[build_bank] = 1'b1;
+                null_next[inactive_bank] = 1'b1;
             end
         end
     end
@@ -412,6 +432,7 @@ module hld_pulse_builder (
     always @(posedge clk) begin
         if (!rst_n) begin
             active_bank_reg   <= 1'b0;
+            build_bank_reg    <= 1'b1;
             cfr_active_reg    <= 1'b0;
             pending_reg       <= 1'b0;
             ev_switch_reg     <= 1'b0;
@@ -425,8 +446,10 @@ module hld_pulse_builder (
             tap_reg           <= {TAP_W{1'b0}};
             carrier_reg       <= 1'b0;
             quadrature_reg    <= 1'b0;
+            first_item_reg    <= 1'b1;
         end else begin
             active_bank_reg   <= active_bank_next;
+            build_bank_reg    <= build_bank_next;
             cfr_active_reg    <= cfr_active_next;
             pending_reg       <= pending_next;
             ev_switch_reg     <= ev_switch_next;
@@ -440,6 +463,7 @@ module hld_pulse_builder (
             tap_reg           <= tap_next;
             carrier_reg       <= carrier_next;
             quadrature_reg    <= quadrature_next;
+            first_item_reg    <= first_item_next;
         end
     end
 
