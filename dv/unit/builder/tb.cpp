@@ -34,6 +34,12 @@ constexpr int kCommits       = 400;
 constexpr uint64_t kMaxClock = 2000000;
 constexpr int kWatchdog      = 20000;
 constexpr int kMaxDrain      = 200;
+constexpr int kEarlyRounds   = 200;
+constexpr int kEarlyRound    = 700;
+constexpr int kEarlyLatest   = 320;
+constexpr int kLateSwitch    = 80;
+constexpr int kTwinEpisodes  = 150;
+constexpr long kTwinClocks   = 3000;
 
 // ============================================================================
 // Reference of the pulse table
@@ -271,6 +277,14 @@ void drive_settings(Vhld_pulse_builder& top, const Settings& s) {
                      static_cast<uint16_t>(s.proto[c][k]));
 }
 
+uint64_t entry_bits(const Vhld_pulse_builder& top, int bank, int tap) {
+    const int lsb = tap * kEntryW;
+    const uint64_t low = bank ? get_bits(top.pulse_bank1, lsb, kCoefW) : get_bits(top.pulse_bank0, lsb, kCoefW);
+    const uint64_t high =
+        bank ? get_bits(top.pulse_bank1, lsb + kCoefW, kCoefW) : get_bits(top.pulse_bank0, lsb + kCoefW, kCoefW);
+    return (high << kCoefW) | low;
+}
+
 // compare one bank output with its expected content, empty string when equal
 std::string compare_bank(Vhld_pulse_builder& top, int index, const Bank& want) {
     const bool null = index ? top.null_bank1 : top.null_bank0;
@@ -324,6 +338,280 @@ class Results {
                         detail.c_str());
     }
 };
+
+// ============================================================================
+// Model with its own context
+// ============================================================================
+
+// Each model gets a separate context, so its initial state comes from the
+// seed of that context. Assertions are off, because these runs break the
+// commit rules of the path on purpose and the checker asserts those rules.
+struct Model {
+    std::unique_ptr<VerilatedContext> context;
+    std::unique_ptr<Vhld_pulse_builder> top;
+};
+
+Model make_model(int argc, char** argv, int seed) {
+    Model model;
+    model.context = std::make_unique<VerilatedContext>();
+    model.context->commandArgs(argc, argv);
+    model.context->randSeed(seed);
+    model.context->assertOn(false);
+    model.context->fatalOnError(false);
+
+    // Initial values are drawn with the seed of the thread's context, so
+    // that context is switched for the construction.
+    VerilatedContext* previous = Verilated::threadContextp();
+    Verilated::threadContextp(model.context.get());
+    model.top = std::make_unique<Vhld_pulse_builder>(model.context.get());
+    Verilated::threadContextp(previous);
+    return model;
+}
+
+void tick(Model& model) {
+    model.top->clk = 1;
+    model.top->eval();
+    model.context->timeInc(1);
+    model.top->clk = 0;
+    model.top->eval();
+    model.context->timeInc(1);
+}
+
+void reset_model(Model& model) {
+    Vhld_pulse_builder& top = *model.top;
+    drive_settings(top, Settings{});
+    top.clk = 0;
+    top.rst_n = 0;
+    top.clear = 0;
+    top.adv = 0;
+    top.commit = 0;
+    top.bank_in_use = 0;
+    top.sample_index = 0;
+    for (int i = 0; i < 4; ++i) tick(model);
+    top.rst_n = 1;
+}
+
+// ============================================================================
+// Switch sample reached during a build
+// ============================================================================
+
+// The bench moves SAMPLE_INDEX onto the switch sample at a random clock
+// after the commit, mostly before the new bank is complete. The expected
+// banks follow from the reference: the build goes to the bank that was
+// inactive at its start, that bank reads null until it holds the whole
+// pulse, and the other bank keeps what it held.
+struct EarlyCounts {
+    long clocks = 0;
+    int rounds = 0;
+    int waiting = 0;
+    int during_build = 0;
+    int late = 0;
+    int built = 0;
+};
+
+void early_switch_run(int argc, char** argv, uint64_t seed, Stimulus& stim, Results& results, Check& check,
+                      EarlyCounts& counts) {
+    Model model = make_model(argc, argv, static_cast<int>(seed % 100000) + 100001);
+    Vhld_pulse_builder& top = *model.top;
+    reset_model(model);
+
+    Bank banks[2];
+    bool active = false;
+    uint32_t index = 0;
+    uint64_t clock = 0;
+    Stats stats;
+
+    for (int round = 0; round < kEarlyRounds; ++round) {
+        std::string kind;
+        const Settings shadow = stim.draw(kind);
+        const Bank want = reference(shadow, stats);
+        const uint64_t commit_clock = clock;
+        const int hold = stim.chance(0.3) ? stim.range(1, 60) : 0;
+        const bool hold_bank = !active;
+        const int delay = hold > 0 && stim.chance(0.5) ? stim.range(0, hold - 1) : stim.range(0, kEarlyLatest);
+        const uint64_t switch_clock = clock + 1 + static_cast<uint64_t>(delay);
+        uint32_t switch_index = 0;
+        bool pending = false;
+        bool waiting = true;
+        bool building = false;
+        bool target = false;
+        uint64_t start_clock = 0;
+
+        for (; clock < commit_clock + kEarlyRound; ++clock) {
+            const bool commit = clock == commit_clock;
+            bool adv = stim.chance(0.9);
+            if (pending && clock == switch_clock) {
+                index = switch_index - 1u;
+                adv = true;
+            }
+            const bool held = hold > 0 && clock <= commit_clock + static_cast<uint64_t>(hold);
+            const uint32_t in_use = (active ? 2u : 1u) | (held ? (hold_bank ? 2u : 1u) : 0u);
+
+            drive_settings(top, shadow);
+            top.clear = 0;
+            top.adv = adv;
+            top.commit = commit;
+            top.sample_index = index;
+            top.bank_in_use = in_use;
+            top.eval();
+
+            // checks before the edge
+            for (int b = 0; b < 2; ++b) {
+                const bool null = b ? top.null_bank1 : top.null_bank0;
+                if (building && b == target) {
+                    if (null) continue;
+                    const std::string diff = compare_bank(top, b, want);
+                    results.record(check, diff.empty(), "built " + diff, clock);
+                    banks[b] = want;
+                    building = false;
+                    counts.built++;
+                    continue;
+                }
+                const std::string diff = compare_bank(top, b, banks[b]);
+                results.record(check, diff.empty(), diff, clock);
+            }
+
+            // events of this clock, as the builder sees them
+            const bool start = waiting && clock > commit_clock && !((in_use >> (active ? 0 : 1)) & 1u);
+            const bool switching =
+                pending && adv && static_cast<int32_t>(index + 1u - switch_index) >= 0;
+            if (switching) {
+                if (waiting && !start) counts.waiting++;
+                if (building && !want.null) {
+                    counts.during_build++;
+                    if (clock - start_clock >= static_cast<uint64_t>(kLateSwitch)) counts.late++;
+                }
+            }
+
+            tick(model);
+
+            if (commit) {
+                pending = true;
+                switch_index = index + kDelay;
+            }
+            if (start) {
+                waiting = false;
+                building = true;
+                target = !active;
+                start_clock = clock;
+                banks[target].null = true;
+                banks[target].taps_known = false;
+                banks[target].thresh_known = false;
+            }
+            if (switching) {
+                active = !active;
+                pending = false;
+            }
+            index = adv ? index + 1u : index;
+        }
+
+        // a null result is written without a visible end, so it is taken here
+        if (building && want.null) {
+            banks[target] = want;
+            building = false;
+        }
+        results.record(check, !building && !waiting && !pending, "build or switch not finished in the round", clock);
+        counts.rounds++;
+    }
+    counts.clocks = static_cast<long>(clock);
+    model.top->final();
+}
+
+// ============================================================================
+// Two initial states under random inputs
+// ============================================================================
+
+// Both models get the same random value on every input in every clock, as
+// the gate-level bench drives the builder, but start from different initial
+// states. A bank that reads non-null must read the same in both, because
+// every entry and threshold it shows was written since the reset. Only the
+// first builds after the reset can expose an unwritten entry, so the run is
+// split into short episodes, each with two new models.
+struct TwinCounts {
+    long clocks = 0;
+    long compared = 0;
+    long builds = 0;
+};
+
+void twin_episode(int argc, char** argv, uint64_t seed, int episode, Results& results, Check& check,
+                  TwinCounts& counts) {
+    const int base = static_cast<int>((seed * 1000 + static_cast<uint64_t>(episode)) % 100000000) * 2;
+    Model first = make_model(argc, argv, base + 200000001);
+    Model second = make_model(argc, argv, base + 200000002);
+    Model* models[2] = {&first, &second};
+    std::mt19937_64 rng((seed * 0xD1B54A32D192ED03ull) ^ (static_cast<uint64_t>(episode) * 0x9E3779B97F4A7C15ull));
+    const auto chance = [&rng](uint32_t a, uint32_t b) { return (rng() % b) < a; };
+
+    bool null_before[2] = {true, true};
+    for (long clock = 0; clock < kTwinClocks; ++clock) {
+        const bool rst_n = clock >= 4;
+        const bool clear = chance(1, 4096);
+        const bool adv = chance(7, 8);
+        const bool commit = chance(1, 256);
+        const uint32_t index = static_cast<uint32_t>(rng());
+        const uint32_t in_use = static_cast<uint32_t>(rng() & 3u);
+        const uint32_t thresh1 = static_cast<uint32_t>(rng() & 0x7FFFu);
+        const uint32_t thresh2 = static_cast<uint32_t>(rng() & 0x7FFFu);
+        const uint32_t enable = static_cast<uint32_t>(rng() & 3u);
+        const uint32_t freq = static_cast<uint32_t>(rng());
+        const uint32_t weight = static_cast<uint32_t>(rng());
+        uint32_t proto[25];
+        for (uint32_t& word : proto) word = static_cast<uint32_t>(rng());
+
+        for (Model* model : models) {
+            Vhld_pulse_builder& top = *model->top;
+            top.rst_n = rst_n;
+            top.clear = clear;
+            top.adv = adv;
+            top.commit = commit;
+            top.sample_index = index;
+            top.bank_in_use = in_use;
+            top.shadow_thresh1 = thresh1;
+            top.shadow_thresh2 = thresh2;
+            top.shadow_car_enable = enable;
+            top.shadow_car_freq = freq;
+            top.shadow_car_weight = weight;
+            for (int w = 0; w < 25; ++w) top.shadow_car_proto[w] = proto[w];
+            top.eval();
+        }
+
+        if (rst_n) {
+            const Vhld_pulse_builder& a = *first.top;
+            const Vhld_pulse_builder& b = *second.top;
+            bool ok = a.null_bank0 == b.null_bank0 && a.null_bank1 == b.null_bank1;
+            std::string detail = ok ? "" : "null flags differ between the initial states";
+            for (int bank = 0; ok && bank < 2; ++bank) {
+                const bool null = bank ? a.null_bank1 : a.null_bank0;
+                if (null) continue;
+                counts.compared++;
+                const bool same_thresh =
+                    bank ? a.thresh1_bank1 == b.thresh1_bank1 && a.thresh2_bank1 == b.thresh2_bank1
+                         : a.thresh1_bank0 == b.thresh1_bank0 && a.thresh2_bank0 == b.thresh2_bank0;
+                if (!same_thresh) {
+                    ok = false;
+                    detail = "bank " + std::to_string(bank) + " non-null with thresholds that differ";
+                }
+                for (int tap = 0; ok && tap < kTaps; ++tap) {
+                    if (entry_bits(a, bank, tap) != entry_bits(b, bank, tap)) {
+                        ok = false;
+                        detail = "bank " + std::to_string(bank) + " non-null with P[" + std::to_string(tap) +
+                                 "] that differs";
+                    }
+                }
+            }
+            results.record(check, ok, detail, static_cast<uint64_t>(clock));
+            if (!a.null_bank0 && null_before[0]) counts.builds++;
+            if (!a.null_bank1 && null_before[1]) counts.builds++;
+            null_before[0] = a.null_bank0;
+            null_before[1] = a.null_bank1;
+        }
+
+        for (Model* model : models) tick(*model);
+        counts.clocks++;
+    }
+    first.top->final();
+    second.top->final();
+}
 
 }  // namespace
 
@@ -626,6 +914,18 @@ int main(int argc, char** argv) {
     top.final();
 
     // ------------------------------------------------------------------------
+    // Runs outside the commit rules of the path
+    // ------------------------------------------------------------------------
+
+    Check early_check{"early_switch_banks"};
+    Check twin_check{"twin_initial_states"};
+    EarlyCounts early;
+    TwinCounts twin;
+    early_switch_run(argc, argv, seed, stim, results, early_check, early);
+    for (int episode = 0; episode < kTwinEpisodes; ++episode)
+        twin_episode(argc, argv, seed, episode, results, twin_check, twin);
+
+    // ------------------------------------------------------------------------
     // Summary
     // ------------------------------------------------------------------------
 
@@ -641,8 +941,8 @@ int main(int argc, char** argv) {
                 held_builds, worst_build, worst_commit_to_built);
 
     // monitors checked on every clock count once, events count each time
-    const Check* monitors[] = {&status_check, &tag_check, &event_check, &active_check, &waiting_check,
-                               &assert_check, &watchdog_check};
+    const Check* monitors[] = {&status_check, &tag_check,      &event_check, &active_check, &waiting_check,
+                               &assert_check, &watchdog_check, &early_check, &twin_check};
     const Check* events[] = {&build_check, &cancel_check};
     long passed = 0;
     long failed = 0;
@@ -668,6 +968,21 @@ int main(int argc, char** argv) {
     }
     if (build_check.passed == 0) {
         std::printf("FAIL no built bank was compared\n");
+        failed++;
+    }
+    std::printf("builder: early switch %ld clocks, %d rounds, %d switches before the build start, %d during the "
+                "build, %d of them %d clocks or more after the start, %d builds complete\n",
+                early.clocks, early.rounds, early.waiting, early.during_build, early.late, kLateSwitch,
+                early.built);
+    if (early.late < 20 || early.waiting < 5) {
+        std::printf("FAIL early_switch_reach too few switches late in the build or before its start\n");
+        failed++;
+    }
+    std::printf("builder: two initial states %d episodes, %ld clocks, %ld banks became non-null, %ld bank clocks "
+                "compared\n",
+                kTwinEpisodes, twin.clocks, twin.builds, twin.compared);
+    if (twin.builds < 50) {
+        std::printf("FAIL twin_reach too few banks became non-null under random inputs\n");
         failed++;
     }
 #if VM_COVERAGE
