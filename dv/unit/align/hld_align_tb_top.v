@@ -4,7 +4,9 @@
 
 `include "hld_defs.vh"
 
-module hld_align_tb_top (
+module hld_align_tb_top #(
+    parameter SEQ_STATE_W = 5
+) (
     input wire clk,
     input wire rst_n,
     input wire clear,
@@ -38,7 +40,16 @@ module hld_align_tb_top (
 
     // alignment accesses, for counting, and the held delay decision
     output wire [`HLD_BUF_SLOTS-1:0] access_en,
-    output wire                      decision
+    output wire                      decision,
+
+    // durations of the data-dependent steps
+    output wire [SEQ_STATE_W-1:0] seq_state,
+    output wire                   gain_start,
+    output wire                   gain_done,
+    output wire                   write_late,
+    output wire                   log_start,
+    output wire                   log_error_done,
+    output wire                   log_tx_done
 );
 
     localparam ADDR_W = `HLD_BUF_ADDR_W;
@@ -100,8 +111,17 @@ module hld_align_tb_top (
         end
     endgenerate
 
-    assign load_rdata = buf_rdata;
-    assign access_en  = buf_en;
-    assign decision   = u_align.hold_update;
+    assign load_rdata     = buf_rdata;
+    assign access_en      = buf_en;
+    assign decision       = u_align.hold_update;
+
+    // sequencer probes
+    assign seq_state      = u_align.u_seq.state_reg;
+    assign gain_start     = u_align.gain_start;
+    assign gain_done      = u_align.gain_done;
+    assign write_late     = u_align.late;
+    assign log_start      = u_align.log_start;
+    assign log_error_done = u_align.log_e_done;
+    assign log_tx_done    = u_align.log_u_done;
 
 endmodule

@@ -41,6 +41,10 @@ constexpr int kDelayWidth = 11;
 constexpr int kModeAdapt = 2;
 constexpr int kModeMonitor = 1;
 
+// sequencer state codes of the decision wait and the end wait
+constexpr int kStateFinish = 19;
+constexpr int kStateDecide = 21;
+
 using i128 = __int128;
 
 struct Iq {
@@ -100,6 +104,8 @@ struct Reference {
     int64_t gain_im = 0;
     int gain = 0;
     int nmse = 0;
+    uint64_t error_energy = 0;
+    uint64_t tx_energy = 0;
     std::vector<Iq> error;
 };
 
@@ -157,6 +163,15 @@ void cordic(int64_t in_i, int64_t in_q, int64_t gain, int64_t *u_out, int64_t *v
     *u_out = u;
     *v_out = v;
     *x_out = x;
+}
+
+// G = min(65535, floor(2^15 * Xm * 39797 * 2^s / (2^16 * Eya)))
+int64_t latched_gain(int64_t xm, int s, uint64_t eya) {
+    const i128 numerator = (static_cast<i128>(1) << 15) * xm * 39797 * (static_cast<i128>(1) << s);
+    const i128 denominator = (static_cast<i128>(1) << 16) * static_cast<i128>(eya);
+    // an empty aligned window gives the largest gain
+    if (denominator == 0) return 65535;
+    return static_cast<int64_t>(std::min<i128>(65535, numerator / denominator));
 }
 
 Reference reference(const std::vector<Iq> &u, const std::vector<Iq> &y, int corr_min, int gain_ref,
@@ -263,10 +278,7 @@ Reference reference(const std::vector<Iq> &u, const std::vector<Iq> &y, int corr
     int64_t gain = gain_ref;
     if (gain_latch) {
         cordic(x_in, y_in, gain_ref, &gr, &gi, &xm);
-        const i128 numerator = (static_cast<i128>(1) << 15) * xm * 39797 * (static_cast<i128>(1) << s);
-        const i128 denominator = (static_cast<i128>(1) << 16) * static_cast<i128>(eya);
-        // an empty aligned window gives the largest gain
-        gain = (denominator == 0) ? 65535 : static_cast<int64_t>(std::min<i128>(65535, numerator / denominator));
+        gain = latched_gain(xm, s, eya);
     }
     cordic(x_in, y_in, gain, &gr, &gi, &xm);
     ref.gain = static_cast<int>(gain);
@@ -283,6 +295,8 @@ Reference reference(const std::vector<Iq> &u, const std::vector<Iq> &y, int corr
         ref.error[n].im = floor_shift(pim + (1 << 14), 15) - u[n].im;
         ee += ref.error[n].re * ref.error[n].re + ref.error[n].im * ref.error[n].im;
     }
+    ref.error_energy = ee;
+    ref.tx_energy = eu2;
     const int64_t difference = log_value(ee) - log_value(eu2);
     ref.nmse = static_cast<int>(sat(floor_shift(difference * 771, 8), -32768, 32767));
     return ref;
@@ -355,6 +369,83 @@ void make_signals(const Case &c, std::mt19937_64 &rng, std::vector<Iq> *u, std::
         if (c.periodic && n >= 1200) d += std::polar(2000.0, 0.77 * n);
         (*y)[n] = {quantize(d.real()), quantize(d.imag())};
     }
+}
+
+// ----------------------------------------------------------------------------
+// Constant-envelope windows for the slowest path
+// ----------------------------------------------------------------------------
+
+// (g * v + 2^14) >>> 15 per component, as the error forms it
+Iq rotate(int64_t gr, int64_t gi, const Iq &v) {
+    return {floor_shift(gr * v.re - gi * v.im + (1 << 14), 15),
+            floor_shift(gr * v.im + gi * v.re + (1 << 14), 15)};
+}
+
+// y(n) takes the four corners of level, and u(n) = (g * y(n + lag) + 2^14) >>> 15
+// for n in the aligned window, so that a gain of exactly g leaves no error.
+// Noise is added to y after u is formed. nudge lowers the real part of one u
+// by 1 where both parts of y are positive, which leaves Ee = 1.
+void make_corners(int level, int64_t gr, int64_t gi, int lag, double noise, bool nudge,
+                  std::mt19937_64 &rng, std::vector<Iq> *u, std::vector<Iq> *y) {
+    std::normal_distribution<double> normal(0.0, 1.0);
+    auto corner = [&]() -> Iq {
+        const uint64_t bits = rng();
+        return {(bits & 1) ? level : -level, (bits & 2) ? level : -level};
+    };
+    y->resize(kSamples);
+    u->resize(kSamples);
+    for (Iq &v : *y) v = corner();
+    for (int n = 0; n < kSamples; ++n) {
+        (*u)[n] = (n < kAlignLen) ? rotate(gr, gi, (*y)[n + lag]) : corner();
+        (*u)[n].re = sat((*u)[n].re, -32768, 32767);
+        (*u)[n].im = sat((*u)[n].im, -32768, 32767);
+    }
+    if (nudge) {
+        // beyond the lag search, so the peak is the same as without it
+        for (int n = kCorrLen; n < kAlignLen; ++n) {
+            if ((*y)[n + lag].re > 0 && (*y)[n + lag].im > 0) {
+                --(*u)[n].re;
+                break;
+            }
+        }
+    }
+    if (noise > 0.0) {
+        for (Iq &v : *y) {
+            v.re = quantize(static_cast<double>(v.re) + noise * normal(rng));
+            v.im = quantize(static_cast<double>(v.im) + noise * normal(rng));
+        }
+    }
+}
+
+// Finds the lowest y level from min_level, and a real gain gr, for which the
+// gain of the window above (latched, or from gain_ref) is exactly (gr, 0).
+// With the nudge, cg = (2 * 3968 * A * B - B, B) for corners of u at A and
+// of y at B, so Y = 0 and only X and Eya set the gain.
+bool exact_corners(int min_level, bool gain_latch, int gain_ref, int *level, int64_t *gain_re) {
+    for (int b = min_level; b < 32768; ++b) {
+        for (int64_t gr = 32368; gr <= 33168; ++gr) {
+            const int64_t a = rotate(gr, 0, {b, b}).re;
+            if (a > 32767 || -rotate(gr, 0, {-b, -b}).re != a) continue;
+            const int64_t cg_re = 2 * int64_t{kAlignLen} * a * b - b;
+            const uint64_t eya = 2 * static_cast<uint64_t>(kAlignLen) * b * b;
+            int s = 0;
+            while ((cg_re >> s) >= (int64_t{1} << 17)) ++s;
+            if ((int64_t{b} >> s) != 0) continue;
+            int64_t u_out, v_out, xm;
+            int64_t gain = gain_ref;
+            if (gain_latch) {
+                cordic(cg_re >> s, 0, 0, &u_out, &v_out, &xm);
+                gain = latched_gain(xm, s, eya);
+            }
+            cordic(cg_re >> s, 0, gain, &u_out, &v_out, &xm);
+            if (u_out == gr && v_out == 0) {
+                *level = b;
+                *gain_re = gr;
+                return true;
+            }
+        }
+    }
+    return false;
 }
 
 uint64_t pack(const Iq &s) {
@@ -576,6 +667,18 @@ int main(int argc, char **argv) {
     long decided_at = -1;
     int decisions = 0;
 
+    // clocks after the start at which the sequencer enters its decision and
+    // end waits, and the lengths of the data-dependent steps
+    struct Timing {
+        long decide_wait = -1;
+        long finish_wait = -1;
+        long gain_clocks = -1;
+        long log_clocks = -1;
+        // the flag holds from the error pass to the next gain pass
+        bool late = false;
+    };
+    Timing timing;
+
     // runs one job, returns false on a time-out
     auto run_job = [&](const Case &c, long *clocks, int abort_at) {
         dut->corr_min = c.corr_min;
@@ -589,11 +692,26 @@ int main(int argc, char **argv) {
         decision_clears = 0;
         decided_at = -1;
         decisions = 0;
+        timing = Timing();
+        long gain_begin = -1;
+        long log_begin = -1;
         bool decided_last = false;
         while (!dut->done) {
             if (dut->decision) {
                 decided_at = count;
                 ++decisions;
+            }
+            if (dut->seq_state == kStateDecide && timing.decide_wait < 0) {
+                timing.decide_wait = count;
+            }
+            if (dut->seq_state == kStateFinish && timing.finish_wait < 0) {
+                timing.finish_wait = count;
+            }
+            if (dut->gain_start) gain_begin = count;
+            if (dut->gain_done && gain_begin >= 0) timing.gain_clocks = count - gain_begin;
+            if (dut->log_start) log_begin = count;
+            if ((dut->log_error_done || dut->log_tx_done) && log_begin >= 0) {
+                timing.log_clocks = count - log_begin;
             }
             const bool due = clear_after_decision ? decided_last : dut->decision;
             const bool pulse = (clear_at_decision >= 0) && due;
@@ -621,12 +739,16 @@ int main(int argc, char **argv) {
             ++count;
             if (count > kWatchdog) return false;
         }
+        timing.late = dut->write_late;
         *clocks = count;
         return accesses_idle == 0;
     };
 
     long shortest = kWatchdog;
     long longest = 0;
+    long latest_finish = -1;
+    long latest_decide = -1;
+    std::string latest_case;
     int index = 0;
     bool stop = false;
     auto run_case = [&](const Case &c, const std::vector<Iq> &u, const std::vector<Iq> &y,
@@ -728,6 +850,25 @@ int main(int argc, char **argv) {
             c.name.c_str(), path, ref.peak, ref.f32, action_name(ref.action), ref.whole, ref.frac,
             ref.shift, static_cast<long>(ref.gain_re), static_cast<long>(ref.gain_im), ref.gain,
             ref.nmse / 256.0, ref.outcome, clocks);
+        if (ref.outcome == kOutNone) {
+            std::snprintf(detail, sizeof detail,
+                          "decision wait %ld, end wait %ld, gain %ld clocks, log %ld clocks",
+                          timing.decide_wait, timing.finish_wait, timing.gain_clocks,
+                          timing.log_clocks);
+            tally.check(timing.decide_wait > 0 && timing.finish_wait > 0 &&
+                            timing.gain_clocks > 0 && timing.log_clocks > 0,
+                        name + ".probes", detail);
+            std::printf(
+                "align: %-24s gain %3ld clocks, late write-back %d, log %2ld clocks, decision "
+                "wait from %4ld, end wait from %5ld\n",
+                c.name.c_str(), timing.gain_clocks, timing.late ? 1 : 0, timing.log_clocks,
+                timing.decide_wait, timing.finish_wait);
+            if (timing.finish_wait > latest_finish) {
+                latest_finish = timing.finish_wait;
+                latest_case = c.name;
+            }
+            latest_decide = std::max(latest_decide, timing.decide_wait);
+        }
 
         tally.check(!context->gotError(), name + ".assertions", "a bound assertion fired");
         if (context->gotError()) stop = true;
@@ -907,6 +1048,88 @@ int main(int argc, char **argv) {
         run_case(c, u, y, static_cast<int>(rng() % kPaths));
     }
 
+    // slowest alignment path: most gain scaling shifts, latched gain, late
+    // error write-back and the longest log, each alone and all in one capture
+    if (!stop) {
+        const int path = 0;
+        auto slow_case = [&](const std::string &name, bool gain_latch, int gain_ref) {
+            Case c = kCases[0];
+            c.name = name;
+            c.corr_min = 0x4000;
+            c.gain_latch = gain_latch;
+            c.gain_ref = gain_ref;
+            c.junk = false;
+            return c;
+        };
+        auto run_slow = [&](const Case &c, const std::vector<Iq> &u, const std::vector<Iq> &y) {
+            // acquisition, so the capture uses its own integer estimate
+            quarantine_clear(path);
+            return run_case(c, u, y, path);
+        };
+        char detail[200];
+
+        // full-scale corners give |cg| above 2^42, so s = 26
+        {
+            const Case c = slow_case("slow_gain_shift", true, 0);
+            std::vector<Iq> u, y;
+            make_corners(31000, 32768, 0, 22, 200.0, false, rng, &u, &y);
+            const Reference ref = run_slow(c, u, y);
+            std::snprintf(detail, sizeof detail, "reference gives outcome %d, s %d", ref.outcome,
+                          ref.shift);
+            tally.check(ref.outcome == kOutNone && ref.shift == 26,
+                        "align.slow_gain_shift.stimulus", detail);
+        }
+
+        // an odd whole delay puts the first error on the lane being read
+        if (!stop) {
+            const Case c = slow_case("slow_write_late", false, 0x8000);
+            std::vector<Iq> u, y;
+            make_corners(9000, 30000, 9000, 31, 100.0, false, rng, &u, &y);
+            const Reference ref = run_slow(c, u, y);
+            std::snprintf(detail, sizeof detail, "reference gives outcome %d, Li %d, late %d",
+                          ref.outcome, ref.whole, timing.late ? 1 : 0);
+            tally.check(ref.outcome == kOutNone && ref.whole == 31 && timing.late,
+                        "align.slow_write_late.stimulus", detail);
+        }
+
+        // Ee = 1 takes 47 normalization shifts
+        if (!stop) {
+            const Case c = slow_case("slow_log", false, 32768);
+            int level = 0;
+            int64_t gr = 0;
+            const bool found = exact_corners(8000, c.gain_latch, c.gain_ref, &level, &gr);
+            tally.check(found, "align.slow_log.search", "no exact window from level 8000");
+            std::vector<Iq> u, y;
+            make_corners(level, gr, 0, 22, 0.0, true, rng, &u, &y);
+            const Reference ref = run_slow(c, u, y);
+            std::snprintf(detail, sizeof detail, "reference gives outcome %d, Ee %llu (level %d)",
+                          ref.outcome, static_cast<unsigned long long>(ref.error_energy), level);
+            tally.check(ref.outcome == kOutNone && ref.error_energy == 1,
+                        "align.slow_log.stimulus", detail);
+        }
+
+        // All four in one capture. The latched gain must map every ya exactly
+        // onto u at a level of 23,541 or more, where s is 26.
+        if (!stop) {
+            const Case c = slow_case("slow_all", true, 0);
+            int level = 0;
+            int64_t gr = 0;
+            const bool found = exact_corners(23541, c.gain_latch, c.gain_ref, &level, &gr);
+            tally.check(found, "align.slow_all.search", "no exact window from level 23541");
+            std::vector<Iq> u, y;
+            make_corners(level, gr, 0, 37, 0.0, true, rng, &u, &y);
+            const Reference ref = run_slow(c, u, y);
+            std::snprintf(detail, sizeof detail,
+                          "reference gives outcome %d, s %d, Li %d, Ee %llu, late %d (level %d, "
+                          "gr %ld)",
+                          ref.outcome, ref.shift, ref.whole,
+                          static_cast<unsigned long long>(ref.error_energy), timing.late ? 1 : 0,
+                          level, static_cast<long>(gr));
+            tally.check(ref.outcome == kOutNone && ref.shift == 26 && ref.whole == 37 &&
+                            ref.error_energy == 1 && timing.late,
+                        "align.slow_all.stimulus", detail);
+        }
+    }
 
     // clear in the middle of a job
     {
@@ -935,6 +1158,10 @@ int main(int argc, char **argv) {
     context->coveragep()->write();
 #endif
     std::printf("align: alignment %ld to %ld clocks after the start\n", shortest, longest);
+    std::printf("align: latest end wait from clock %ld (%s), %ld clocks before the end clock\n",
+                latest_finish, latest_case.c_str(), kDoneClock - 1 - latest_finish);
+    std::printf("align: latest decision wait from clock %ld, %ld clocks before the decision\n",
+                latest_decide, kDecideClock - latest_decide);
     std::printf("align: %ld passed, %ld failed\n", tally.passed, tally.failed);
     return tally.failed == 0 ? 0 : 1;
 }
