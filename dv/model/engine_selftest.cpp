@@ -2,6 +2,7 @@
 // engine_selftest.cpp : adaptation engine model checks and closed loop
 // ============================================================================
 
+#include <algorithm>
 #include <cmath>
 #include <complex>
 #include <cstdio>
@@ -344,6 +345,64 @@ void test_conversion() {
   check(tables.lut_re[0][5] == expected, "LUT entry from its formula");
   check(tables.term_cfg[0] == 1 && tables.term_cfg[1] == 2 && tables.term_cfg[2] == 0x1F,
         "term enables follow the basis table");
+}
+
+// ============================================================================
+// Accumulation clocks
+// ============================================================================
+// C(N) is counted in sweeps of the 3,965 samples n = 3 .. 3967 at one sample
+// per clock. The order of the passes is not specified. A pass of A entries
+// alone is taken to run while the target is formed, and a pass that holds a B
+// entry to start after the whole target, because B needs every z(n). With no
+// basis function only Hr is formed, in one sweep of n = 0 .. 3967. The fill
+// of a pass and the latency at either end are not specified, so the count is
+// a floor and C(N) must lie less than one sweep above it.
+const int kSweepSamples = kHldEngAlignLen - 3;
+const int kPassEntries  = 16;
+
+struct AccumulationCount {
+  int entries;
+  int passes;
+  int matrix_passes;
+  int target_clocks;
+  int sweeps;
+  int clocks;
+};
+
+AccumulationCount count_accumulation(int basis) {
+  AccumulationCount count;
+  int matrix = basis * (basis + 1) / 2;
+  count.entries = matrix + basis;
+  count.passes = (count.entries + kPassEntries - 1) / kPassEntries;
+  count.matrix_passes = matrix / kPassEntries;
+  count.target_clocks = std::max(2, basis + (basis & 1));
+
+  if (basis == 0) {
+    count.sweeps = 1;
+    count.clocks = kHldEngAlignLen;
+    return count;
+  }
+  count.sweeps = std::max(count.target_clocks, count.matrix_passes) + count.passes - count.matrix_passes;
+  count.clocks = count.sweeps * kSweepSamples;
+  return count;
+}
+
+void test_accumulation_clocks() {
+  std::printf("accumulation clocks   N  entries  passes  target  sweeps    count     C(N)  difference\n");
+  for (int basis = 0; basis <= kHldEngMaxBasis; basis++) {
+    AccumulationCount count = count_accumulation(basis);
+    int table = HldEngineModel::accumulate_clocks(basis);
+    std::printf("                    %3d  %7d  %6d  %6d  %6d  %7d  %7d  %10d\n", basis, count.entries, count.passes,
+                basis == 0 ? 0 : count.target_clocks, count.sweeps, count.clocks, table, table - count.clocks);
+
+    std::string label = fmt("accumulation_clocks N %.0f: C(N) %.0f", basis, table);
+    check(table >= count.passes * kSweepSamples, label + fmt(" covers %.0f passes of the window", count.passes));
+    if (basis > 0)
+      check(table >= count.target_clocks * kSweepSamples,
+            label + fmt(" covers the target at %.0f clocks per sample", count.target_clocks));
+    check(table >= count.clocks && table - count.clocks < kSweepSamples,
+          label + fmt(" lies within one sweep above the count of %.0f", count.clocks));
+  }
 }
 
 // ============================================================================
@@ -1885,6 +1944,7 @@ int main(int argc, char** argv) {
   test_alignment();
   test_solver();
   test_conversion();
+  test_accumulation_clocks();
   test_register_map();
   test_default_schedule();
   test_edf();
