@@ -351,12 +351,12 @@ void test_conversion() {
 // Accumulation clocks
 // ============================================================================
 // C(N) is counted in sweeps of the 3,965 samples n = 3 .. 3967 at one sample
-// per clock. The order of the passes is not specified. A pass of A entries
-// alone is taken to run while the target is formed, and a pass that holds a B
-// entry to start after the whole target, because B needs every z(n). With no
-// basis function only Hr is formed, in one sweep of n = 0 .. 3967. The fill
-// of a pass and the latency at either end are not specified, so the count is
-// a floor and C(N) must lie less than one sweep above it.
+// per clock, with the pass order of the specification: a pass of A entries
+// alone runs while the target is formed, and a pass that holds a B entry
+// starts after the whole target. With no basis function only Hr is formed,
+// in one sweep of n = 0 .. 3967. The fill of a pass and the latency at either
+// end are not specified, so the count is a floor and C(N) must lie less than
+// one sweep above it.
 const int kSweepSamples = kHldEngAlignLen - 3;
 const int kPassEntries  = 16;
 
