@@ -1311,7 +1311,7 @@ that solves ends it at the accumulation end. ``C(N)``, the clocks from the align
 the accumulation end, is given in the table below. It follows from the
 passes of 16 entries over the window and from the fit target, which takes
 ``N`` rounded up to an even number, at least 2, clocks per sample. The
-entries are taken in passes of 16, the ``A`` entries row by row and then
+entries are taken in passes of 16, the ``A`` entries of section 6.4 row by row and then
 the ``B`` entries. A pass of ``A`` entries alone runs while the fit target
 is formed, and a pass that holds a ``B`` entry waits for the whole target,
 so ``C(N)`` can fall from one ``N`` to the next (``N`` = 6, 8 and 20).
