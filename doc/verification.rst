@@ -833,6 +833,22 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | beat accepted in the first clock after    |                  |        |
 |                             | each reset, jobs resume                   |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_reset_solve_slot``    | Engine reset beginning in the conversion  | 3.1, 5.7, 6.1,   | 1      |
+|                             | and the load of a starting vector, in     | 6.5              |        |
+|                             | every clock in which its load can end,    |                  |        |
+|                             | after the load and in the last clock of   |                  |        |
+|                             | its slot, and in the solve, conversion    |                  |        |
+|                             | and load of a refresh, after it and in    |                  |        |
+|                             | the last clock of its slot. Placed by the |                  |        |
+|                             | committed outcome of the starting vector, |                  |        |
+|                             | the conversion fault of a starting vector |                  |        |
+|                             | that overflows in bin 63 alone and the    |                  |        |
+|                             | solve busy bit of the refresh. No         |                  |        |
+|                             | outcome, count or armed swap for the cut  |                  |        |
+|                             | job, bank and last good vector kept, the  |                  |        |
+|                             | same clocks measured again after the      |                  |        |
+|                             | resets                                    |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_reset_rstn``          | ``rst_n`` in a capture, a read and a      | 3.1              | 1      |
 |                             | write in the first clock after it, engine |                  |        |
 |                             | registers at reset, no bank valid         |                  |        |

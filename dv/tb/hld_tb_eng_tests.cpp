@@ -2121,6 +2121,239 @@ void test_eng_reset_rstn(HldEnv& env) {
   stop_traffic(env);
 }
 
+// ----------------------------------------------------------------------------
+// Engine resets in the solve slot
+// ----------------------------------------------------------------------------
+// One register read and the clock in which its data was sampled
+struct Sampled {
+  int64_t clock;
+  uint32_t value;
+};
+
+Sampled sample(HldEnv& env, uint32_t addr) {
+  auto op = env.post_read(addr, 0, true);
+  env.wait(op);
+  return Sampled{op->ar_hs + 1, op->rdata};
+}
+
+// Solve busy stretch of path 0 in ENG_STATUS and the samples of JOB_STATUS
+// around its committed outcome, in clocks of the solve slot
+struct SolveWatch {
+  int64_t busy_first = -1;
+  int64_t busy_last = -1;
+  int64_t idle_after = -1;
+  int64_t status_old = -1;
+  int64_t status_new = -1;
+};
+
+SolveWatch watch_solve(Eng& e, int slot, bool commit) {
+  HldEnv& env = e.env;
+  SolveWatch w;
+  run_to(e, slot, 0);
+  const int64_t base = e.slot_start(slot);
+  while (env.now() < e.slot_start(slot + 1) - 200) {
+    Sampled status = sample(env, HLD_ENG_STATUS);
+    bool busy = ((status.value >> 5) & 1) && ((status.value >> 3) & 3) == 0;
+    if (busy && w.busy_first < 0) w.busy_first = status.clock - base;
+    if (busy) w.busy_last = status.clock - base;
+    if (!busy && w.busy_last >= 0 && w.idle_after < 0) w.idle_after = status.clock - base;
+    if (commit && w.status_new < 0) {
+      Sampled job = sample(env, HLD_JOB_STATUS(0));
+      if ((job.value & 0xF) == kHldOutCommitted) w.status_new = job.clock - base;
+      else w.status_old = job.clock - base;
+    }
+    if (w.idle_after >= 0 && (!commit || w.status_new >= 0)) break;
+  }
+  return w;
+}
+
+std::string watch_text(const SolveWatch& w) {
+  return "busy " + num(w.busy_first) + "-" + num(w.busy_last) + ", idle at " + num(w.idle_after) + ", JOB_STATUS old at " +
+         num(w.status_old) + ", committed at " + num(w.status_new);
+}
+
+// JOB_STATUS of path 0 polled through one slot until it shows the outcome
+SolveWatch watch_outcome(Eng& e, int slot, int outcome) {
+  HldEnv& env = e.env;
+  SolveWatch w;
+  run_to(e, slot, 0);
+  const int64_t base = e.slot_start(slot);
+  while (env.now() < e.slot_start(slot + 1) - 200 && w.status_new < 0) {
+    Sampled job = sample(env, HLD_JOB_STATUS(0));
+    if (int(job.value & 0xF) == outcome) w.status_new = job.clock - base;
+    else w.status_old = job.clock - base;
+  }
+  return w;
+}
+
+// A status field shows an event of clock E from a clock in E .. E + 3, so a
+// sample without it at clock o and one with it at clock n give E in o - 2 .. n.
+int64_t event_first(const SolveWatch& w) { return std::max<int64_t>(w.status_old - 2, 0); }
+
+// engine reset with writes made while it is held, no checks
+void reset_and_write(Eng& e, const std::vector<std::pair<uint32_t, uint32_t>>& writes) {
+  HldEnv& env = e.env;
+  auto assert_reset = env.post_write(HLD_CTRL, HLD_CTRL_ENGINE_RESET);
+  env.wait(assert_reset);
+  int64_t reset_first = assert_reset->perform + 1;
+  for (auto& w : writes) env.wr_ok(w.first, w.second);
+  auto release = env.post_write(HLD_CTRL, 0);
+  env.wait(release);
+  e.resets.push_back({reset_first, release->perform + 1});
+  e.slot0 = release->perform + 1;
+}
+
+// One engine reset beginning in the given clock of a solve slot of path 0,
+// checked against section 3.1. The registers of the path are read before
+// the solve slot, because JOB_STATUS may take the committed outcome at any
+// clock of it. busy is the solve busy bit expected in the clock before the
+// reset, -1 where it may be either.
+void solve_slot_reset(Eng& e, const ResetPoint& point, int busy) {
+  HldEnv& env = e.env;
+  std::string where = std::string("reset in ") + point.phase + " (slot " + num(point.slot) + " clock " +
+                      num(point.clock) + "): ";
+  run_to(e, point.slot - 1, int64_t(e.cfg.slot_len) - 400);
+  ResetView before = reset_view(env, 0);
+  uint32_t irq_before = env.rd(HLD_IRQ_RAW);
+  uint32_t mu = env.rd(HLD_ENG_MU);
+
+  const int64_t aim = e.slot_start(point.slot) + point.clock;
+  run_to(e, point.slot, point.clock - 40);
+  auto assert_reset = env.post_write(HLD_CTRL, HLD_CTRL_ENGINE_RESET, aim - 2, true);
+  auto status = env.post_read(HLD_ENG_STATUS, aim - 2, true);
+  env.wait(assert_reset);
+  env.wait(status);
+  int64_t reset_first = assert_reset->perform + 1;
+  env.check(reset_first == aim, where + "reset began " + num(reset_first - aim) + " clocks from its aim");
+  bool solving = ((status->rdata >> 5) & 1) != 0;
+  env.check(status->ar_hs + 1 == aim - 1 && (busy < 0 || solving == (busy == 1)),
+            where + "placement: ENG_STATUS " + hld_hex(status->rdata) + " sampled " + num(aim - status->ar_hs - 1) +
+                " clocks before the reset, solve busy " + (busy == 1 ? "expected" : "not expected"));
+  env.run(20);
+
+  // in the reset
+  ResetView held = reset_view(env, 0);
+  env.check(env.rd(HLD_ENG_SLOT_INDEX) == 0, where + "ENG_SLOT_INDEX not 0");
+  env.check(env.rd(HLD_ENG_STATUS) == 0, where + "ENG_STATUS not 0");
+  env.check(held.job_status == 0 && (held.min_slack & 0xFF) == 0x7F && held.last_nmse == 0 && held.capture_index == 0,
+            where + "JOB_STATUS, MIN_SLACK, LAST_NMSE or CAPTURE_INDEX not at its reset value");
+  env.check(held.faults == before.faults && held.misses == before.misses && held.complete == before.complete,
+            where + "FAULT_COUNT, MISS_COUNT or COMPLETE_COUNT changed");
+  env.check(held.gain_ref == before.gain_ref, where + "GAIN_REF changed");
+  env.check(((held.path_status >> HLD_PATH_STATUS_MODE_SHIFT) & 3) == HLD_MODE_OFF &&
+                ((held.path_status >> HLD_PATH_STATUS_MODE_REQ_SHIFT) & 3) == HLD_MODE_ADAPT,
+            where + "effective MODE not OFF or MODE_REQ lost, PATH_STATUS " + hld_hex(held.path_status));
+  const uint32_t bank = HLD_PATH_STATUS_DPD_BANK | HLD_PATH_STATUS_DPD_VALID;
+  env.check((held.path_status & HLD_PATH_STATUS_SWAP_ARMED) == 0, where + "a swap was armed for the abandoned job");
+  env.check((held.path_status & bank) == (before.path_status & bank),
+            where + "bank select or valid flag changed, PATH_STATUS " + hld_hex(before.path_status) + " before, " +
+                hld_hex(held.path_status) + " in the reset");
+  env.check((env.rd(HLD_IRQ_RAW) & irq_before) == irq_before, where + "interrupt flags cleared");
+  env.check(env.rd(HLD_ENG_MU) == mu && env.rd(HLD_COEF_STORE(0, 0)) == 65536, where + "configuration lost");
+  env.check(env.rd(HLD_GOOD_WINDOW(0, 0)) == 65536 && env.rd(HLD_GOOD_WINDOW(0, 0) + 4) == 0,
+            where + "last good vector of path 0 changed");
+  env.check(env.write(HLD_DPD_TERM_CFG(0, 7), 0) == HLD_RESP_OKAY, where + "inactive bank write refused in the reset");
+
+  auto release = env.post_write(HLD_CTRL, 0);
+  env.wait(release);
+  e.resets.push_back({reset_first, release->perform + 1});
+  e.slot0 = release->perform + 1;
+
+  // nothing counted for the abandoned job, the next one starts again
+  run_to(e, 0, 3000);
+  ResetView now = reset_view(env, 0);
+  env.check(now.faults == held.faults && now.misses == held.misses && now.complete == held.complete &&
+                (now.job_status & 0xF) == 0,
+            where + "an outcome or a count after the reset for the abandoned job");
+  env.check((now.path_status & (bank | HLD_PATH_STATUS_SWAP_ARMED)) == (before.path_status & bank),
+            where + "bank, valid flag or armed swap changed after the reset, PATH_STATUS " + hld_hex(now.path_status));
+}
+
+// Path 0 alone in ADAPT at one basis function. After each engine reset it
+// converts and loads its starting vector in slot 1, swaps in slot 2,
+// captures in slot 4, solves, converts and loads in slot 5 and swaps in
+// slot 6. The specification gives no clocks for this work, so the resets
+// are placed by three clocks measured from outside:
+//
+// * the committed outcome of the starting vector, which section 5.7 puts
+//   in the clock in which its load ends;
+// * the conversion fault of a starting vector whose last bin overflows,
+//   which comes before the end of the conversion and so before the load;
+// * the end of the solve busy bit of ENG_STATUS in slot 5, which lies as
+//   far after the end of the starting-vector load in slot 1 as the solve
+//   of the refresh takes.
+//
+// The placement assumes that the conversion and the load take the same
+// clocks in every pass and for both kinds of job, which the last pass
+// checks for the starting vector. Every clock in which the starting-vector
+// load can end is swept, so one reset begins in its last clock and one in
+// the first clock after it.
+void test_eng_reset_solve_slot(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  Eng e(env);
+  e.cfg.gmp = false;
+  e.cfg.num_basis = 1;
+  e.cfg.mode[0] = HLD_MODE_ADAPT;
+  start(e);
+  const int64_t len = e.cfg.slot_len;
+
+  SolveWatch load = watch_solve(e, 1, true);
+  SolveWatch refresh = watch_solve(e, 5, false);
+  env.note("starting vector in slot 1: " + watch_text(load));
+  env.note("refresh in slot 5: " + watch_text(refresh));
+  if (!env.check(load.busy_first >= 0 && load.status_new >= 0 && refresh.busy_last > load.busy_last,
+                 "no starting-vector load or refresh solve of path 0 seen"))
+    return;
+
+  // power 1 at 133,000 overflows bin 63 alone: (133000 * 32512 + 2^14) >> 15 = 131,960
+  reset_and_write(e, {{HLD_ENG_BASIS(0), 1u << 3}, {HLD_COEF_STORE(0, 0), 133000}});
+  SolveWatch fault = watch_outcome(e, 1, kHldOutConversion);
+  env.note("conversion fault in slot 1: JOB_STATUS old at " + num(fault.status_old) + ", conversion at " +
+           num(fault.status_new));
+  if (!env.check(fault.status_new >= 0, "no conversion fault of the starting vector seen")) return;
+
+  // The reference counts a fault of the solve slot at its end, so this slot
+  // must end before the next reset.
+  run_to(e, 2, 100);
+  reset_and_write(e, {{HLD_ENG_BASIS(0), basis_word(0)}, {HLD_COEF_STORE(0, 0), 65536}});
+
+  const int64_t load_end_first = event_first(load), load_end_last = load.status_new;
+  const int64_t convert = event_first(fault) - 8;
+  const int64_t solve = refresh.busy_last - load.busy_last;
+  env.check(convert > load.busy_first && convert < load_end_first - 40,
+            "conversion fault at clock " + num(fault.status_new) + " leaves no room for a reset in the conversion");
+
+  std::vector<std::pair<ResetPoint, int>> points = {
+      {{"the conversion of the starting vector", 1, convert}, 1},
+      {{"the load of the starting vector", 1, load_end_first - 16}, 1},
+  };
+  for (int64_t clock = load_end_first; clock <= load_end_last + 1; clock++)
+    points.push_back({{"the end of the starting-vector load", 1, clock}, -1});
+  points.push_back({{"the starting-vector slot after the load", 1, (load_end_last + len) / 2}, 0});
+  points.push_back({{"the last clock of the starting-vector slot", 1, len - 1}, 0});
+  points.push_back({{"the solve of the refresh", 5, std::max<int64_t>(solve / 2, refresh.busy_first)}, 1});
+  points.push_back({{"the conversion of the refresh", 5, convert + solve}, 1});
+  points.push_back({{"the load of the refresh", 5, load_end_first - 16 + solve}, 1});
+  points.push_back({{"the first clocks after the refresh load", 5, load_end_last + 1 + solve}, 0});
+  points.push_back({{"the refresh slot after the load", 5, (load_end_last + solve + len) / 2}, 0});
+  points.push_back({{"the last clock of the refresh slot", 5, len - 1}, 0});
+  std::string placed;
+  for (auto& point : points) placed += " " + num(point.first.slot) + ":" + num(point.first.clock);
+  env.note("resets at slot:clock" + placed);
+  for (auto& point : points) solve_slot_reset(e, point.first, point.second);
+
+  // same clocks after the resets, and jobs complete again
+  uint32_t complete = env.rd(HLD_COMPLETE_COUNT(0));
+  SolveWatch again = watch_solve(e, 1, true);
+  env.note("starting vector after the resets: " + watch_text(again));
+  env.check(again.busy_last == load.busy_last && event_first(again) <= load_end_last && again.status_new >= load_end_first,
+            "starting-vector load after the resets at other clocks: " + watch_text(again));
+  run_to(e, 7, 0);
+  env.check(env.rd(HLD_COMPLETE_COUNT(0)) >= complete + 2, "path 0: jobs did not complete after the engine resets");
+  check_switch_times(e);
+  stop_traffic(env);
+}
+
 // ============================================================================
 // Random mix
 // ============================================================================
@@ -2420,6 +2653,7 @@ void hld_add_engine_tests(std::vector<HldTestInfo>* list) {
       {"eng_monitor",             test_eng_monitor,             true, false, {1},       600000},
       {"eng_monitor_fault",       test_eng_monitor_fault,       true, false, {1},       700000},
       {"eng_reset_engine",        test_eng_reset_engine,        true, false, {1},       3000000},
+      {"eng_reset_solve_slot",    test_eng_reset_solve_slot,    true, false, {1},       3000000},
       {"eng_reset_rstn",          test_eng_reset_rstn,          true, false, {1},       450000},
       {"eng_random",              test_eng_random,              true, false, {1, 2, 3, 4, 5, 6, 7, 8}, 1200000},
   };
