@@ -137,6 +137,8 @@ module hld_eng_sched (
     localparam [COUNT_W-1:0] CLOCK_SLACK = 3;
     localparam [COUNT_W-1:0] CLOCK_DISPATCH = 4;
     localparam [COUNT_W-1:0] CLOCK_LATE = 7;
+    localparam [COUNT_W-1:0] SLOT_LEN_MIN = `HLD_SLOT_LEN_MIN;
+    localparam [COUNT_W-1:0] SLOT_LAST_MIN = SLOT_LEN_MIN - 1'b1;
 
     localparam [KIND_W-1:0] KIND_MONITOR = 2'd0;
     localparam [KIND_W-1:0] KIND_ADAPT = 2'd1;
@@ -187,23 +189,23 @@ module hld_eng_sched (
     wire               stage_dispatch;
 
     // Each slot takes its length in its clock 0, so a write performed in the
-    // last clock of a slot sets the next one. The last-clock register is only
-    // valid from clock 1, and a slot of one clock ends in clock 0.
+    // last clock of a slot sets the next one. A length below the minimum
+    // makes a slot of the minimum, which holds every fixed clock of a slot.
     wire               count_first;
     wire               len_short;
 
     assign count_first = (count_reg == {COUNT_W{1'b0}});
-    assign len_short   = (slot_len[COUNT_W-1:1] == {(COUNT_W - 1) {1'b0}});
-    assign slot_wrap   = count_first ? len_short : (count_reg == slot_last_reg);
+    assign len_short   = (slot_len < SLOT_LEN_MIN);
+    assign slot_wrap   = (count_reg == slot_last_reg);
 
     always @(posedge clk) begin
         if (!rst_n || clear) begin
             count_reg      <= {COUNT_W{1'b0}};
-            slot_last_reg  <= {COUNT_W{1'b0}};
+            slot_last_reg  <= SLOT_LAST_MIN;
             slot_index_reg <= {SLOT_W{1'b0}};
         end else begin
             if (count_first) begin
-                slot_last_reg <= len_short ? {COUNT_W{1'b0}} : slot_len - 1'b1;
+                slot_last_reg <= len_short ? SLOT_LAST_MIN : slot_len - 1'b1;
             end
             if (slot_wrap) begin
                 count_reg      <= {COUNT_W{1'b0}};
