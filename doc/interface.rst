@@ -756,7 +756,9 @@ registers sit at ``0x0200 + 0x40*p`` plus the offset.
 +------------------+-----------------------+------+--------+----------------------------------+
 | Offset           | Name                  | Type | Reset  | Fields                           |
 +==================+=======================+======+========+==================================+
-| 0x0100           | ``ENG_SLOT_LEN``      | RW   | 180000 | [19:0] slot length in clocks     |
+| 0x0100           | ``ENG_SLOT_LEN``      | RW   | 180000 | [19:0] slot length in clocks. A  |
+|                  |                       |      |        | value below 8 gives slots of 8   |
+|                  |                       |      |        | clocks (section 6.1)             |
 +------------------+-----------------------+------+--------+----------------------------------+
 | 0x0104           | ``ENG_SETTLE``        | RW   | 256    | [11:0] observed beats discarded  |
 |                  |                       |      |        | after a switch, at most 2048     |
@@ -978,6 +980,11 @@ from ``ENG_SLOT_LEN`` in its clock 0. A write performed in any clock of slot
 ``t``, its last clock included, therefore sets the length of slot ``t + 1``,
 and a write performed in clock 0 of slot ``t + 1`` sets the length of slot
 ``t + 2``.
+
+The length taken is the larger of ``ENG_SLOT_LEN`` and 8. A value below 8,
+0 included, gives a slot of 8 clocks, the shortest that holds the fixed
+clocks of a slot up to clock 7. The register still reads back the value
+written.
 
 Each path has a period ``T``, a relative deadline ``D`` and a phase ``P``
 in slots (``JOB_PERIOD``, ``JOB_DEADLINE``, ``JOB_PHASE``). A path whose

@@ -575,17 +575,19 @@ module hld_eng_config_chk #(
     // ------------------------------------------------------------------------
     // Slot length of clock 0
     // ------------------------------------------------------------------------
+    localparam logic [COUNT_W-1:0] LENGTH_MIN = COUNT_W'(8);
+
     logic [COUNT_W-1:0] length_q;
     logic [COUNT_W-1:0] length_now;
 
-    assign length_now = (slot_len > COUNT_W'(1)) ? slot_len : COUNT_W'(1);
+    // ENG_SLOT_LEN below the minimum makes a slot of the minimum
+    assign length_now = (slot_len > LENGTH_MIN) ? slot_len : LENGTH_MIN;
 
     always_ff @(posedge clk) if (count == '0) length_q <= length_now;
 
     a_slot_first :
-    assert property (@(posedge clk) disable iff (!rst_n || engine_reset)
-        count == '0 |-> slot_wrap == (length_now == COUNT_W'(1)))
-    else $error("hld_eng_config_chk: slot of length %0d mis-ended in clock 0", length_now);
+    assert property (@(posedge clk) disable iff (!rst_n || engine_reset) count == '0 |-> !slot_wrap)
+    else $error("hld_eng_config_chk: slot of length %0d ended in clock 0", length_now);
 
     a_slot_last :
     assert property (@(posedge clk) disable iff (!rst_n || engine_reset)

@@ -598,7 +598,7 @@ void HldEngineModel::rst() {
 }
 
 void HldEngineModel::clear_runtime() {
-  slot_len_active_ = slot_len_ == 0 ? 1 : slot_len_;
+  slot_len_active_ = slot_len_taken();
   slot_ = 0;
   slot_clock_ = 0;
   solve_path_ = -1;
@@ -1404,7 +1404,7 @@ void HldEngineModel::boundary(int next_slot) {
 
   slot_ = (uint32_t)next_slot;
   slot_clock_ = 0;
-  slot_len_active_ = slot_len_ == 0 ? 1 : slot_len_;
+  slot_len_active_ = slot_len_taken();
   capture_path_ = -1;
   capture_start_clock_ = -1;
   released_ = false;

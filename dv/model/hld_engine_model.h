@@ -5,6 +5,7 @@
 #ifndef HLD_ENGINE_MODEL_H
 #define HLD_ENGINE_MODEL_H
 
+#include <algorithm>
 #include <cstdint>
 #include <string>
 #include <vector>
@@ -224,6 +225,9 @@ class HldEngineModel {
   // ENG_STATUS capture busy and solve busy
   static constexpr uint32_t kStatusBusyMask = 0x3Fu;
 
+  // A slot lasts ENG_SLOT_LEN clocks, but at least this many
+  static constexpr uint32_t kSlotLenMin = 8;
+
   // Slot clocks of the boundary steps and of the capture start
   static constexpr uint32_t kModeClock     = 1;
   static constexpr uint32_t kReleaseClock  = 2;
@@ -379,6 +383,7 @@ class HldEngineModel {
   void release_hold(int path, int64_t hand_over_clock);
   void hand_over(int64_t through);
   int64_t slot_start_clock() const { return (int64_t)clock_ - (int64_t)slot_clock_; }
+  uint32_t slot_len_taken() const { return std::max(slot_len_, kSlotLenMin); }
   void model_fail(const std::string& what);
   void analyse(int path);
   void decide_modes();

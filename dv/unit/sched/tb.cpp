@@ -20,6 +20,7 @@ namespace {
 constexpr int kPaths = 4;
 constexpr int kBasis = 32;
 constexpr int kSlotLen = 1500;
+constexpr int kSlotMin = 8;
 constexpr int kSlots = 420;
 constexpr int kDropRuns = 8;
 constexpr int kDropSlots = 50;
@@ -1047,6 +1048,167 @@ class Bench {
         reset();
     }
 
+    // ------------------------------------------------------------------------
+    // Slots of the smallest length, directed
+    // ------------------------------------------------------------------------
+    struct LenWrite {
+        long clock;  // from the first clock after the clear
+        uint32_t value;
+    };
+
+    // Slot starts by the rule alone: each slot takes the value written before
+    // its clock 0, and a value below kSlotMin gives kSlotMin clocks.
+    static std::vector<long> expected_begins(uint32_t initial, const std::vector<LenWrite>& writes,
+                                             size_t count) {
+        std::vector<long> begins;
+        long begin = 0;
+        while (begins.size() < count) {
+            uint32_t taken = initial;
+            for (const LenWrite& w : writes)
+                if (w.clock < begin) taken = w.value;
+            begin += std::max<long>(taken, kSlotMin);
+            begins.push_back(begin);
+        }
+        return begins;
+    }
+
+    std::vector<long> run_slot_writes(uint32_t initial, const std::vector<LenWrite>& writes, size_t count,
+                                      long limit) {
+        start_directed();
+        for (int i = 0; i < kPaths; ++i) reg_write(0x200u + 0x40u * i + 0x0C, 255);
+        reg_write(0x100, initial);
+        dut->clear = 1;
+        tick();
+        dut->clear = 0;
+        const long start = cycle;
+
+        uint32_t last = 0;
+        std::vector<long> begins;
+        while (begins.size() < count && cycle < start + limit) {
+            const uint32_t now = slot_now();
+            if (now != last) begins.push_back(cycle - start);
+            last = now;
+            // one write per clock, as reg_write spends the clock
+            const auto due = std::find_if(writes.begin(), writes.end(),
+                                          [&](const LenWrite& w) { return w.clock == cycle - start; });
+            if (due != writes.end()) check(reg_write(0x100, due->value), "ENG_SLOT_LEN write accepted");
+            else tick();
+        }
+        return begins;
+    }
+
+    static std::string list_text(const std::vector<long>& list) {
+        std::string text;
+        for (long v : list) text += (text.empty() ? "" : " ") + std::to_string(v);
+        return text;
+    }
+
+    void test_short_slots() {
+        constexpr int kOld = 40;
+        constexpr size_t kCount = 5;
+        char name[256];
+
+        // one value written in clock 10 of slot 0 sets slots 1 on
+        for (uint32_t value : {0u, 1u, 7u, 8u, 9u}) {
+            const std::vector<LenWrite> writes = {{10, value}};
+            const std::vector<long> want = expected_begins(kOld, writes, kCount);
+            const std::vector<long> seen = run_slot_writes(kOld, writes, kCount, 2L * want.back());
+            uint32_t read = 0;
+            reg_peek(0x100, read);
+            std::snprintf(name, sizeof name, "ENG_SLOT_LEN %u: slots begin in clocks %s, expected %s", value,
+                          list_text(seen).c_str(), list_text(want).c_str());
+            check(seen == want, name);
+            std::snprintf(name, sizeof name, "ENG_SLOT_LEN %u reads back %u", value, read);
+            check(read == value, name);
+        }
+
+        // writes in the last clock and in clock 0 of short slots
+        const std::vector<LenWrite> writes = {{7, 9}, {8, 1}, {24, 7}, {28, 8}, {40, 12}, {41, 0}};
+        const std::vector<long> want = expected_begins(0, writes, 7);
+        const std::vector<long> seen = run_slot_writes(0, writes, 7, 2L * want.back());
+        uint32_t read = 1;
+        reg_peek(0x100, read);
+        std::snprintf(name, sizeof name, "ENG_SLOT_LEN from 0, written at slot edges: slots begin in clocks %s, "
+                      "expected %s", list_text(seen).c_str(), list_text(want).c_str());
+        check(seen == want, name);
+        check(read == 0, "ENG_SLOT_LEN reads back the 0 written last");
+        reset();
+    }
+
+    // A MONITOR job of path 0, released in every slot of 8 clocks, starts its
+    // capture in clock 5 of slot 0, so the boundary cuts it. The release of
+    // slot 1 is dropped, the job ends in clock 7 of slot 1 with the drained
+    // result or as an overrun, and the release of slot 2 captures.
+    //
+    // The release test of the next slot takes 34 clocks from clock 3, so in
+    // slots below 35 clocks the design releases no job after slot 0. The
+    // release checks are named short_slot_release for the known-failing list.
+    // Checker errors are not fatal in this section, which runs last.
+    void test_short_slot_capture() {
+        const uint32_t base = 0x200u;
+        const long s1 = kSlotMin, s2 = 2L * kSlotMin;
+        char name[192];
+        dut->contextp()->fatalOnError(false);
+        for (int drained : {static_cast<int>(O_NONE), static_cast<int>(O_GAP)}) {
+            start_directed();
+            Script& s = model.p[0].script;
+            s.cap_delay = 10 * kSlotLen;
+            s.late_result = drained;
+            s.late_clock = 6;
+            s.expect_gain_ref = 0x8000;
+            reg_write(base, M_MONITOR);
+            reg_write(base + 0x04, 1);
+            reg_write(0x100, 0);
+            dut->clear = 1;
+            tick();
+            dut->clear = 0;
+            const long start = cycle;
+            fault_at[0] = -1;
+
+            uint32_t status7 = 0, status = 0, faults = 0, misses = 0, completes = 0;
+            while (cycle < start + s2 + 6) {
+                if (cycle == start + s1 + 7) reg_peek(base + 0x10, status7);
+                tick();
+            }
+            reg_peek(base + 0x10, status);
+            reg_peek(base + 0x14, faults);
+            reg_peek(base + 0x18, misses);
+            reg_peek(base + 0x30, completes);
+
+            // releases of slots 1 and 2
+            const std::string tag = "8-clock slots, drained result " + std::to_string(drained);
+            std::vector<long> starts;
+            for (const auto& c : cap_log) starts.push_back(c.second - start);
+            std::snprintf(name, sizeof name, "short_slot_release: %s: captures start in clocks %s, expected 5 and %ld",
+                          tag.c_str(), list_text(starts).c_str(), s2 + 5);
+            check(cap_log.size() == 2 && cap_log[0].first == 0 && cap_log[0].second == start + 5 &&
+                      cap_log[1].first == 0 && cap_log[1].second == start + s2 + 5,
+                  name);
+            std::snprintf(name, sizeof name,
+                          "short_slot_release: %s: JOB_STATUS 0x%x in clock 7 of slot 1, the drop expected",
+                          tag.c_str(), status7);
+            check((status7 & 0xFu) == O_DROPPED, name);
+            std::snprintf(name, sizeof name, "short_slot_release: %s: MISS_COUNT %u, 1 expected", tag.c_str(),
+                          misses);
+            check(misses == 1, name);
+
+            // end of the cut job in clock 7 of slot 1
+            const int want = drained == O_NONE ? O_OVERRUN : drained;
+            std::snprintf(name, sizeof name, "%s: JOB_STATUS 0x%x in slot 2, 0x%x expected", tag.c_str(), status,
+                          0x100u | static_cast<uint32_t>(want));
+            check(status == (0x100u | static_cast<uint32_t>(want)), name);
+            std::snprintf(name, sizeof name, "%s: FAULT_COUNT %u and COMPLETE_COUNT %u, 1 each expected",
+                          tag.c_str(), faults, completes);
+            check(faults == 1 && completes == 1, name);
+            std::snprintf(name, sizeof name, "%s: fault event in clock %ld, clock 0 of slot 2 expected", tag.c_str(),
+                          fault_at[0] < 0 ? -1 : fault_at[0] - start);
+            check(fault_at[0] == start + s2, name);
+        }
+        dut->contextp()->fatalOnError(true);
+        reset();
+        cap = align = acc = sol = Unit();
+    }
+
     // A MONITOR capture fault quarantines path 0 only when ENG_FAULT_LIMIT 1
     // was written by clock 4 of its dispatch slot.
     void test_fault_limit_take() {
@@ -1923,6 +2085,7 @@ int main(int argc, char** argv) {
     section("QUARANTINE_CLEAR around a capture fault of the same path",
             &Bench::test_clear_meets_fault);
     section("ENG_SLOT_LEN writes around a slot boundary", &Bench::test_slot_length);
+    section("ENG_SLOT_LEN below the smallest slot", &Bench::test_short_slots);
     section("ENG_FAULT_LIMIT taken at the capture start", &Bench::test_fault_limit_take);
     section("last good window through MONITOR and starting-vector loads",
             &Bench::test_start_window);
@@ -1934,6 +2097,7 @@ int main(int argc, char** argv) {
     section(std::to_string(kDropRuns) + " schedules with short deadlines, " +
                 std::to_string(kDropSlots) + " slots each against the model",
             &Bench::test_drop_schedule);
+    section("capture cut in slots of the smallest length", &Bench::test_short_slot_capture);
 #if VM_COVERAGE
     context->coveragep()->write();
 #endif
