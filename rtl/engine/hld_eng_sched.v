@@ -190,7 +190,8 @@ module hld_eng_sched (
 
     // Each slot takes its length in its clock 0, so a write performed in the
     // last clock of a slot sets the next one. A length below the minimum
-    // makes a slot of the minimum, which holds every fixed clock of a slot.
+    // makes a slot of the minimum, which holds every fixed clock of a slot
+    // and the serial release test of the next slot (34 clocks from clock 3).
     wire               count_first;
     wire               len_short;
 
@@ -322,11 +323,11 @@ module hld_eng_sched (
     // ------------------------------------------------------------------------
     // A capture cut by the boundary reports its last in-slot checks up to
     // clock 6, apart from the next job's capture. Its job ends in clock 7
-    // whatever the clock of the result, or at the end of a shorter slot. A
-    // result in clock 0 still ends the job in step 1.
+    // whatever the clock of the result. A result in clock 0 still ends the
+    // job in step 1.
     assign cap_late = stage_end && (front_reg == FRONT_CAP) && !cap_done;
     assign late_now = stage_end && (front_reg == FRONT_CAP) && cap_done;
-    assign late_final = late_job_reg && !stage_end && ((count_reg == CLOCK_LATE) || slot_wrap);
+    assign late_final = late_job_reg && !stage_end && (count_reg == CLOCK_LATE);
     assign late_event = late_now || late_final;
     assign late_path = stage_end ? front_path_reg : late_path_reg;
     assign late_code = stage_end ? cap_result : late_code_reg;

@@ -172,7 +172,7 @@
 
 // Engine configuration and status fields
 `define HLD_SLOT_LEN_W       20
-`define HLD_SLOT_LEN_MIN     8
+`define HLD_SLOT_LEN_MIN     64
 `define HLD_SLOT_INDEX_W     32
 `define HLD_SETTLE_W         12
 `ifndef HLD_NUM_BASIS_W
