@@ -172,7 +172,9 @@
 
 // Engine configuration and status fields
 `define HLD_SLOT_LEN_W       20
+`ifndef HLD_SLOT_LEN_MIN
 `define HLD_SLOT_LEN_MIN     64
+`endif
 `define HLD_SLOT_INDEX_W     32
 `define HLD_SETTLE_W         12
 `ifndef HLD_NUM_BASIS_W
