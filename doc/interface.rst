@@ -756,9 +756,8 @@ registers sit at ``0x0200 + 0x40*p`` plus the offset.
 +------------------+-----------------------+------+--------+----------------------------------+
 | Offset           | Name                  | Type | Reset  | Fields                           |
 +==================+=======================+======+========+==================================+
-| 0x0100           | ``ENG_SLOT_LEN``      | RW   | 180000 | [19:0] slot length in clocks. A  |
-|                  |                       |      |        | value below 8 gives slots of 8   |
-|                  |                       |      |        | clocks (section 6.1)             |
+| 0x0100           | ``ENG_SLOT_LEN``      | RW   | 180000 | [19:0] slot length in clocks,    |
+|                  |                       |      |        | with the minimum of section 6.1  |
 +------------------+-----------------------+------+--------+----------------------------------+
 | 0x0104           | ``ENG_SETTLE``        | RW   | 256    | [11:0] observed beats discarded  |
 |                  |                       |      |        | after a switch, at most 2048     |
@@ -981,9 +980,10 @@ from ``ENG_SLOT_LEN`` in its clock 0. A write performed in any clock of slot
 and a write performed in clock 0 of slot ``t + 1`` sets the length of slot
 ``t + 2``.
 
-The length taken is the larger of ``ENG_SLOT_LEN`` and 8. A value below 8,
-0 included, gives a slot of 8 clocks, the shortest that holds the fixed
-clocks of a slot up to clock 7. The register still reads back the value
+The length taken is the larger of ``ENG_SLOT_LEN`` and 64. A value below
+64, 0 included, gives a slot of 64 clocks. The minimum holds the fixed
+clocks of a slot and the release test for the next slot, which starts in
+clock 3 and needs 34 clocks. The register still reads back the value
 written.
 
 Each path has a period ``T``, a relative deadline ``D`` and a phase ``P``

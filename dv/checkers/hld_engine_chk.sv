@@ -575,7 +575,9 @@ module hld_eng_config_chk #(
     // ------------------------------------------------------------------------
     // Slot length of clock 0
     // ------------------------------------------------------------------------
-    localparam logic [COUNT_W-1:0] LENGTH_MIN = COUNT_W'(8);
+    // Written out rather than taken from HLD_SLOT_LEN_MIN, so that a wrong
+    // value in the shared header is caught.
+    localparam logic [COUNT_W-1:0] LENGTH_MIN = COUNT_W'(64);
 
     logic [COUNT_W-1:0] length_q;
     logic [COUNT_W-1:0] length_now;

@@ -226,7 +226,7 @@ class HldEngineModel {
   static constexpr uint32_t kStatusBusyMask = 0x3Fu;
 
   // A slot lasts ENG_SLOT_LEN clocks, but at least this many
-  static constexpr uint32_t kSlotLenMin = 8;
+  static constexpr uint32_t kSlotLenMin = 64;
 
   // Slot clocks of the boundary steps and of the capture start
   static constexpr uint32_t kModeClock     = 1;

@@ -68,19 +68,24 @@ void HldEngineRegsRef::rst() {
 }
 
 void HldEngineRegsRef::clock(const HldObsPortsIn&) {
+  // a slot lasts ENG_SLOT_LEN clocks, but at least 64
+  constexpr uint32_t kSlotLenMin = 64;
+  auto length = [](uint32_t value) { return value < kSlotLenMin ? kSlotLenMin : value; };
+
   for (int k = 3; k > 0; k--) slot_history_[k] = slot_history_[k - 1];
   slot_history_[0] = slot_;
   if (engine_reset_) {
     slot_position_ = -1;
     slot_ = 0;
-    slot_len_active_ = slot_len_taken_ = slot_len_;
+    slot_len_taken_ = slot_len_;
+    slot_len_active_ = length(slot_len_);
     return;
   }
   slot_position_++;
   if (slot_position_ >= int64_t(slot_len_active_)) {
     slot_position_ = 0;
     slot_++;
-    slot_len_active_ = slot_len_taken_;
+    slot_len_active_ = length(slot_len_taken_);
   }
   slot_len_taken_ = slot_len_;
 }

@@ -20,7 +20,7 @@ namespace {
 constexpr int kPaths = 4;
 constexpr int kBasis = 32;
 constexpr int kSlotLen = 1500;
-constexpr int kSlotMin = 8;
+constexpr int kSlotMin = 64;
 constexpr int kSlots = 420;
 constexpr int kDropRuns = 8;
 constexpr int kDropSlots = 50;
@@ -760,7 +760,7 @@ class Bench {
     };
 
     void test_mode_owners() {
-        constexpr int kLen = 40;
+        constexpr int kLen = 64;
         constexpr int kPath = 2;
         const uint32_t mode_addr = 0x200u + 0x40u * kPath;
         const uint32_t store_addr = 0x0400u + 0x100u * kPath;
@@ -1008,8 +1008,8 @@ class Bench {
     // An ENG_SLOT_LEN write performed up to the last clock of slot 0 sets the
     // length of slot 1, one in clock 0 of slot 1 that of slot 2.
     void test_slot_length() {
-        constexpr int kOld = 40;
-        constexpr int kNew = 23;
+        constexpr int kOld = 100;
+        constexpr int kNew = 83;
         struct LenCase {
             const char* what;
             int offset;
@@ -1104,12 +1104,12 @@ class Bench {
     }
 
     void test_short_slots() {
-        constexpr int kOld = 40;
+        constexpr int kOld = 100;
         constexpr size_t kCount = 5;
         char name[256];
 
         // one value written in clock 10 of slot 0 sets slots 1 on
-        for (uint32_t value : {0u, 1u, 7u, 8u, 9u}) {
+        for (uint32_t value : {0u, 1u, 63u, 64u, 65u}) {
             const std::vector<LenWrite> writes = {{10, value}};
             const std::vector<long> want = expected_begins(kOld, writes, kCount);
             const std::vector<long> seen = run_slot_writes(kOld, writes, kCount, 2L * want.back());
@@ -1122,33 +1122,29 @@ class Bench {
             check(read == value, name);
         }
 
-        // writes in the last clock and in clock 0 of short slots
-        const std::vector<LenWrite> writes = {{7, 9}, {8, 1}, {24, 7}, {28, 8}, {40, 12}, {41, 0}};
+        // Writes in the last clock and in clock 0 of short slots. Each one
+        // changes the length between the minimum and a longer slot, so that a
+        // write taken one slot early or late moves the boundaries.
+        const std::vector<LenWrite> writes = {{63, 90}, {64, 1}, {217, 65}, {218, 0}, {346, 80}, {347, 63}};
         const std::vector<long> want = expected_begins(0, writes, 7);
         const std::vector<long> seen = run_slot_writes(0, writes, 7, 2L * want.back());
-        uint32_t read = 1;
+        uint32_t read = 0;
         reg_peek(0x100, read);
         std::snprintf(name, sizeof name, "ENG_SLOT_LEN from 0, written at slot edges: slots begin in clocks %s, "
                       "expected %s", list_text(seen).c_str(), list_text(want).c_str());
         check(seen == want, name);
-        check(read == 0, "ENG_SLOT_LEN reads back the 0 written last");
+        check(read == 63, "ENG_SLOT_LEN reads back the 63 written last");
         reset();
     }
 
-    // A MONITOR job of path 0, released in every slot of 8 clocks, starts its
-    // capture in clock 5 of slot 0, so the boundary cuts it. The release of
-    // slot 1 is dropped, the job ends in clock 7 of slot 1 with the drained
-    // result or as an overrun, and the release of slot 2 captures.
-    //
-    // The release test of the next slot takes 34 clocks from clock 3, so in
-    // slots below 35 clocks the design releases no job after slot 0. The
-    // release checks are named short_slot_release for the known-failing list.
-    // Checker errors are not fatal in this section, which runs last.
+    // A MONITOR job of path 0, released in every slot of the smallest length,
+    // starts its capture in clock 5 of slot 0 and is cut by the boundary. The
+    // release of slot 1 is dropped, the job ends in clock 7 of slot 1 with the
+    // drained result or as an overrun, and the release of slot 2 captures.
     void test_short_slot_capture() {
         const uint32_t base = 0x200u;
         const long s1 = kSlotMin, s2 = 2L * kSlotMin;
         char name[192];
-        dut->contextp()->fatalOnError(false);
         for (int drained : {static_cast<int>(O_NONE), static_cast<int>(O_GAP)}) {
             start_directed();
             Script& s = model.p[0].script;
@@ -1158,7 +1154,7 @@ class Bench {
             s.expect_gain_ref = 0x8000;
             reg_write(base, M_MONITOR);
             reg_write(base + 0x04, 1);
-            reg_write(0x100, 0);
+            reg_write(0x100, kSlotMin);
             dut->clear = 1;
             tick();
             dut->clear = 0;
@@ -1176,7 +1172,7 @@ class Bench {
             reg_peek(base + 0x30, completes);
 
             // releases of slots 1 and 2
-            const std::string tag = "8-clock slots, drained result " + std::to_string(drained);
+            const std::string tag = std::to_string(kSlotMin) + "-clock slots, drained result " + std::to_string(drained);
             std::vector<long> starts;
             for (const auto& c : cap_log) starts.push_back(c.second - start);
             std::snprintf(name, sizeof name, "short_slot_release: %s: captures start in clocks %s, expected 5 and %ld",
@@ -1192,7 +1188,7 @@ class Bench {
                           misses);
             check(misses == 1, name);
 
-            // end of the cut job in clock 7 of slot 1
+            // end of the cut job in clock 7 of slot 1, its event in the clock after
             const int want = drained == O_NONE ? O_OVERRUN : drained;
             std::snprintf(name, sizeof name, "%s: JOB_STATUS 0x%x in slot 2, 0x%x expected", tag.c_str(), status,
                           0x100u | static_cast<uint32_t>(want));
@@ -1200,11 +1196,71 @@ class Bench {
             std::snprintf(name, sizeof name, "%s: FAULT_COUNT %u and COMPLETE_COUNT %u, 1 each expected",
                           tag.c_str(), faults, completes);
             check(faults == 1 && completes == 1, name);
-            std::snprintf(name, sizeof name, "%s: fault event in clock %ld, clock 0 of slot 2 expected", tag.c_str(),
-                          fault_at[0] < 0 ? -1 : fault_at[0] - start);
-            check(fault_at[0] == start + s2, name);
+            std::snprintf(name, sizeof name, "%s: fault event in clock %ld, clock 8 of slot 1 expected", tag.c_str(),
+                          fault_at[0] < 0 ? -1 : fault_at[0] - start - s1);
+            check(fault_at[0] == start + s1 + 8, name);
         }
-        dut->contextp()->fatalOnError(true);
+        reset();
+        cap = align = acc = sol = Unit();
+    }
+
+    // ENG_SLOT_LEN below the minimum, down to the lengths that once lost
+    // every release, gives slots of kSlotMin clocks. A MONITOR job of path 0
+    // with period 1 then captures in clock 5 of every slot and completes in
+    // step 1 of the next.
+    void test_short_length_release() {
+        const uint32_t base = 0x200u;
+        constexpr long kRunSlots = 12;
+        char name[224];
+        for (uint32_t value : {0u, 8u, 34u, 63u}) {
+            start_directed();
+            Script& s = model.p[0].script;
+            s.cap_delay = 20;
+            s.align_delay = 10;
+            s.expect_gain_ref = 0x8000;
+            reg_write(base, M_MONITOR);
+            reg_write(base + 0x04, 1);
+            reg_write(0x100, value);
+            dut->clear = 1;
+            tick();
+            dut->clear = 0;
+            const long start = cycle;
+
+            uint32_t last = 0;
+            std::vector<long> begins;
+            while (cycle < start + (kRunSlots - 1) * kSlotMin + 6) {
+                const uint32_t now = slot_now();
+                if (now != last) begins.push_back(cycle - start);
+                last = now;
+                tick();
+            }
+            uint32_t status = 0, misses = 0, completes = 0, read = 0;
+            reg_peek(base + 0x10, status);
+            reg_peek(base + 0x18, misses);
+            reg_peek(base + 0x30, completes);
+            reg_peek(0x100, read);
+
+            std::vector<long> want_begins, want_starts, starts;
+            for (long t = 1; t < kRunSlots; ++t) want_begins.push_back(t * kSlotMin);
+            for (long t = 0; t < kRunSlots; ++t) want_starts.push_back(t * kSlotMin + 5);
+            for (const auto& c : cap_log)
+                if (c.first == 0) starts.push_back(c.second - start);
+
+            const std::string tag = "ENG_SLOT_LEN " + std::to_string(value);
+            std::snprintf(name, sizeof name, "%s: slots begin in clocks %s, expected %s", tag.c_str(),
+                          list_text(begins).c_str(), list_text(want_begins).c_str());
+            check(begins == want_begins, name);
+            std::snprintf(name, sizeof name, "%s: captures start in clocks %s, expected %s", tag.c_str(),
+                          list_text(starts).c_str(), list_text(want_starts).c_str());
+            check(starts == want_starts && cap_log.size() == starts.size(), name);
+            std::snprintf(name, sizeof name,
+                          "%s: JOB_STATUS 0x%x, MISS_COUNT %u, COMPLETE_COUNT %u, committed, 0 and %ld expected",
+                          tag.c_str(), status, misses, completes, kRunSlots - 1);
+            check((status & 0xFu) == O_COMMITTED && misses == 0 && completes == static_cast<uint32_t>(kRunSlots - 1),
+                  name);
+            std::snprintf(name, sizeof name, "%s reads back %u", tag.c_str(), read);
+            check(read == value, name);
+        }
         reset();
         cap = align = acc = sol = Unit();
     }
@@ -2098,6 +2154,7 @@ int main(int argc, char** argv) {
                 std::to_string(kDropSlots) + " slots each against the model",
             &Bench::test_drop_schedule);
     section("capture cut in slots of the smallest length", &Bench::test_short_slot_capture);
+    section("releases in slots of a length below the smallest", &Bench::test_short_length_release);
 #if VM_COVERAGE
     context->coveragep()->write();
 #endif
