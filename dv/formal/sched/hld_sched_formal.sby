@@ -37,6 +37,7 @@ prep -top hld_sched_formal
 
 [file sched.f]
 -I .
+-D HLD_SLOT_LEN_MIN=8
 --top hld_sched_formal
 --blackboxed-module hld_eng_sched_release
 --blackboxed-module hld_eng_sched_store

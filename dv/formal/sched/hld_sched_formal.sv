@@ -4,6 +4,11 @@
 
 `include "hld_defs.vh"
 
+// Slots of 8 clocks, or 12 where a capturing job must finish, keep a boundary
+// within the proof depth. sched.f therefore lowers HLD_SLOT_LEN_MIN from the
+// 64 of the specification to 8. The release units, whose serial release test
+// sets that minimum, are cut here, and the raising of a short ENG_SLOT_LEN to
+// 64 is not proved. The scheduler unit bench and the slot checker check it.
 `ifndef HLD_SCHED_SLOT_LEN
 `define HLD_SCHED_SLOT_LEN 8
 `endif
@@ -55,6 +60,15 @@ module hld_sched_formal #(
     localparam [1:0] JOB_NONE = 2'd0;
     localparam [1:0] JOB_PENDING = 2'd1;
     localparam [1:0] JOB_ACTIVE = 2'd2;
+
+    localparam SLOT_LEN_MIN = `HLD_SLOT_LEN_MIN;
+
+    // the slot count below assumes slots of exactly SLOT_LEN clocks
+    if (SLOT_LEN < SLOT_LEN_MIN) begin : g_slot_len_check
+        $error(
+            "hld_sched_formal: SLOT_LEN %0d is below HLD_SLOT_LEN_MIN %0d", SLOT_LEN, SLOT_LEN_MIN
+        );
+    end
 
     // ------------------------------------------------------------------------
     // Scheduler under proof
