@@ -178,9 +178,9 @@ software and the engine both reach, and of the job timing.
 |       |                                 |              | 6.2)                            |                                |
 +-------+---------------------------------+--------------+---------------------------------+--------------------------------+
 | DR-26 | The model judged a capture in   | Model        | The alignment and the           | ``eng_align_end``,             |
-|       | the clock in which it ended,    | mismatch     | accumulation end in fixed       | ``eng_reset_engine``, checker  |
-|       | while the alignment needs its   |              | clocks after the capture end,   | ``hld_eng_timing_chk``         |
-|       | own time, so a late good        |              | and section 6.7 states the last |                                |
+|       | the clock in which it ended,    | mismatch     | accumulation end in fixed       | ``eng_reset_engine``, checkers |
+|       | while the alignment needs its   |              | clocks after the capture end,   | ``hld_align_chk`` and          |
+|       | own time, so a late good        |              | and section 6.7 states the last | ``hld_eng_timing_chk``         |
 |       | capture had an outcome in the   |              | capture end that gives an       |                                |
 |       | model and an overrun in the     |              | outcome (sections 6.3 and 6.7)  |                                |
 |       | design                          |              |                                 |                                |
