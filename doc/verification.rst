@@ -1168,8 +1168,10 @@ choices in the table below.
 |                                   | the bare field. Both are accepted             |
 +-----------------------------------+-----------------------------------------------+
 | Values beyond a stated range      | ``ENG_SETTLE`` and ``ENG_OBS_OFFSET`` above   |
-|                                   | 2048, ``ENG_NUM_BASIS`` above 32, ``MODE`` 3  |
-|                                   | and ``ENG_SLOT_LEN`` 0 are never written      |
+|                                   | 2048, ``ENG_NUM_BASIS`` above 32 and ``MODE`` |
+|                                   | 3 are never written. The random register      |
+|                                   | tests write 1000 in place of an               |
+|                                   | ``ENG_SLOT_LEN`` of 0                         |
 +-----------------------------------+-----------------------------------------------+
 | Engine status in the first clocks | A read sampled in the first 8 clocks of a     |
 | of a slot                         | slot belongs to the slot that just ended, as  |
@@ -1345,9 +1347,11 @@ table below gives what each proof leaves free or restricts.
 |            | at a free clock. The actuator arms in the clock after            |
 |            | ``arm_req`` and takes a free boundary beat. Software swaps are   |
 |            | not modelled. The slot is 8 clocks (12 for ``own`` and the       |
-|            | ``GAIN_REF`` cover, so that a capturing job can finish). A swap  |
-|            | completion in the first clock of a slot is judged against the    |
-|            | slot that ended                                                  |
+|            | ``GAIN_REF`` cover, so that a capturing job can finish), with    |
+|            | the smallest slot length lowered from 64 to 8, which the cut     |
+|            | release units allow, so the raising of a short ``ENG_SLOT_LEN``  |
+|            | to 64 is not proved. A swap completion in the first clock of a   |
+|            | slot is judged against the slot that ended                       |
 +------------+------------------------------------------------------------------+
 
 7.3 Results
@@ -1462,6 +1466,13 @@ The third reads the last good window of an ADAPT path before and after the
 load of its starting vector, before the swap of that load, through MONITOR
 jobs and coefficient store writes, after a load that ends with a
 conversion fault and after the load of a new starting vector.
+
+Three short-slot cases follow the smallest slot length of section 6.1. The
+first writes ``ENG_SLOT_LEN`` 0, 1, 63, 64 and 65, and in the last clock
+and clock 0 of 64-clock slots, and checks the slot starts. In the second a
+MONITOR job cut in capture by a 64-clock slot ends in clock 7 of the next
+slot. In the third ``ENG_SLOT_LEN`` 0, 8, 34 and 63 give 64-clock slots
+with a capture in clock 5 of every slot.
 
 The directed cases of slack drops are listed in the table below. Their
 expected captured paths, ``JOB_STATUS``, ``MIN_SLACK``, ``MISS_COUNT``,
