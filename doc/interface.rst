@@ -219,6 +219,10 @@ write of 0. The transmit paths never see it.
 |                                  | next boundary beat. The engine does not      |
 |                                  | count it as a completion                     |
 +----------------------------------+----------------------------------------------+
+| Swap that step 1 of section 6.1  | Not armed. The inactive bank keeps the       |
+| would arm in the first clock of  | loaded set, and software owns it while the   |
+| the reset                        | effective mode is OFF                        |
++----------------------------------+----------------------------------------------+
 | Software swap request held by a  | Handed to the path at the clock that section |
 | capture                          | 6.2 gives for an engine reset                |
 +----------------------------------+----------------------------------------------+
