@@ -241,23 +241,28 @@ applied vector, it damps the change of the coefficients from one refresh
 to the next and does not shrink them.
 
 Every engine test sets ``ENG_SLOT_LEN`` to the work of a dispatch slot at
-its basis count (section 5.6 of the interface specification) plus 10 % and
-2,000 clocks, rounded up to 1,000 clocks, because the work figures are
-approximate. The refresh test keeps the default slot, and the overrun case
-uses a 2,000-clock slot on purpose. The slot lengths are given in the table
-below. Setting ``HLD_TB_ENG_SLOT`` replaces them, to find the slot that the
-design needs.
+its basis count plus 10 % and 2,000 clocks, rounded up to 1,000 clocks. The
+work is the capture end ``e`` plus 13,628 clocks to the alignment end plus
+``C(N)`` of section 6.3 of the interface specification, taken from the
+engine model, which holds the one copy of that table. ``e`` is bounded by
+clock 6, the ``ENG_SETTLE`` beats, the ``ENG_OBS_OFFSET`` clocks and the
+2,048 beats of the observed window, which holds for a path that advances
+in every clock with every observed beat valid (2,374 at the reset values).
+The refresh test keeps the default slot, the timing tests size their own
+slots, and the overrun case uses a 2,000-clock slot on purpose. The slot
+lengths are given in the table below. Setting ``HLD_TB_ENG_SLOT`` replaces
+them, to find the slot that the design needs.
 
 +----------------------+--------------------+
 | Basis functions      | ``ENG_SLOT_LEN``   |
 +======================+====================+
-| 1                    | 25,000             |
+| 1                    | 33,000             |
 +----------------------+--------------------+
-| 4                    | 38,000             |
+| 4                    | 42,000             |
 +----------------------+--------------------+
-| 8                    | 55,000             |
+| 8                    | 59,000             |
 +----------------------+--------------------+
-| 24                   | 131,000            |
+| 24                   | 138,000            |
 +----------------------+--------------------+
 | 32 (linearization)   | 175,000            |
 +----------------------+--------------------+
@@ -890,12 +895,13 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | outcome, no fault, no swap, the candidate |                  |        |
 |                             | stays applied for the next case           |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
-| ``eng_overrun_keeps_good``  | ADAPT capture judging an applied          | 5.7, 6.6, 6.7    | 1      |
+| ``eng_overrun_keeps_good``  | ADAPT capture judging an applied          | 5.7, 6.6, 6.7    | 1, 2   |
 |                             | candidate in a slot cut between its       |                  |        |
-|                             | alignment end and its accumulation end.   |                  |        |
-|                             | Overrun outcome, no swap back, and the    |                  |        |
-|                             | last good window reads the candidate      |                  |        |
-|                             | taken from the solve window               |                  |        |
+|                             | alignment end and its accumulation end,   |                  |        |
+|                             | at 1, 5 and 8 basis functions. Overrun    |                  |        |
+|                             | outcome, no swap back, and the last good  |                  |        |
+|                             | window reads the candidate taken from the |                  |        |
+|                             | solve window                              |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_random``              | Four paths in ADAPT with carriers, one    | 6, 7             | 1 to 8 |
 |                             | release per slot, random basis count,     |                  |        |
@@ -910,6 +916,21 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | model, every other path bit for bit and   |                  |        |
 |                             | swap for swap against a run with the      |                  |        |
 |                             | engine reset alone                        |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_work_slot_every_n``   | One job of path 0 per basis count in      | 6.3, 6.7         | 1      |
+|                             | slots of the engine tests' length for     |                  |        |
+|                             | that count, in ADAPT with the starting    |                  |        |
+|                             | vector loaded first. The capture of slot  |                  |        |
+|                             | 3 ends within the bound that sized the    |                  |        |
+|                             | slot, its accumulation ends in the slot,  |                  |        |
+|                             | and the job commits without a fault or a  |                  |        |
+|                             | miss. The two slots without work last     |                  |        |
+|                             | 1,000 clocks. The count 0 runs one        |                  |        |
+|                             | MONITOR job, because in ADAPT its         |                  |        |
+|                             | starting set enables no term. The counts  |                  |        |
+|                             | run are 0 to 9, 15, 16, 23, 24, 31 and    |                  |        |
+|                             | 32, because all 33 would take several     |                  |        |
+|                             | times the run time of the others          |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
 
 Every test also compares all four paths with the model in every clock, as

@@ -12,6 +12,7 @@
 
 #include "hld_engine_model.h"
 #include "hld_tb_engine_ref.h"
+#include "hld_tb_slot.h"
 #include "hld_tb_tests.h"
 
 namespace {
@@ -34,21 +35,6 @@ std::string path_name(int p) { return "path " + num(p); }
 // ============================================================================
 // Engine set-up
 // ============================================================================
-// Slot that covers the work of a dispatch slot at n basis functions, plus
-// 10 % and 2,000 clocks because the work figures are approximate.
-// HLD_TB_ENG_SLOT replaces it, to find the slot the design needs.
-uint32_t work_clocks(int n) {
-  int passes = std::max(n + 1, (n * (n + 1) / 2 + n + 15) / 16);
-  return 16000 + 4020 * uint32_t(passes);
-}
-
-uint32_t work_slot(int n) {
-  const char* text = std::getenv("HLD_TB_ENG_SLOT");
-  if (text) return uint32_t(std::strtoul(text, nullptr, 0));
-  uint32_t work = work_clocks(n);
-  return (work + work / 10 + 2000 + 999) / 1000 * 1000;
-}
-
 // slot clock in which obs_path_sel shows the path of a capture
 const int64_t kSelectClock = 6;
 
@@ -121,7 +107,7 @@ void drive_record(Eng& e, int p) {
 // configuration in the engine reset, slot 0 starts after its release
 void start(Eng& e) {
   HldEnv& env = e.env;
-  if (e.cfg.slot_len == 0) e.cfg.slot_len = work_slot(e.cfg.num_basis);
+  if (e.cfg.slot_len == 0) e.cfg.slot_len = hld_work_slot(e.cfg.num_basis, e.cfg.settle);
   const EngConfig& c = e.cfg;
   e.record = hld_tb_multitone(env.seed * 7919 + 1, kRecordLen, kFsIn, 36e6, c.rms);
   env.obs.setup(c.gmp, c.transient);
@@ -2386,6 +2372,73 @@ void test_eng_random(HldEnv& env) {
              list_text(events.outcome_list[p]) + ", without events " + list_text(clean.outcome_list[p]));
 }
 
+// ============================================================================
+// Work slot of every basis size
+// ============================================================================
+// One job of path 0 for each basis size N in slots of hld_work_slot(N). In
+// ADAPT with a period of three slots the starting vector is loaded in slot 1
+// and applied in slot 2, and the capture of slot 3 judges it and solves a
+// candidate that is applied in slot 5. Its accumulation must end in slot 3
+// and its load in slot 4, so the job commits. Slots 0 and 2 hold no work of
+// their own and last 1,000 clocks to shorten the run.
+//
+// N = 0 runs in MONITOR with its first release in slot 3. In ADAPT its
+// starting set would enable no term, and the model ends that load with a
+// solver fault while the design loads it and sends zeros (section 4.4).
+const int kEveryBasis[] = {0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 15, 16, 23, 24, 31, 32};
+const uint32_t kIdleSlot = 1000;
+
+void test_eng_work_slot_every_n(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  HldEngineRef* model = env.engine_ref();
+  for (int n : kEveryBasis) {
+    const bool adapt = n > 0;
+    const uint32_t work = hld_work_slot(n, 256);
+    Eng e(env);
+    e.cfg.num_basis = n;
+    e.cfg.lambda = 64;
+    e.cfg.slot_len = adapt ? kIdleSlot : work;
+    e.cfg.mode[0] = adapt ? HLD_MODE_ADAPT : HLD_MODE_MONITOR;
+    e.cfg.period[0] = 3;
+    e.cfg.deadline[0] = 3;
+    e.cfg.phase[0] = adapt ? 0 : 3;
+    start(e);
+    for (uint32_t addr : {HLD_FAULT_COUNT(0), HLD_MISS_COUNT(0), HLD_COMPLETE_COUNT(0)}) env.wr_ok(addr, 0);
+    const std::string tag = std::string(adapt ? "ADAPT" : "MONITOR") + " N " + num(n) + ", slot " + num(work) + ": ";
+
+    // slot lengths: idle, work, idle, then work
+    std::vector<int64_t> starts = {e.slot0};
+    const uint32_t lengths[] = {e.cfg.slot_len, work, e.cfg.slot_len, work, work, work};
+    for (int k = 0; k < 5; k++) starts.push_back(starts.back() + lengths[k]);
+    for (int k = 0; adapt && k < 3; k++) {
+      if (starts[size_t(k)] + 100 > env.now()) env.run(starts[size_t(k)] + 100 - env.now());
+      env.wr_ok(HLD_ENG_SLOT_LEN, lengths[k + 1]);
+    }
+
+    // the capture of slot 3 ends within the bound that sized the slot
+    env.run(starts[4] + 100 - env.now());
+    int64_t slot = -1, end = -1;
+    const int64_t bound = hld_capture_end_bound(256, 64);
+    bool ended = model && model->capture_end(&slot, &end) && slot == 3;
+    env.check(ended && end <= bound, tag + "the model ends the capture in slot " + num(slot) + " clock " + num(end) +
+                                         ", slot 3 by clock " + num(bound) + " expected");
+    int64_t work_end = end + HldEngineModel::kAlignEnd + (adapt ? HldEngineModel::accumulate_clocks(n) : 0);
+    env.check(work_end < int64_t(work), tag + "work of slot 3 ends in clock " + num(work_end) + ", past the slot");
+
+    env.run(starts[5] + 300 - env.now());
+    uint32_t status = env.rd(HLD_JOB_STATUS(0));
+    uint32_t faults = env.rd(HLD_FAULT_COUNT(0)), misses = env.rd(HLD_MISS_COUNT(0));
+    uint32_t complete = env.rd(HLD_COMPLETE_COUNT(0));
+    const uint32_t jobs = adapt ? 2 : 1;
+    env.check(status == kHldOutCommitted, tag + "JOB_STATUS " + hld_hex(status) + ", committed expected");
+    env.check(faults == 0 && misses == 0 && complete == jobs,
+              tag + "FAULT_COUNT " + num(faults) + ", MISS_COUNT " + num(misses) + ", COMPLETE_COUNT " + num(complete) +
+                  ", 0, 0 and " + num(jobs) + " expected");
+    env.note(tag + "JOB_STATUS " + hld_hex(status) + ", capture end " + num(end) + ", work end " + num(work_end));
+  }
+  stop_traffic(env);
+}
+
 }  // namespace
 
 // ============================================================================
@@ -2422,6 +2475,7 @@ void hld_add_engine_tests(std::vector<HldTestInfo>* list) {
       {"eng_reset_engine",        test_eng_reset_engine,        true, false, {1},       3000000},
       {"eng_reset_rstn",          test_eng_reset_rstn,          true, false, {1},       450000},
       {"eng_random",              test_eng_random,              true, false, {1, 2, 3, 4, 5, 6, 7, 8}, 1200000},
+      {"eng_work_slot_every_n",   test_eng_work_slot_every_n,   true, false, {1},       5000000},
   };
   list->insert(list->end(), tests.begin(), tests.end());
 }

@@ -10,6 +10,7 @@
 #include <string>
 #include <vector>
 
+#include "hld_tb_slot.h"
 #include "hld_tb_tests.h"
 
 #if HLD_TB_HAVE_ENGINE_DOUBLE && HLD_TB_HAVE_PA
@@ -80,13 +81,6 @@ BasisSet make_set(const std::vector<Term>& terms) {
   return set;
 }
 
-// Slot that covers the work of a dispatch slot, plus 10 % and 2,000 clocks
-uint32_t work_slot(int n) {
-  int passes = std::max(n + 1, (n * (n + 1) / 2 + n + 15) / 16);
-  uint32_t work = 16000 + 4020 * uint32_t(passes);
-  return (work + work / 10 + 2000 + 999) / 1000 * 1000;
-}
-
 // ============================================================================
 // Set-up
 // ============================================================================
@@ -125,7 +119,7 @@ void drive_record(Lin& l, int p) {
 void start(Lin& l) {
   HldEnv& env = l.env;
   const int n = int(l.set.basis.size());
-  if (l.slot_len == 0) l.slot_len = work_slot(n);
+  if (l.slot_len == 0) l.slot_len = hld_work_slot(n);
   l.record = hld_tb_multitone(env.seed * 7919 + 1, kRecordLen, kFsIn, 36e6, kRms, l.point == kHard ? kHardPapr : 0.0);
   env.obs.point = l.point;
   env.obs.setup(true, 120.0);
@@ -392,7 +386,7 @@ void test_eng_delay_hold(HldEnv& env) {
   if (!engine_ready(env)) return;
   Lin l(env);
   l.set = make_set({{0, 0, 0, 0}});
-  l.slot_len = work_slot(1);
+  l.slot_len = hld_work_slot(1);
   l.period = 2;
   l.mode[0] = HLD_MODE_MONITOR;
   l.mode[1] = l.mode[2] = l.mode[3] = HLD_MODE_OFF;

@@ -177,8 +177,10 @@ void bench_reset(Bench& b, const Setup& s) {
   env.wr_ok(HLD_ENG_SETTLE, uint32_t(kSettle));
   env.wr_ok(HLD_ENG_OBS_OFFSET, uint32_t(kObsOffset));
   env.wr_ok(HLD_ENG_NUM_BASIS, uint32_t(s.num_basis));
-  for (int j = 0; j < s.num_basis; j++) env.wr_ok(HLD_ENG_BASIS(j), uint32_t(j) << 3);
+  // term j / 4 at power j % 4, terms past 0 delayed so that the powers stay apart
+  for (int j = 0; j < s.num_basis; j++) env.wr_ok(HLD_ENG_BASIS(j), uint32_t(j % 4) << 3 | uint32_t(j / 4));
   env.wr_ok(HLD_ENG_TERM_CFG(0), 0);
+  for (int t = 1; t < (s.num_basis + 3) / 4; t++) env.wr_ok(HLD_ENG_TERM_CFG(t), uint32_t(t & 3) << 1 | uint32_t(t & 3) << 3);
   env.wr_ok(HLD_ENG_FAULT_LIMIT, s.fault_limit);
   for (int p = 0; p < kPaths; p++) env.wr_ok(HLD_MODE(p), p == kPath ? s.mode : HLD_MODE_OFF);
   env.wr_ok(HLD_JOB_PERIOD(kPath), s.period);
@@ -627,16 +629,17 @@ void test_eng_align_end(HldEnv& env) {
 // from the capture of slot 3 is applied in slot 5, and slot 6 is cut so that
 // the capture of slot 6 reaches its alignment end but not its accumulation
 // end. The candidate accepted at the alignment end stays the last good
-// vector after the overrun, and stays applied.
-void test_eng_overrun_keeps_good(HldEnv& env) {
-  if (!bench_ready(env)) return;
-  Bench b(env);
-  bench_start(b);
+// vector after the overrun, and stays applied. The case runs at 1, 5 and 8
+// basis functions, each from its own engine reset.
+void overrun_keeps_good(Bench& b, int n) {
+  HldEnv& env = b.env;
   Setup setup;
   setup.mode = HLD_MODE_ADAPT;
   setup.period = 3;
+  setup.num_basis = n;
   setup.slot_len = adapt_slot(setup.num_basis);
   bench_reset(b, setup);
+  const std::string tag = "N " + num(n) + ": ";
   *b.stimulus = Stimulus();
 
   // capture end of slot 3, which the capture of slot 6 repeats
@@ -644,7 +647,7 @@ void test_eng_overrun_keeps_good(HldEnv& env) {
   int64_t model_slot = -1, e = -1;
   HldEngineRef* model = env.engine_ref();
   if (!env.check(model && model->capture_end(&model_slot, &e) && model_slot == 3,
-                 "the model has no capture end in slot 3")) return;
+                 tag + "the model has no capture end in slot 3")) return;
   const int64_t align_end = e + kAlignEnd;
   const int64_t short_len = (align_end + accumulate_clocks(setup.num_basis) / 2 + 999) / 1000 * 1000;
 
@@ -657,8 +660,8 @@ void test_eng_overrun_keeps_good(HldEnv& env) {
       candidate.push_back(env.rd(HLD_SOLVE_WINDOW(j) + part));
       start.push_back(env.rd(HLD_GOOD_WINDOW(kPath, j) + part));
     }
-  env.check(candidate != start, "the candidate equals the starting vector, the case cannot tell them apart");
-  env.check(start[0] == 65536 && start[1] == 0, "last good window " + hld_hex(start[0]) + " " + hld_hex(start[1]) +
+  env.check(candidate != start, tag + "the candidate equals the starting vector, the case cannot tell them apart");
+  env.check(start[0] == 65536 && start[1] == 0, tag + "last good window " + hld_hex(start[0]) + " " + hld_hex(start[1]) +
                                                     " in slot 5, the starting vector expected");
 
   // slot 6 cut between the alignment end and the accumulation end, slot 7 long again
@@ -670,26 +673,34 @@ void test_eng_overrun_keeps_good(HldEnv& env) {
   env.run(start7 + 200 - env.now());
   env.check(model->capture_end(&model_slot, &e) && model_slot == 6 && e + kAlignEnd <= short_len - 1 &&
                 e + kAlignEnd + accumulate_clocks(setup.num_basis) > short_len - 1,
-            "capture of slot " + num(model_slot) + " ends in clock " + num(e) + ", slot 6 of " + num(short_len) +
+            tag + "capture of slot " + num(model_slot) + " ends in clock " + num(e) + ", slot 6 of " + num(short_len) +
                 " clocks does not cut it between its alignment and accumulation ends");
 
   uint32_t status = env.rd(HLD_JOB_STATUS(kPath));
   uint32_t want = uint32_t(kHldOutOverrun) | 1u << 8;
-  env.check(status == want, "JOB_STATUS " + status_text(status) + ", " + status_text(want) + " expected");
+  env.check(status == want, tag + "JOB_STATUS " + status_text(status) + ", " + status_text(want) + " expected");
   uint32_t path_status = env.rd(HLD_PATH_STATUS(kPath));
   env.check((path_status & HLD_PATH_STATUS_DPD_BANK) == bank && (path_status & HLD_PATH_STATUS_SWAP_ARMED) == 0,
-            "the candidate was swapped out after the overrun, PATH_STATUS " + hld_hex(path_status));
+            tag + "the candidate was swapped out after the overrun, PATH_STATUS " + hld_hex(path_status));
   std::vector<uint32_t> good;
   for (int j = 0; j < setup.num_basis; j++)
     for (uint32_t part : {0u, 4u}) good.push_back(env.rd(HLD_GOOD_WINDOW(kPath, j) + part));
   for (size_t k = 0; k < good.size(); k++)
-    env.check(good[k] == candidate[k], "last good window word " + num(int64_t(k)) + " reads " + hld_hex(good[k]) +
+    env.check(good[k] == candidate[k], tag + "last good window word " + num(int64_t(k)) + " reads " + hld_hex(good[k]) +
                                            " after the overrun, the candidate's " + hld_hex(candidate[k]) + " expected");
 
   // slot count with the one short slot
   int64_t slot = 7 + (env.now() - start7) / int64_t(setup.slot_len);
   int64_t read = env.rd(HLD_ENG_SLOT_INDEX);
-  env.check(read == slot || read == slot - 1, "ENG_SLOT_INDEX reads " + num(read) + ", slot " + num(slot) + " expected");
+  env.check(read == slot || read == slot - 1, tag + "ENG_SLOT_INDEX reads " + num(read) + ", slot " + num(slot) + " expected");
+  env.note(tag + "capture end " + num(e) + ", slot 6 cut to " + num(short_len) + " clocks");
+}
+
+void test_eng_overrun_keeps_good(HldEnv& env) {
+  if (!bench_ready(env)) return;
+  Bench b(env);
+  bench_start(b);
+  for (int n : {1, 5, 8}) overrun_keeps_good(b, n);
 }
 
 }  // namespace
@@ -703,7 +714,7 @@ void hld_add_time_tests(std::vector<HldTestInfo>* list) {
       {"eng_late_feedback_adapt",    test_eng_late_feedback_adapt,    true, false, {1}, 3000000},
       {"eng_late_saturate_adapt",    test_eng_late_saturate_adapt,    true, false, {1}, 3000000},
       {"eng_late_silent_adapt",      test_eng_late_silent_adapt,      true, false, {1}, 2000000},
-      {"eng_overrun_keeps_good",     test_eng_overrun_keeps_good,     true, false, {1}, 1500000},
+      {"eng_overrun_keeps_good",     test_eng_overrun_keeps_good,     true, false, {1, 2}, 3000000},
   };
   list->insert(list->end(), tests.begin(), tests.end());
 }
