@@ -727,6 +727,20 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | a write in slot ``t`` sets ``t + 1``,     |                  |        |
 |                             | a write in clock 0 sets ``t + 2``         |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_short_slot``          | A path in MONITOR released in slots of 8  | 6.1, 6.2, 6.7    | 1      |
+|                             | clocks: each job ends in clock 7 of the   |                  |        |
+|                             | next slot with the overrun outcome, and   |                  |        |
+|                             | the third quarantines the path at a fault |                  |        |
+|                             | limit of 3. Then ``ENG_SLOT_LEN`` written |                  |        |
+|                             | with 0, 1, 5, 7, 8 and 9, each after      |                  |        |
+|                             | slots of 24 clocks, in the last clock, in |                  |        |
+|                             | clock 0 of the next slot or mid-slot.     |                  |        |
+|                             | ``ENG_SLOT_INDEX`` sampled in clock 3 and |                  |        |
+|                             | in the last clock of the six slots after  |                  |        |
+|                             | each write gives slots of                 |                  |        |
+|                             | ``max(ENG_SLOT_LEN, 8)`` clocks, and the  |                  |        |
+|                             | register reads back the value written     |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
 | ``cfr_commit_switch``       | ``CFR_COMMIT``, ``CFR_THRESH1`` and       | 4.2, 3.1, 7      | 1      |
 |                             | ``CAR_WEIGHT`` written in the clock       |                  |        |
 |                             | before the switch clock of a pending      |                  |        |

@@ -4,6 +4,8 @@
 
 #include "hld_tb_engine_ref.h"
 
+#include <algorithm>
+
 #include "hld_dfe_regs.h"
 
 #if HLD_TB_HAVE_ENGINE
@@ -73,14 +75,15 @@ void HldEngineRegsRef::clock(const HldObsPortsIn&) {
   if (engine_reset_) {
     slot_position_ = -1;
     slot_ = 0;
-    slot_len_active_ = slot_len_taken_ = slot_len_;
+    slot_len_taken_ = slot_len_;
+    slot_len_active_ = std::max(slot_len_taken_, kSlotLenMin);
     return;
   }
   slot_position_++;
   if (slot_position_ >= int64_t(slot_len_active_)) {
     slot_position_ = 0;
     slot_++;
-    slot_len_active_ = slot_len_taken_;
+    slot_len_active_ = std::max(slot_len_taken_, kSlotLenMin);
   }
   slot_len_taken_ = slot_len_;
 }

@@ -38,7 +38,8 @@ class HldEngineRegsRef : public HldEngineRef {
   bool exact_ = true;
   bool engine_reset_ = false;
 
-  // slot counter
+  // slot counter, a slot of at least 8 clocks whatever ENG_SLOT_LEN holds
+  static constexpr uint32_t kSlotLenMin = 8;
   uint32_t slot_len_ = 180000;
   // ENG_SLOT_LEN before the writes of this clock, which a slot takes in its clock 0
   uint32_t slot_len_taken_ = 180000;

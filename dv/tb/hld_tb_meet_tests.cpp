@@ -241,6 +241,163 @@ void test_eng_slot_len_write(HldEnv& env) {
 }
 
 // ============================================================================
+// Slots shorter than 8 clocks
+// ============================================================================
+// A slot takes max(ENG_SLOT_LEN, 8) in its clock 0, and the register reads
+// back the value written. Every value follows slots of 24 clocks, so the
+// change of length shows, and each slot is read in its clock 3 and its last
+// clock, where ENG_SLOT_INDEX has no lag left.
+const uint32_t kSlotLenMin = 8;
+const uint32_t kSpacerLen = 24;
+
+struct ShortSlotCase {
+  uint32_t length;
+  // clock of the write from the first clock of the slot after the one written in
+  int64_t offset;
+};
+
+// ENG_SLOT_INDEX reads posted ahead, each sampled in its own clock
+struct IndexRead {
+  int64_t aim;
+  uint32_t wanted;
+  HldAxiOpPtr op;
+};
+
+void check_index_reads(HldEnv& env, std::vector<IndexRead>* reads, const std::string& tag) {
+  for (IndexRead& r : *reads) r.op = env.post_read(HLD_ENG_SLOT_INDEX, r.aim - 1, true);
+  for (IndexRead& r : *reads) {
+    env.wait(r.op, 40000);
+    if (!env.check(r.op->ar_hs + 1 == r.aim && r.op->resp == HLD_RESP_OKAY,
+                   tag + ": ENG_SLOT_INDEX read sampled " + num(r.op->ar_hs + 1 - r.aim) + " clocks from its aim"))
+      continue;
+    env.check(r.op->rdata == r.wanted, tag + ": ENG_SLOT_INDEX sampled in clock " + num(r.aim) + " reads " +
+                                           num(r.op->rdata) + ", " + num(r.wanted) + " expected");
+  }
+}
+
+void short_slot_lengths(HldEnv& env) {
+  Meet m(env);
+  m.slot_len = 3000;
+  start(m);
+
+  // slot starts by the rule of the specification
+  std::vector<int64_t> starts = {m.slot0};
+  std::vector<uint32_t> lengths = {m.slot_len};
+  auto extend = [&](size_t count) {
+    while (starts.size() < count) {
+      starts.push_back(starts.back() + lengths.back());
+      lengths.push_back(lengths.back());
+    }
+  };
+
+  const std::vector<ShortSlotCase> values = {{0, -1}, {1, 0}, {5, -4}, {7, -1}, {8, 0}, {9, -3}};
+  std::vector<ShortSlotCase> cases;
+  for (const ShortSlotCase& c : values) {
+    cases.push_back({kSpacerLen, -1});
+    cases.push_back(c);
+  }
+
+  size_t slot = 1;
+  for (const ShortSlotCase& c : cases) {
+    extend(slot + 12);
+    int64_t aim = starts[slot + 1] + c.offset;
+    size_t written = c.offset < 0 ? slot : slot + 1;
+    std::string tag = "ENG_SLOT_LEN " + num(c.length) + " written in clock " + num(aim - starts[written]) + " of slot " +
+                      num(int64_t(written));
+    uint32_t resp = write_at(env, HLD_ENG_SLOT_LEN, c.length, aim, tag);
+    env.check(resp == HLD_RESP_OKAY, tag + ": answered " + response_name(resp));
+
+    // a write in slot t sets slot t + 1, a write in clock 0 of t + 1 sets t + 2
+    size_t first = c.offset < 0 ? slot + 1 : slot + 2;
+    starts.resize(first + 1);
+    lengths.resize(first + 1);
+    lengths[first] = std::max(c.length, kSlotLenMin);
+    extend(first + 12);
+
+    // clock 3 and last clock of six slots, and the last clock before them when the write leaves room
+    std::vector<IndexRead> reads;
+    if (starts[first] - 1 > aim + 4) reads.push_back({starts[first] - 1, uint32_t(first - 1), nullptr});
+    for (size_t k = first; k < first + 6; k++) {
+      reads.push_back({starts[k] + 3, uint32_t(k), nullptr});
+      reads.push_back({starts[k] + int64_t(lengths[k]) - 1, uint32_t(k), nullptr});
+    }
+    check_index_reads(env, &reads, tag);
+    uint32_t back = env.rd(HLD_ENG_SLOT_LEN);
+    env.check(back == c.length, tag + ": ENG_SLOT_LEN reads " + num(back) + " back");
+
+    // the next write lands well after the reads
+    slot = first + 8;
+    while (starts[slot + 1] - 8 <= env.now()) {
+      extend(slot + 3);
+      slot++;
+    }
+  }
+}
+
+// A MONITOR job in a slot of 8 clocks cannot settle, let alone capture. Its
+// capture has not ended by the last clock, so the job ends in clock 7 of the
+// next slot, with the overrun fault as no check fired (sections 6.2 and 6.7).
+// Three such jobs quarantine the path at a fault limit of 3.
+void short_slot_monitor(HldEnv& env) {
+  const int p = 0;
+  const int jobs = 3;
+  Meet m(env);
+  m.slot_len = kSlotLenMin;
+  m.fault_limit = uint32_t(jobs);
+  m.mode[p] = HLD_MODE_MONITOR;
+  env.mark_unhealthy(p);
+  start(m);
+
+  auto slot_clock = [&](int slot, int64_t clock) { return m.slot_start(slot) + clock; };
+  auto raw_at = [&](int64_t aim) { return read_at(env, HLD_IRQ_RAW, aim, nullptr, "IRQ_RAW"); };
+  for (int k = 0; k < jobs; k++) {
+    const int dispatch = 4 * k;
+    const bool last = k == jobs - 1;
+    const std::string tag = "MONITOR job of slot " + num(dispatch) + " in 8-clock slots";
+
+    // JOB_FAULT, and QUARANTINE for the last job, raised in clock 7 of the next slot
+    uint32_t before = raw_at(slot_clock(dispatch + 1, 5));
+    env.check((before & (HLD_IRQ_JOB_FAULT(p) | HLD_IRQ_QUARANTINE(p))) == 0,
+              tag + ": IRQ_RAW " + hld_hex(before) + " in clock 5 of slot " + num(dispatch + 1) + ", before the job end");
+    uint32_t after = raw_at(slot_clock(dispatch + 2, 3));
+    env.check((after & HLD_IRQ_JOB_FAULT(p)) != 0, tag + ": JOB_FAULT not raised by clock 3 of slot " + num(dispatch + 2));
+    env.check(((after & HLD_IRQ_QUARANTINE(p)) != 0) == last,
+              tag + ": QUARANTINE " + (last ? "not raised" : "raised") + " by clock 3 of slot " + num(dispatch + 2));
+
+    run_to(m, dispatch + 3, 0);
+    uint32_t status = env.rd(HLD_JOB_STATUS(p));
+    uint32_t want = uint32_t(kHldOutOverrun) | uint32_t(k + 1) << 8 | (last ? 1u << 4 : 0u);
+    env.check(status == want, tag + ": JOB_STATUS " + hld_hex(status) + ", " + hld_hex(want) + " expected");
+    env.wr_ok(HLD_IRQ_STATUS, HLD_IRQ_ALL_MASK);
+  }
+
+  // counts after the last job, then no job in quarantine
+  run_to(m, 4 * jobs, 0);
+  uint32_t status = env.rd(HLD_JOB_STATUS(p));
+  uint32_t faults = env.rd(HLD_FAULT_COUNT(p)), misses = env.rd(HLD_MISS_COUNT(p));
+  uint32_t complete = env.rd(HLD_COMPLETE_COUNT(p)), slack = env.rd(HLD_MIN_SLACK(p));
+  uint32_t index = env.rd(HLD_CAPTURE_INDEX(p));
+  const std::string tag = "MONITOR in 8-clock slots, after the quarantine";
+  env.check(faults == uint32_t(jobs) && complete == uint32_t(jobs) && misses == 0,
+            tag + ": FAULT_COUNT " + num(faults) + ", COMPLETE_COUNT " + num(complete) + ", MISS_COUNT " + num(misses) +
+                ", " + num(jobs) + ", " + num(jobs) + " and 0 expected");
+  env.check((slack & 0xFF) == 2, tag + ": MIN_SLACK " + hld_hex(slack) + ", 2 expected");
+  env.check(index == 0, tag + ": CAPTURE_INDEX " + num(index) + ", no first transmit clock expected");
+  run_to(m, 4 * jobs + 10, 0);
+  uint32_t later = env.rd(HLD_JOB_STATUS(p)), complete_later = env.rd(HLD_COMPLETE_COUNT(p));
+  env.check(later == status && complete_later == complete,
+            tag + ": JOB_STATUS " + hld_hex(later) + " and COMPLETE_COUNT " + num(complete_later) +
+                " changed in quarantine");
+}
+
+void test_eng_short_slot(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  short_slot_monitor(env);
+  short_slot_lengths(env);
+  stop_traffic(env);
+}
+
+// ============================================================================
 // Carrier commit meeting its switch clock
 // ============================================================================
 // Path 0 advances in every clock, so the advance that takes sample
@@ -993,6 +1150,7 @@ void test_eng_capture_path_reset(HldEnv& env) {
 void hld_add_meeting_tests(std::vector<HldTestInfo>* list) {
   const std::vector<HldTestInfo> tests = {
       {"eng_slot_len_write",  test_eng_slot_len_write,  true, false, {1}, 200000},
+      {"eng_short_slot",      test_eng_short_slot,      true, false, {1}, 200000},
       {"cfr_commit_switch",   test_cfr_commit_switch,   true, false, {1}, 200000},
       {"eng_config_take",     test_eng_config_take,     true, false, {1}, 1100000},
       {"eng_good_window_modes", test_eng_good_window_modes, true, false, {1}, 700000},
