@@ -185,6 +185,21 @@ software and the engine both reach, and of the job timing.
 |       | model and an overrun in the     |              | outcome (sections 6.3 and 6.7)  |                                |
 |       | design                          |              |                                 |                                |
 +-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-27 | A CFR commit whose switch       | Bad pulse    | The builder takes its target    | ``unit/builder`` (early        |
+|       | sample came during the build of |              | bank at the build start and     | switch, two initial states),   |
+|       | its bank spread the entries     |              | holds it to the build end, and  | checker ``hld_builder_chk``    |
+|       | over both banks and marked      |              | the target reads null until its |                                |
+|       | valid a bank whose first taps   |              | last entry is written. The path |                                |
+|       | were never written since the    |              | never reaches the switch during |                                |
+|       | reset                           |              | a build (section 4.2)           |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-28 | In a slot shorter than 35       | Lost jobs    | A slot is at least 64 clocks    | ``eng_short_slot``,            |
+|       | clocks every release was lost,  |              | whatever ENG_SLOT_LEN holds,    | ``unit/sched``, checker        |
+|       | because the release test of the |              | and the register reads back the | ``hld_eng_config_chk``         |
+|       | next slot takes 34 clocks from  |              | value written (section 6.1)     |                                |
+|       | clock 3, and lengths below 8    |              |                                 |                                |
+|       | had no stated outcome           |              |                                 |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
 
 3. Engine invariants and corner cases
 =====================================
