@@ -806,6 +806,20 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | the model, capture-gap and overrun as the |                  |        |
 |                             | specification fixes them                  |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_reset_arm_clock``     | ADAPT path 0 whose starting-vector load   | 3.1, 4.4, 6.1    | 1      |
+|                             | ends in its solve slot, with an engine    |                  |        |
+|                             | reset beginning in the clock before the   |                  |        |
+|                             | arming clock of its swap, in it and in    |                  |        |
+|                             | the clock after it. Armed state, bank     |                  |        |
+|                             | select and ``DPD_TERM_CFG`` of the        |                  |        |
+|                             | inactive bank in the reset, the           |                  |        |
+|                             | inactive bank write and ``SWAP_REQ``      |                  |        |
+|                             | answer, the swap beat of the armed or     |                  |        |
+|                             | software swap, ``JOB_STATUS`` and the     |                  |        |
+|                             | counters against section 3.1 and the      |                  |        |
+|                             | model, and the DAC beats of the loaded    |                  |        |
+|                             | set                                       |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_no_signal``           | Zero-valued traffic: no-signal outcomes,  | 6.2, DR-14       | 1      |
 |                             | no fault, commits when traffic returns    |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+

@@ -164,6 +164,31 @@ std::string response_name(uint32_t resp) {
   return resp == HLD_RESP_OKAY ? "OKAY" : resp == HLD_RESP_SLVERR ? "SLVERR" : num(resp);
 }
 
+// write performed in clock aim and answered OKAY
+void write_okay_at(HldEnv& env, uint32_t addr, uint32_t data, int64_t aim, const std::string& tag) {
+  uint32_t resp = write_at(env, addr, data, aim, tag);
+  env.check(resp == HLD_RESP_OKAY, tag + ": answered " + response_name(resp));
+}
+
+// paths 0 to 2 with a period of three slots, one release in every slot
+void rotate_three(Meet& m, uint32_t mode) {
+  for (int p = 0; p < 3; p++) {
+    m.mode[p] = mode;
+    m.period[p] = 3;
+    m.deadline[p] = 3;
+    m.phase[p] = uint32_t(p);
+  }
+}
+
+// one MONITOR path released in every second slot from slot 0
+void start_monitor_pair(Meet& m, int p) {
+  m.mode[p] = HLD_MODE_MONITOR;
+  m.period[p] = 2;
+  m.phase[p] = 0;
+  start(m);
+  m.env.mark_unhealthy(p);
+}
+
 // capture end e of a capture that starts at once: settling from clock 6,
 // every observed beat valid, the path advancing in every clock
 int64_t capture_end_clock(const Meet& m) { return kSelectClock + int64_t(m.settle) + 64 + 2047; }
@@ -210,8 +235,7 @@ void test_eng_slot_len_write(HldEnv& env) {
     extend(slot + 6);
     int64_t aim = starts[slot + 1] + c.offset;
     std::string tag = std::string("ENG_SLOT_LEN ") + num(c.length) + " in the " + c.name + " of slot " + num(int64_t(slot));
-    uint32_t resp = write_at(env, HLD_ENG_SLOT_LEN, c.length, aim, tag);
-    env.check(resp == HLD_RESP_OKAY, tag + ": answered " + response_name(resp));
+    write_okay_at(env, HLD_ENG_SLOT_LEN, c.length, aim, tag);
 
     // a write in slot t sets slot t + 1, a write in clock 0 of t + 1 sets t + 2
     size_t first = c.offset < 0 ? slot + 1 : slot + 2;
@@ -369,12 +393,7 @@ void test_eng_config_take(HldEnv& env) {
   if (!engine_ready(env)) return;
   Meet m(env);
   m.slot_len = kSlotOne;
-  for (int p = 0; p < 3; p++) {
-    m.mode[p] = HLD_MODE_ADAPT;
-    m.period[p] = 3;
-    m.deadline[p] = 3;
-    m.phase[p] = uint32_t(p);
-  }
+  rotate_three(m, HLD_MODE_ADAPT);
   m.lambda = 16;
   start(m);
 
@@ -393,16 +412,14 @@ void test_eng_config_take(HldEnv& env) {
     for (int64_t clock : clocks) {
       std::string tag = std::string(t.name) + " in clock " + num(clock) + " of slot " + num(slot);
 
-      uint32_t resp = write_at(env, t.addr, t.changed, m.slot_start(slot) + clock, tag);
-      env.check(resp == HLD_RESP_OKAY, tag + ": answered " + response_name(resp));
+      write_okay_at(env, t.addr, t.changed, m.slot_start(slot) + clock, tag);
       env.check(env.rd(t.addr) == t.changed, tag + ": the register does not read the value written");
 
       // the vector solved in the slot before, compared with the model before this slot's solve ends
       for (uint32_t word = 0; word < 4; word++) rd_model(env, HLD_SOLVE_WINDOW(0) + 4 * word);
       rd_model(env, HLD_CAPTURE_INDEX(slot % 3));
 
-      resp = write_at(env, t.addr, t.base, m.slot_start(slot) + kToggleBackClock, tag + ", back");
-      env.check(resp == HLD_RESP_OKAY, tag + ", back: answered " + response_name(resp));
+      write_okay_at(env, t.addr, t.base, m.slot_start(slot) + kToggleBackClock, tag + ", back");
       slot++;
     }
   }
@@ -635,13 +652,8 @@ const uint32_t kGainOther = 0x6000;
 void test_eng_gain_ref_latch(HldEnv& env) {
   if (!engine_ready(env)) return;
   Meet m(env);
-  for (int p = 0; p < 3; p++) {
-    m.mode[p] = HLD_MODE_ADAPT;
-    m.period[p] = 3;
-    m.deadline[p] = 3;
-    m.phase[p] = uint32_t(p);
-    m.gain_ref[p] = 0;
-  }
+  rotate_three(m, HLD_MODE_ADAPT);
+  for (int p = 0; p < 3; p++) m.gain_ref[p] = 0;
   start(m);
   const int64_t latch = capture_end_clock(m) + HldEngineModel::kGainLatchDelay;
 
@@ -661,8 +673,7 @@ void test_eng_gain_ref_latch(HldEnv& env) {
     uint32_t wanted = kGainValue, model_next = 0, next = 0;
     bool latched = false;
     if (c.kind == kGainAtStart) {
-      uint32_t resp = write_at(env, HLD_GAIN_REF(p), kGainValue, base + kCaptureClock + c.offset, tag);
-      env.check(resp == HLD_RESP_OKAY, tag + ": answered " + response_name(resp));
+      write_okay_at(env, HLD_GAIN_REF(p), kGainValue, base + kCaptureClock + c.offset, tag);
       next = read_at(env, HLD_GAIN_REF(p), base + latch + 1, &model_next, tag);
     } else {
       uint32_t data = kGainValue;
@@ -725,12 +736,7 @@ struct DelayCase {
 void test_eng_delay_clear(HldEnv& env) {
   if (!engine_ready(env)) return;
   Meet m(env);
-  for (int p = 0; p < 3; p++) {
-    m.mode[p] = HLD_MODE_MONITOR;
-    m.period[p] = 3;
-    m.deadline[p] = 3;
-    m.phase[p] = uint32_t(p);
-  }
+  rotate_three(m, HLD_MODE_MONITOR);
   start(m);
   const int64_t end = capture_end_clock(m);
   const int64_t read = end + HldEngineModel::kHeldReadDelay;
@@ -823,11 +829,7 @@ void test_eng_release_rule_write(HldEnv& env) {
   if (!engine_ready(env)) return;
   Meet m(env);
   const int p = 1;
-  m.mode[p] = HLD_MODE_MONITOR;
-  m.period[p] = 2;
-  m.phase[p] = 0;
-  start(m);
-  env.mark_unhealthy(p);
+  start_monitor_pair(m, p);
 
   const std::vector<RuleWrite> writes = {{"JOB_PHASE 1 in clock 2", HLD_JOB_PHASE(p), 1, 3, 2},
                                          {"JOB_PHASE 0 in clock 3", HLD_JOB_PHASE(p), 0, 8, 3},
@@ -845,8 +847,7 @@ void test_eng_release_rule_write(HldEnv& env) {
   auto perform = [&](int slot, bool early) {
     for (; next < writes.size() && writes[next].slot == slot && (writes[next].clock < 100) == early; next++) {
       const RuleWrite& w = writes[next];
-      uint32_t resp = write_at(env, w.addr, w.data, m.slot_start(w.slot) + w.clock, w.name);
-      env.check(resp == HLD_RESP_OKAY, std::string(w.name) + ": answered " + response_name(resp));
+      write_okay_at(env, w.addr, w.data, m.slot_start(w.slot) + w.clock, w.name);
     }
   };
   for (int slot = 1; slot <= last; slot++) {
@@ -910,8 +911,7 @@ void test_path_swap_beat_edge(HldEnv& env) {
 
     uint32_t addr = c.reset ? HLD_PATH_CTRL(p) : HLD_BOUNDARY_OFFSET(p);
     uint32_t data = c.reset ? HLD_PATH_CTRL_RESET : kEdgeOffset;
-    resp = write_at(env, addr, data, beat + c.offset, tag);
-    env.check(resp == HLD_RESP_OKAY, tag + ": answered " + response_name(resp));
+    write_okay_at(env, addr, data, beat + c.offset, tag);
     env.run(20);
     uint32_t status = 0;
     rd_model(env, HLD_PATH_STATUS(p), &status);
@@ -955,11 +955,7 @@ void test_eng_capture_path_reset(HldEnv& env) {
   if (!engine_ready(env)) return;
   Meet m(env);
   const int p = 1;
-  m.mode[p] = HLD_MODE_MONITOR;
-  m.period[p] = 2;
-  m.phase[p] = 0;
-  start(m);
-  env.mark_unhealthy(p);
+  start_monitor_pair(m, p);
 
   const std::vector<CaptureReset> cases = {{"reset before the first transmit clock", 100, 1100, -1},
                                            {"reset inside the transmit window", 1000, 1500, kHldOutCaptureGap},
@@ -985,6 +981,179 @@ void test_eng_capture_path_reset(HldEnv& env) {
   stop_traffic(env);
 }
 
+// ============================================================================
+// Engine reset around the arming clock of a loaded set
+// ============================================================================
+// Path 0 alone in ADAPT loads its starting vector in slot 1, and step 1 of
+// the next boundary arms its swap in clock 0 of slot 2, the arming clock a.
+// An engine reset begins in clock a - 1, a or a + 1 and is held past the
+// first boundary beat after a. BOUNDARY_PERIOD is written so that this beat
+// comes kArmBeat clocks after a, which keeps an armed swap waiting inside
+// the reset. Where nothing is armed, a software swap written in the reset
+// takes the same beat and puts the loaded set on air, where the scoreboard
+// compares it with the model. Each case starts a new ADAPT epoch.
+struct ArmReset {
+  const char* name;
+  int64_t offset;
+};
+
+const uint32_t kArmPeriod = 1000;
+const int64_t kArmBeat = 401;
+
+// inactive bank terms that no load writes
+const uint32_t kMarkFirst = HLD_TERM_CFG(0, 3, 3);
+const uint32_t kMarkLast = HLD_TERM_CFG(1, 2, 1);
+
+const uint32_t kStatusFields = HLD_PATH_STATUS_DPD_BANK | HLD_PATH_STATUS_DPD_VALID | HLD_PATH_STATUS_SWAP_ARMED |
+                               HLD_PATH_STATUS_DPD_WRITE_BLOCKED | (3u << HLD_PATH_STATUS_MODE_REQ_SHIFT) |
+                               (3u << HLD_PATH_STATUS_MODE_SHIFT);
+
+uint32_t status_fields(uint32_t bank, bool valid, bool armed, uint32_t mode) {
+  return (bank ? HLD_PATH_STATUS_DPD_BANK : 0) | (valid ? HLD_PATH_STATUS_DPD_VALID : 0) |
+         (armed ? HLD_PATH_STATUS_SWAP_ARMED | HLD_PATH_STATUS_DPD_WRITE_BLOCKED : 0) |
+         (HLD_MODE_ADAPT << HLD_PATH_STATUS_MODE_REQ_SHIFT) | (mode << HLD_PATH_STATUS_MODE_SHIFT);
+}
+
+void check_status_at(HldEnv& env, int p, int64_t aim, uint32_t wanted, const std::string& tag) {
+  uint32_t model = 0;
+  uint32_t seen = read_at(env, HLD_PATH_STATUS(p), aim, &model, tag);
+  env.check((seen & kStatusFields) == wanted && (model & kStatusFields) == wanted,
+            tag + ": PATH_STATUS " + hld_hex(seen) + ", the model " + hld_hex(model) + ", fields " + hld_hex(wanted) +
+                " expected");
+}
+
+// DPD_TERM_CFG of terms 0 and 7, read by software
+void check_terms(HldEnv& env, int p, uint32_t first, uint32_t last, const std::string& tag) {
+  const uint32_t terms[2] = {0, 7};
+  const uint32_t wanted[2] = {first, last};
+  for (int k = 0; k < 2; k++) {
+    uint32_t seen = 0;
+    uint32_t model = rd_model(env, HLD_DPD_TERM_CFG(p, terms[k]), &seen);
+    env.check(seen == wanted[k] && model == wanted[k], tag + ": DPD_TERM_CFG[" + num(terms[k]) + "] reads " +
+                                                           hld_hex(seen) + ", the model " + hld_hex(model) + ", " +
+                                                           hld_hex(wanted[k]) + " expected");
+  }
+}
+
+// JOB_STATUS outcome and the three counters, from the design and the model
+struct JobView {
+  uint32_t outcome, completes, misses, faults;
+};
+
+JobView job_view(HldEnv& env, int p, JobView* model) {
+  JobView seen{};
+  model->outcome = rd_model(env, HLD_JOB_STATUS(p), &seen.outcome) & 0xF;
+  seen.outcome &= 0xF;
+  model->completes = rd_model(env, HLD_COMPLETE_COUNT(p), &seen.completes);
+  model->misses = rd_model(env, HLD_MISS_COUNT(p), &seen.misses);
+  model->faults = rd_model(env, HLD_FAULT_COUNT(p), &seen.faults);
+  return seen;
+}
+
+void check_job(HldEnv& env, int p, uint32_t outcome, const JobView& counts, const std::string& tag) {
+  JobView model{};
+  JobView seen = job_view(env, p, &model);
+  for (const JobView* v : {&seen, &model}) {
+    std::string who = v == &seen ? "" : "the model's ";
+    env.check(v->outcome == outcome, tag + ": " + who + "JOB_STATUS outcome " + num(v->outcome) + ", " + num(outcome) +
+                                         " expected");
+    env.check(v->completes == counts.completes && v->misses == counts.misses && v->faults == counts.faults,
+              tag + ": " + who + "COMPLETE_COUNT, MISS_COUNT, FAULT_COUNT " + num(v->completes) + ", " +
+                  num(v->misses) + ", " + num(v->faults) + ", " + num(counts.completes) + ", " + num(counts.misses) +
+                  ", " + num(counts.faults) + " expected");
+  }
+}
+
+void test_eng_reset_arm_clock(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  Meet m(env);
+  const int p = 0;
+  m.mode[p] = HLD_MODE_ADAPT;
+  env.wr_ok(HLD_DPD_TERM_CFG(p, 0), kMarkFirst);
+  env.wr_ok(HLD_DPD_TERM_CFG(p, 7), kMarkLast);
+  start(m);
+
+  // loaded set: term 0 enabled with the delays of ENG_TERM_CFG[0], the other terms off
+  const uint32_t loaded_first = HLD_TERM_CFG(1, 0, 0), loaded_last = 0;
+
+  const std::vector<ArmReset> cases = {{"reset from the clock before the arming clock", -1},
+                                       {"reset from the arming clock", 0},
+                                       {"reset from the clock after the arming clock", 1}};
+  uint32_t bank = 0;
+  bool valid = false;
+  for (const ArmReset& c : cases) {
+    const std::string tag = c.name;
+    const int64_t arm = m.slot_start(2);
+    const int64_t beat = arm + kArmBeat;
+    const bool armed = c.offset > 0;
+
+    // The model loads at the end of the solve slot, so only JOB_STATUS,
+    // which the scoreboard also takes at the slot end, is read in it.
+    const int64_t solve_read = int64_t(m.slot_len) - 3000;
+    run_to(m, 1, solve_read);
+    check_status_at(env, p, env.now() + 25, status_fields(bank, valid, false, HLD_MODE_ADAPT), tag + ", solve slot");
+    JobView model{};
+    JobView counts = job_view(env, p, &model);
+    env.check(counts.outcome == kHldOutCommitted,
+              tag + ": placement: the starting-vector load has not ended by clock " + num(solve_read) +
+                  " of its solve slot, JOB_STATUS outcome " + num(counts.outcome));
+    write_okay_at(env, HLD_BOUNDARY_PERIOD(p), kArmPeriod, beat - 1 - int64_t(kArmPeriod), tag);
+
+    // the reset begins in the clock after the write is performed
+    write_okay_at(env, HLD_CTRL, HLD_CTRL_ENGINE_RESET, arm + c.offset - 1, tag);
+    check_status_at(env, p, arm + 20, status_fields(bank, valid, armed, HLD_MODE_OFF), tag + ", in the reset");
+    check_job(env, p, 0, counts, tag + ", in the reset");
+    check_terms(env, p, loaded_first, loaded_last, tag + ", in the reset");
+
+    // software owns the inactive bank unless a swap is armed
+    uint32_t wanted = armed ? HLD_RESP_SLVERR : HLD_RESP_OKAY;
+    uint32_t resp = write_at(env, HLD_DPD_TERM_CFG(p, 7), loaded_last, arm + 150, tag);
+    env.check(resp == wanted, tag + ": inactive bank write answered " + response_name(resp) + ", " +
+                                  response_name(wanted) + " expected");
+    resp = write_at(env, HLD_SWAP_REQ(p), 1, arm + 200, tag);
+    env.check(resp == wanted, tag + ": SWAP_REQ answered " + response_name(resp) + ", " + response_name(wanted) +
+                                  " expected");
+
+    // both kinds of swap take the first boundary beat after the arming clock
+    uint32_t sample = read_at(env, HLD_SAMPLE_INDEX(p), arm + 250, nullptr, tag);
+    check_status_at(env, p, beat - 20, status_fields(bank, valid, true, HLD_MODE_OFF), tag + ", before the beat");
+    check_status_at(env, p, beat + 40, status_fields(bank ^ 1, true, false, HLD_MODE_OFF), tag + ", after the beat");
+    uint32_t swap_index = 0;
+    rd_model(env, HLD_SWAP_INDEX(p), &swap_index);
+    int64_t swap_clock = arm + 250 + int64_t(int32_t(swap_index + HLD_DPD_INDEX_OFFSET - sample));
+    env.check(swap_clock == beat, tag + ": swap beat " + num(swap_clock - arm) + " clocks after the arming clock, " +
+                                      num(kArmBeat) + " expected");
+    check_job(env, p, 0, counts, tag + ", after the swap");
+    bank ^= 1;
+    valid = true;
+
+    // marks for the next load, then the release
+    write_okay_at(env, HLD_DPD_TERM_CFG(p, 0), kMarkFirst, beat + 80, tag);
+    write_okay_at(env, HLD_DPD_TERM_CFG(p, 7), kMarkLast, beat + 110, tag);
+    check_terms(env, p, kMarkFirst, kMarkLast, tag + ", marked");
+    write_okay_at(env, HLD_CTRL, 0, beat + 200, tag);
+    m.slot0 = beat + 201;
+
+    // ADAPT again from clock 1 of slot 0, nothing counted for the job
+    run_to(m, 0, 3000);
+    const uint32_t resumed = status_fields(bank, valid, false, HLD_MODE_ADAPT);
+    check_status_at(env, p, env.now() + 25, resumed, tag + ", after the reset");
+    check_job(env, p, 0, counts, tag + ", after the reset");
+  }
+
+  // the next epoch loads its starting vector over the marks and swaps it in
+  const std::string tag = "load after the last reset";
+  const int64_t arm = m.slot_start(2);
+  const int64_t beat = arm + kArmBeat;
+  run_to(m, 1, int64_t(m.slot_len) - 3000);
+  write_okay_at(env, HLD_BOUNDARY_PERIOD(p), kArmPeriod, beat - 1 - int64_t(kArmPeriod), tag);
+  check_status_at(env, p, arm + 20, status_fields(bank, valid, true, HLD_MODE_ADAPT), tag + ", armed");
+  check_terms(env, p, loaded_first, loaded_last, tag);
+  check_status_at(env, p, beat + 40, status_fields(bank ^ 1, true, false, HLD_MODE_ADAPT), tag + ", after the beat");
+  env.check(env.compared_beats() > 0, "no DAC beat compared with the model");
+  stop_traffic(env);
+}
+
 }  // namespace
 
 // ============================================================================
@@ -1002,6 +1171,7 @@ void hld_add_meeting_tests(std::vector<HldTestInfo>* list) {
       {"eng_release_rule_write", test_eng_release_rule_write, true, false, {1}, 600000},
       {"path_swap_beat_edge", test_path_swap_beat_edge, true, false, {1}, 100000},
       {"eng_capture_path_reset", test_eng_capture_path_reset, true, false, {1}, 400000},
+      {"eng_reset_arm_clock", test_eng_reset_arm_clock, true, false, {1}, 400000},
   };
   list->insert(list->end(), tests.begin(), tests.end());
 }
