@@ -849,6 +849,17 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | same clocks measured again after the      |                  |        |
 |                             | resets                                    |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_reset_load_end``      | Engine reset cutting a new starting       | 3.1, 5.7, 6.6,   | 1      |
+|                             | vector in every clock around its load     | 6.7              |        |
+|                             | end. It shows the old vector up to the    |                  |        |
+|                             | earliest measured load end and the new    |                  |        |
+|                             | one after the latest, and changes once.   |                  |        |
+|                             | A conversion fault followed by a reset    |                  |        |
+|                             | stays counted with its ``JOB_FAULT``      |                  |        |
+|                             | flag, and a reset before the fault counts |                  |        |
+|                             | nothing. The model is given the measured  |                  |        |
+|                             | clocks of the load end and of the fault   |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_reset_rstn``          | ``rst_n`` in a capture, a read and a      | 3.1              | 1      |
 |                             | write in the first clock after it, engine |                  |        |
 |                             | registers at reset, no bank valid         |                  |        |

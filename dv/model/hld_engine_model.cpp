@@ -574,6 +574,7 @@ void HldEngineModel::rst() {
   for (int p = 0; p < kHldEngPaths; p++) {
     kept_good_[p].assign(kHldEngMaxBasis, HldEngCoef());
     health_[p] = Health();
+    cut_open_[p] = false;
   }
   take_release_rule();
   for (HldEngEntry& e : ne_window_) e = HldEngEntry();
@@ -781,6 +782,11 @@ bool HldEngineModel::good_word_before(uint32_t addr, uint32_t* value) const {
   int p = (int)((addr - 0xA800) >> 8);
   if (start_moving_[p]) {
     const HldEngCoef& c = start_vector_[p][(addr & 0xFF) >> 3];
+    *value = (uint32_t)((addr & 4) ? c.im : c.re);
+    return true;
+  }
+  if (cut_open_[p] && !health_[p].have_good) {
+    const HldEngCoef& c = cut_vector_[p][(addr & 0xFF) >> 3];
     *value = (uint32_t)((addr & 4) ? c.im : c.re);
     return true;
   }
@@ -1290,71 +1296,141 @@ void HldEngineModel::end_drained_job(int path) {
   finish_job(path, outcome, (int)slot_);
 }
 
+HldEngineModel::SolveResult HldEngineModel::solve_result(int path) {
+  const Job& job = job_[path];
+  const JobConfig& config = job_config(path);
+  HldEngBasis basis = config_basis(config);
+  SolveResult result;
+
+  if (job.kind == kStart) {
+    for (int j = 0; j < kHldEngMaxBasis; j++) result.vector[j] = store_[path][j];
+    if (basis.count == 0) {
+      result.outcome = kHldOutSolver;
+      return result;
+    }
+  } else {
+    HldEngSolve solve = hld_eng_solve(job.normal, config.lambda, health_[path].good.data());
+    result.solved = true;
+    if (solve.fault) {
+      result.outcome = kHldOutSolver;
+      return result;
+    }
+    result.cn = solve.cn;
+    for (int j = 0; j < (int)solve.cn.size(); j++) result.vector[j] = solve.cn[j];
+    result.bin = hld_eng_fill_bin(job.normal.highest_bin);
+  }
+
+  if (!hld_eng_convert(result.vector.data(), basis, config.term_cfg, result.bin, &result.tables)) {
+    result.outcome = kHldOutConversion;
+    return result;
+  }
+  if (paths_[path]->write_blocked()) result.outcome = kHldOutOverrun;
+  return result;
+}
+
+// Load into the inactive bank
+void HldEngineModel::load_tables(int path, const HldEngTables& tables) {
+  HldTxPathModel* target = paths_[path];
+  for (int t = 0; t < kHldDpdTerms; t++) {
+    target->engine_load_term(t, tables.term_cfg[t]);
+    for (int i = 0; i < kHldLutDepth; i++) target->engine_load_lut(t, i, tables.lut_re[t][i], tables.lut_im[t][i]);
+  }
+}
+
 void HldEngineModel::end_solve_slot(int path) {
   Job& job = job_[path];
   Health& h = health_[path];
   int last = job.slot + 1;
-  const JobConfig& config = job_config(path);
-  HldEngBasis basis = config_basis(config);
-  HldEngTables tables_out;
   start_moving_[path] = false;
-  std::vector<HldEngCoef> vector(kHldEngMaxBasis);
-  int bin = 63;
   last_solve_path_ = path;
+  SolveResult result = solve_result(path);
 
-  if (job.kind == kStart) {
-    for (int j = 0; j < kHldEngMaxBasis; j++) vector[j] = store_[path][j];
-    if (basis.count == 0) {
-      finish_job(path, kHldOutSolver, last);
-      return;
-    }
-  } else {
-    HldEngSolve solve = hld_eng_solve(job.normal, config.lambda, h.good.data());
-    if (job.record >= 0) jobs_[job.record].solved = true;
-    if (solve.fault) {
-      finish_job(path, kHldOutSolver, last);
-      return;
-    }
+  if (result.solved && job.record >= 0) jobs_[job.record].solved = true;
+  if (result.solved && !result.cn.empty()) {
     for (HldEngCoef& c : cn_window_) c = HldEngCoef();
-    for (int j = 0; j < (int)solve.cn.size(); j++) {
-      cn_window_[j] = solve.cn[j];
-      vector[j] = solve.cn[j];
-    }
-    if (job.record >= 0) jobs_[job.record].cn = solve.cn;
-    bin = hld_eng_fill_bin(job.normal.highest_bin);
+    for (int j = 0; j < (int)result.cn.size(); j++) cn_window_[j] = result.cn[j];
+    if (job.record >= 0) jobs_[job.record].cn = result.cn;
   }
-
-  if (!hld_eng_convert(vector.data(), basis, config.term_cfg, bin, &tables_out)) {
-    finish_job(path, kHldOutConversion, last);
+  if (result.outcome != kHldOutCommitted) {
+    finish_job(path, result.outcome, last);
     return;
   }
-
-  // Load into the inactive bank
-  HldTxPathModel* target = paths_[path];
-  if (target->write_blocked()) {
-    finish_job(path, kHldOutOverrun, last);
-    return;
-  }
-  for (int t = 0; t < kHldDpdTerms; t++) {
-    target->engine_load_term(t, tables_out.term_cfg[t]);
-    for (int i = 0; i < kHldLutDepth; i++) target->engine_load_lut(t, i, tables_out.lut_re[t][i], tables_out.lut_im[t][i]);
-  }
+  load_tables(path, result.tables);
 
   if (job.kind == kStart) {
     h.have_good = true;
-    h.good = vector;
+    h.good = result.vector;
     h.good_bin = 63;
     h.applied = kAppliedGood;
     h.have_reference = false;
+    cut_open_[path] = false;
   } else {
-    h.candidate = vector;
-    h.candidate_bin = bin;
+    h.candidate = result.vector;
+    h.candidate_bin = result.bin;
     h.applied = kAppliedCandidate;
   }
   record_outcome(path, kHldOutCommitted);
   if (job.record >= 0) jobs_[job.record].outcome = kHldOutCommitted;
   arm_next_[path] = true;
   job.state = kWaitSwap;
+}
+
+// First clock of an engine reset in a solve slot. Work that reached its outcome before this clock keeps it,
+// so a fault stays counted with its flag and a starting vector whose load ended is the last good vector.
+// No completion follows, because step 1 never comes. A reset among the possible outcome clocks leaves the
+// window open between both vectors, while a fault there cannot be predicted and fails the model. The
+// conversion fault clocks are applied to every conversion fault, although a fault in a bin other than the
+// measured one may be reported in another clock.
+void HldEngineModel::cut_solve_slot(int path) {
+  Job& job = job_[path];
+  SolveResult result = solve_result(path);
+  const bool load = result.outcome == kHldOutCommitted || result.outcome == kHldOutOverrun;
+  const int64_t offset = job.kind == kStart ? 0 : solve_end_.solve;
+  int64_t first = load ? solve_end_.load_first : solve_end_.fault_first;
+  int64_t last = load ? solve_end_.load_last : solve_end_.fault_last;
+  if (first < 0 || last < 0 || result.outcome == kHldOutSolver || result.outcome == kHldOutOverrun) {
+    first = 0;
+    last = (int64_t)slot_len_active_ - 1;
+  } else {
+    first += offset;
+    last += offset;
+  }
+  const int64_t reset = (int64_t)slot_clock_;
+  const bool ended = last < reset;
+  const bool open = !ended && first < reset;
+
+  if (result.outcome != kHldOutCommitted) {
+    if (open)
+      model_fail("engine reset in clock " + std::to_string(reset) + " of the solve slot of path " +
+                 std::to_string(path) + " may fall before or after its fault, which the model cannot place");
+    if (!ended) return;
+    const Health& h = health_[path];
+    if (h.consecutive + 1 >= job_config(path).fault_limit && !h.quarantined) irq_events_ |= 1u << (20 + path);
+    count_up(&fault_count_[path]);
+    ev_fault_[path] = true;
+    irq_events_ |= 1u << (16 + path);
+    return;
+  }
+
+  if (job.kind == kStart && open) {
+    cut_open_[path] = true;
+    cut_vector_[path] = result.vector;
+  }
+  if (!ended) return;
+  if (job.kind != kStart) {
+    for (HldEngCoef& c : cn_window_) c = HldEngCoef();
+    for (int j = 0; j < (int)result.cn.size(); j++) cn_window_[j] = result.cn[j];
+    if (job.record >= 0) {
+      jobs_[job.record].solved = true;
+      jobs_[job.record].cn = result.cn;
+    }
+  }
+  load_tables(path, result.tables);
+  if (job.kind == kStart) {
+    kept_good_[path] = result.vector;
+    cut_open_[path] = false;
+  }
+  if (job.record >= 0) jobs_[job.record].outcome = kHldOutCommitted;
 }
 
 // ----------------------------------------------------------------------------
@@ -1522,6 +1598,8 @@ void HldEngineModel::clock(bool obs_tvalid, const HldIq& obs0, const HldIq& obs1
     for (const PendingWrite& write : pending_) apply_write(write);
     pending_.clear();
     take_release_rule();
+    for (int p = 0; p < kHldEngPaths; p++)
+      if (job_[p].state == kSolve) cut_solve_slot(p);
     // A job that ended with a fault in its dispatch slot is no longer in flight, so the fault still
     // counts. A job whose capture checks drain into the next slot is still in capture there.
     for (int p = 0; p < kHldEngPaths; p++) {
@@ -1676,7 +1754,9 @@ void HldEngineModel::latch_gain() {
 // Called before the health state of a path is cleared, on leaving ADAPT and at an engine reset
 void HldEngineModel::keep_good_window(int path) {
   const Health& h = health_[path];
-  if (h.have_good) kept_good_[path] = h.good;
+  if (!h.have_good) return;
+  kept_good_[path] = h.good;
+  cut_open_[path] = false;
 }
 
 // JOB_PERIOD and JOB_PHASE as written up to the clock before, for the release at the next boundary

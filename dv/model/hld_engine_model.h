@@ -210,6 +210,19 @@ class HldEngineModel {
   // this slot's change, from the capture end to the slot end
   bool good_word_before(uint32_t addr, uint32_t* value) const;
 
+  // Slot clocks, first and last possible, in which the solve-slot work of a starting-vector job reaches
+  // its outcome: the load end and a conversion fault. A refresh adds the solve clocks. The specification
+  // gives none of them, so an engine reset in a solve slot relies on these. A clock left at -1 spans the
+  // whole slot.
+  struct SolveEndClocks {
+    int64_t load_first = -1;
+    int64_t load_last = -1;
+    int64_t fault_first = -1;
+    int64_t fault_last = -1;
+    int64_t solve = 0;
+  };
+  void set_solve_end_clocks(const SolveEndClocks& clocks) { solve_end_ = clocks; }
+
   const std::string& model_error() const { return error_; }
   // Slot clock of the first transmit clock of this slot's capture, or -1
   int64_t capture_start_clock() const { return capture_start_clock_; }
@@ -366,7 +379,19 @@ class HldEngineModel {
   void dispatch();
   void begin_capture();
   void end_capture_slot(int path);
+  // Outcome of the solve-slot work of a job and what it loads, without side effects
+  struct SolveResult {
+    int outcome = kHldOutCommitted;
+    bool solved = false;
+    std::vector<HldEngCoef> cn;
+    std::vector<HldEngCoef> vector = std::vector<HldEngCoef>(kHldEngMaxBasis);
+    int bin = 63;
+    HldEngTables tables;
+  };
+  SolveResult solve_result(int path);
+  void load_tables(int path, const HldEngTables& tables);
   void end_solve_slot(int path);
+  void cut_solve_slot(int path);
   void end_drained_job(int path);
   void work_ends();
   void publish_capture(int path);
@@ -479,6 +504,11 @@ class HldEngineModel {
   // Starting vector of a load in this solve slot, which the window may already show
   bool start_moving_[kHldEngPaths] = {};
   std::vector<HldEngCoef> start_vector_[kHldEngPaths];
+  // Starting vector of a load cut by an engine reset that may have ended before it, which the window may
+  // show until the next change
+  SolveEndClocks solve_end_;
+  bool cut_open_[kHldEngPaths] = {};
+  std::vector<HldEngCoef> cut_vector_[kHldEngPaths];
   // Held delay: state at the start of this clock, clears of this clock, the decision of each capture
   HldEngHeldDelay held_start_[kHldEngPaths];
   bool held_cleared_[kHldEngPaths] = {};

@@ -2269,6 +2269,95 @@ void solve_slot_reset(Eng& e, const ResetPoint& point, int busy) {
             where + "bank, valid flag or armed swap changed after the reset, PATH_STATUS " + hld_hex(now.path_status));
 }
 
+struct GoodWord {
+  int32_t re, im;
+};
+
+// Engine reset placed to begin in the given clock of slot 1, with the words
+// of basis 0 of the last good window of path 0 read while it is held
+GoodWord reset_in_load_slot(Eng& e, int64_t clock) {
+  HldEnv& env = e.env;
+  const int64_t aim = e.slot_start(1) + clock;
+  run_to(e, 1, clock - 40);
+  auto assert_reset = env.post_write(HLD_CTRL, HLD_CTRL_ENGINE_RESET, aim - 2, true);
+  env.wait(assert_reset);
+  int64_t reset_first = assert_reset->perform + 1;
+  env.check(reset_first == aim, "reset in slot 1 clock " + num(clock) + " began " + num(reset_first - aim) +
+                                    " clocks from its aim");
+  env.run(20);
+  GoodWord word{int32_t(env.rd(HLD_GOOD_WINDOW(0, 0))), int32_t(env.rd(HLD_GOOD_WINDOW(0, 0) + 4))};
+  auto release = env.post_write(HLD_CTRL, 0);
+  env.wait(release);
+  e.resets.push_back({reset_first, release->perform + 1});
+  e.slot0 = release->perform + 1;
+  return word;
+}
+
+// Section 5.7: a starting vector becomes the last good vector in the clock
+// in which its load ends, so an engine reset after that clock keeps it and
+// one up to that clock keeps the vector before. Each pass first loads 65536
+// whole, then writes 60000 in a reset and cuts its load at one clock. The
+// load end is known to lie in first .. last, so each reset up to first must
+// show the old vector, each one after last the new, and the window may
+// change exactly once across the clocks in between.
+void check_load_end_vector(Eng& e, int64_t first, int64_t last) {
+  HldEnv& env = e.env;
+  const int32_t old_vector = 65536, new_vector = 60000;
+  std::vector<int64_t> clocks = {first - 16};
+  for (int64_t clock = first - 1; clock <= last + 1; clock++) clocks.push_back(clock);
+  clocks.push_back((last + e.cfg.slot_len) / 2);
+
+  int64_t switched = -1;
+  bool reverted = false;
+  std::string seen;
+  for (int64_t clock : clocks) {
+    reset_and_write(e, {{HLD_COEF_STORE(0, 0), uint32_t(old_vector)}});
+    run_to(e, 2, 100);
+    env.check(env.rd(HLD_GOOD_WINDOW(0, 0)) == uint32_t(old_vector), "starting vector 65536 not the last good vector");
+    reset_and_write(e, {{HLD_COEF_STORE(0, 0), uint32_t(new_vector)}});
+    GoodWord word = reset_in_load_slot(e, clock);
+    seen += " " + num(clock) + ":" + num(word.re);
+    env.check(word.im == 0 && (word.re == old_vector || word.re == new_vector),
+              "last good vector " + num(word.re) + "," + num(word.im) + " after a reset in slot 1 clock " + num(clock));
+    // the reset begins in clock r, so a load that ends in clock r is cut
+    if (clock <= first) env.check(word.re == old_vector, "reset in clock " + num(clock) + ", before the load end, took the new vector");
+    if (clock > last) env.check(word.re == new_vector, "reset in clock " + num(clock) + ", after the load end, kept the old vector");
+    if (word.re == new_vector && switched < 0) switched = clock;
+    if (word.re == old_vector && switched >= 0) reverted = true;
+  }
+  env.note("last good vector after a reset at slot-1 clock:" + seen);
+  env.check(switched >= 0 && !reverted, "last good vector did not change exactly once across the load end");
+  if (switched >= 0) env.note("starting-vector load ends in slot-1 clock " + num(switched - 1));
+
+  reset_and_write(e, {{HLD_COEF_STORE(0, 0), uint32_t(old_vector)}});
+}
+
+// Sections 3.1 and 6.7: a conversion fault ends the job before the reset, so
+// it stays counted with its JOB_FAULT flag, while the reset clears
+// JOB_STATUS. A reset in the conversion, before the fault, counts nothing.
+void check_fault_then_reset(Eng& e, int64_t fault_first, int64_t fault_last) {
+  HldEnv& env = e.env;
+  const int64_t len = e.cfg.slot_len;
+  for (int64_t clock : {fault_first - 200, fault_last + 8, (fault_last + len) / 2}) {
+    std::string where = "conversion fault, reset in slot 1 clock " + num(clock) + ": ";
+    reset_and_write(e, {{HLD_ENG_BASIS(0), 1u << 3}, {HLD_COEF_STORE(0, 0), 133000}});
+    env.wr_ok(HLD_IRQ_STATUS, HLD_IRQ_JOB_FAULT(0));
+    run_to(e, 0, 3000);
+    ResetView before = reset_view(env, 0);
+    reset_in_load_slot(e, clock);
+    const bool counted = clock > fault_last;
+    run_to(e, 0, 40);
+    ResetView after = reset_view(env, 0);
+    uint32_t irq = env.rd(HLD_IRQ_RAW);
+    env.check(after.faults == before.faults + (counted ? 1 : 0),
+              where + "FAULT_COUNT " + num(before.faults) + " before, " + num(after.faults) + " after");
+    env.check(((irq & HLD_IRQ_JOB_FAULT(0)) != 0) == counted, where + "JOB_FAULT flag " + hld_hex(irq));
+    env.check(after.job_status == 0 && after.misses == before.misses && after.complete == before.complete,
+              where + "JOB_STATUS " + hld_hex(after.job_status) + " after the reset, or a miss or completion counted");
+  }
+  reset_and_write(e, {{HLD_ENG_BASIS(0), basis_word(0)}, {HLD_COEF_STORE(0, 0), 65536}});
+}
+
 // Path 0 alone in ADAPT at one basis function. After each engine reset it
 // converts and loads its starting vector in slot 1, swaps in slot 2,
 // captures in slot 4, solves, converts and loads in slot 5 and swaps in
@@ -2312,14 +2401,19 @@ void test_eng_reset_solve_slot(HldEnv& env) {
            num(fault.status_new));
   if (!env.check(fault.status_new >= 0, "no conversion fault of the starting vector seen")) return;
 
-  // The reference counts a fault of the solve slot at its end, so this slot
-  // must end before the next reset.
+  // The model cannot yet place this fault against a reset, so this slot must
+  // end before the next one.
   run_to(e, 2, 100);
   reset_and_write(e, {{HLD_ENG_BASIS(0), basis_word(0)}, {HLD_COEF_STORE(0, 0), 65536}});
 
   const int64_t load_end_first = event_first(load), load_end_last = load.status_new;
   const int64_t convert = event_first(fault) - 8;
   const int64_t solve = refresh.busy_last - load.busy_last;
+  // The model places work cut by a reset by these clocks, which the
+  // specification leaves open.
+  const int64_t fault_first = event_first(fault), fault_last = fault.status_new;
+  if (HldEngineRef* model = env.engine_ref())
+    model->set_solve_end_clocks(load_end_first, load_end_last, fault_first, fault_last, solve);
   env.check(convert > load.busy_first && convert < load_end_first - 40,
             "conversion fault at clock " + num(fault.status_new) + " leaves no room for a reset in the conversion");
 
@@ -2350,6 +2444,44 @@ void test_eng_reset_solve_slot(HldEnv& env) {
             "starting-vector load after the resets at other clocks: " + watch_text(again));
   run_to(e, 7, 0);
   env.check(env.rd(HLD_COMPLETE_COUNT(0)) >= complete + 2, "path 0: jobs did not complete after the engine resets");
+  check_switch_times(e);
+  stop_traffic(env);
+}
+
+// Path 0 alone in ADAPT at one basis function, as in eng_reset_solve_slot,
+// with the load end and the conversion fault of its starting vector measured
+// first and given to the model. Engine resets then cut a new starting vector
+// around its load end and follow a conversion fault.
+void test_eng_reset_load_end(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  Eng e(env);
+  e.cfg.gmp = false;
+  e.cfg.num_basis = 1;
+  e.cfg.mode[0] = HLD_MODE_ADAPT;
+  start(e);
+
+  SolveWatch load = watch_solve(e, 1, true);
+  env.note("starting vector in slot 1: " + watch_text(load));
+  if (!env.check(load.status_new >= 0, "no starting-vector load of path 0 seen")) return;
+
+  // The model publishes JOB_STATUS at the end of the solve slot, so that slot
+  // must end before the next reset.
+  run_to(e, 2, 100);
+
+  // power 1 at 133,000 overflows bin 63 alone
+  reset_and_write(e, {{HLD_ENG_BASIS(0), 1u << 3}, {HLD_COEF_STORE(0, 0), 133000}});
+  SolveWatch fault = watch_outcome(e, 1, kHldOutConversion);
+  env.note("conversion fault in slot 1: JOB_STATUS old at " + num(fault.status_old) + ", conversion at " +
+           num(fault.status_new));
+  if (!env.check(fault.status_new >= 0, "no conversion fault of the starting vector seen")) return;
+  run_to(e, 2, 100);
+  reset_and_write(e, {{HLD_ENG_BASIS(0), basis_word(0)}, {HLD_COEF_STORE(0, 0), 65536}});
+
+  const int64_t load_first = event_first(load), load_last = load.status_new;
+  const int64_t fault_first = event_first(fault), fault_last = fault.status_new;
+  if (HldEngineRef* model = env.engine_ref()) model->set_solve_end_clocks(load_first, load_last, fault_first, fault_last, 0);
+  check_load_end_vector(e, load_first, load_last);
+  check_fault_then_reset(e, fault_first, fault_last);
   check_switch_times(e);
   stop_traffic(env);
 }
@@ -2654,6 +2786,7 @@ void hld_add_engine_tests(std::vector<HldTestInfo>* list) {
       {"eng_monitor_fault",       test_eng_monitor_fault,       true, false, {1},       700000},
       {"eng_reset_engine",        test_eng_reset_engine,        true, false, {1},       3000000},
       {"eng_reset_solve_slot",    test_eng_reset_solve_slot,    true, false, {1},       3000000},
+      {"eng_reset_load_end",      test_eng_reset_load_end,      true, false, {1},       2200000},
       {"eng_reset_rstn",          test_eng_reset_rstn,          true, false, {1},       450000},
       {"eng_random",              test_eng_random,              true, false, {1, 2, 3, 4, 5, 6, 7, 8}, 1200000},
   };

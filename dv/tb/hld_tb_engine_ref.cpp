@@ -244,6 +244,16 @@ class HldEngineModelRef : public HldEngineRef {
     *clock = model_.capture_end_clock();
     return *slot >= 0;
   }
+  void set_solve_end_clocks(int64_t load_first, int64_t load_last, int64_t fault_first, int64_t fault_last,
+                            int64_t solve) override {
+    HldEngineModel::SolveEndClocks clocks;
+    clocks.load_first = load_first;
+    clocks.load_last = load_last;
+    clocks.fault_first = fault_first;
+    clocks.fault_last = fault_last;
+    clocks.solve = solve;
+    model_.set_solve_end_clocks(clocks);
+  }
   std::string reference_error() const override { return model_.model_error(); }
 
  private:

@@ -119,6 +119,12 @@ class HldEngineRef {
   // slot and slot clock of the beat that ended the last capture, false when unknown
   virtual bool capture_end(int64_t* slot, int64_t* clock) const { return false; }
 
+  // Slot clocks, first and last possible, of the load end and the conversion fault of a starting vector,
+  // and the solve clocks that a refresh adds. The specification leaves them open, so a test that resets
+  // the engine in a solve slot measures them.
+  virtual void set_solve_end_clocks(int64_t load_first, int64_t load_last, int64_t fault_first, int64_t fault_last,
+                                    int64_t solve) {}
+
   // first inconsistency the reference found, empty while there is none
   virtual std::string reference_error() const { return std::string(); }
 };
