@@ -1346,7 +1346,7 @@ void HldEngineModel::end_solve_slot(int path) {
   SolveResult result = solve_result(path);
 
   if (result.solved && job.record >= 0) jobs_[job.record].solved = true;
-  if (result.solved && !result.cn.empty()) {
+  if (result.solved && result.outcome != kHldOutSolver) {
     for (HldEngCoef& c : cn_window_) c = HldEngCoef();
     for (int j = 0; j < (int)result.cn.size(); j++) cn_window_[j] = result.cn[j];
     if (job.record >= 0) jobs_[job.record].cn = result.cn;
