@@ -121,6 +121,7 @@ module hld_eng_solver (
     wire                   divide_done;
     wire [     WORD_W-1:0] word_re;
     wire [     WORD_W-1:0] word_im;
+    wire [ `HLD_VEC_W-1:0] cache_vector;
 
     // working RAM port
     wire                   ram_en;
@@ -292,13 +293,14 @@ module hld_eng_solver (
         .front_eb      (front_eb),
         .vector_in     (vector_in),
         .vector_data   (vector_data),
-        .front_idx     (front_vec_idx),
-        .front_re      (front_vec_re),
-        .front_im      (front_vec_im),
-        .conv_idx      (conv_idx),
-        .conv_re       (conv_coef_re),
-        .conv_im       (conv_coef_im)
+        .cache_vector  (cache_vector)
     );
+
+    // cache reads of the front end and the conversion
+    assign front_vec_re = cache_vector[2*COEF_W*front_vec_idx+:COEF_W];
+    assign front_vec_im = cache_vector[2*COEF_W*front_vec_idx+COEF_W+:COEF_W];
+    assign conv_coef_re = cache_vector[2*COEF_W*conv_idx+:COEF_W];
+    assign conv_coef_im = cache_vector[2*COEF_W*conv_idx+COEF_W+:COEF_W];
 
     // ------------------------------------------------------------------------
     // Working RAM, front end, conversion

@@ -122,6 +122,9 @@ module hld_eng_solver_control (
     localparam [ST_W-1:0] ST_VECTOR = 5'd13;
     localparam [ST_W-1:0] ST_CONV = 5'd14;
     localparam [ST_W-1:0] ST_DONE = 5'd15;
+    localparam [ST_W-1:0] ST_NUM_CHECK = 5'd16;
+    localparam [ST_W-1:0] ST_RESULT_CHECK = 5'd17;
+    localparam [ST_W-1:0] ST_CN_WAIT = 5'd18;
 
     // phases of the factor and substitution
     localparam [PHASE_W-1:0] PH_CHOL = 2'd0;
@@ -181,8 +184,7 @@ module hld_eng_solver_control (
 
     // The datapath adds its own range checks to these steps, so that the
     // checks and the writes they gate are mapped together.
-    assign scale_ready = (state_reg == ST_DRAIN) && !pipe_busy &&
-        !(phase_reg == PH_CHOL && loading_reg) && !(phase_reg == PH_CHOL && row_reg == col_reg);
+    assign scale_ready = (state_reg == ST_NUM_CHECK);
 
     // Fill bin, a quarter above the highest bin reached
     wire [  BIN_W:0] fill_sum = {1'b0, highest_bin} + {1'b0, highest_bin >> 2};
@@ -289,12 +291,20 @@ module hld_eng_solver_control (
                         state_next   = ST_ROW;
                     end else if (phase_reg == PH_CHOL && row_reg == col_reg) begin
                         state_next = ST_PIVOT;
-                    end else if (!num_fits) begin
-                        result_next = `HLD_OUT_SOLVER;
-                        state_next  = ST_DONE;
                     end else begin
-                        state_next = ST_SCALE;
+                        state_next = ST_NUM_CHECK;
                     end
+                end
+            end
+
+            // The accumulator settles in the first clock the pipe is idle, so
+            // the registered numerator check is read one clock later.
+            ST_NUM_CHECK: begin
+                if (!num_fits) begin
+                    result_next = `HLD_OUT_SOLVER;
+                    state_next  = ST_DONE;
+                end else begin
+                    state_next = ST_SCALE;
                 end
             end
 
@@ -331,26 +341,31 @@ module hld_eng_solver_control (
 
             ST_SCALE: begin
                 if (product_valid) begin
-                    if (!result_fits) begin
-                        result_next = `HLD_OUT_SOLVER;
-                        state_next  = ST_DONE;
-                    end else if (phase_reg == PH_CHOL) begin
-                        state_next = ST_STORE_RE;
-                    end else begin
-                        state_next = ST_ROW;
-                        if (phase_reg == PH_FWD) begin
-                            if (row_reg == last_index) begin
-                                phase_next = PH_BWD;
-                                diag_next  = na_reg - 1'b1;
-                            end else begin
-                                row_next = row_reg + 1'b1;
-                            end
-                        end else if (row_reg == {NUM_BASIS_W{1'b0}}) begin
-                            state_next = ST_CN_AMT;
+                    state_next = ST_RESULT_CHECK;
+                end
+            end
+
+            // range check of the scaled product, registered in ST_SCALE
+            ST_RESULT_CHECK: begin
+                if (!result_fits) begin
+                    result_next = `HLD_OUT_SOLVER;
+                    state_next  = ST_DONE;
+                end else if (phase_reg == PH_CHOL) begin
+                    state_next = ST_STORE_RE;
+                end else begin
+                    state_next = ST_ROW;
+                    if (phase_reg == PH_FWD) begin
+                        if (row_reg == last_index) begin
+                            phase_next = PH_BWD;
+                            diag_next  = na_reg - 1'b1;
                         end else begin
-                            row_next  = row_reg - 1'b1;
-                            diag_next = diag_reg - {{ADDR_PAD{1'b0}}, count_reg - row_reg + 1'b1};
+                            row_next = row_reg + 1'b1;
                         end
+                    end else if (row_reg == {NUM_BASIS_W{1'b0}}) begin
+                        state_next = ST_CN_AMT;
+                    end else begin
+                        row_next  = row_reg - 1'b1;
+                        diag_next = diag_reg - {{ADDR_PAD{1'b0}}, count_reg - row_reg + 1'b1};
                     end
                 end
             end
@@ -381,7 +396,12 @@ module hld_eng_solver_control (
             // new vector at scale 2^16
             ST_CN_AMT: begin
                 amount_load = 1'b1;
-                state_next  = ST_CN_SHIFT;
+                state_next  = ST_CN_WAIT;
+            end
+
+            // overflow check registered on the new amount
+            ST_CN_WAIT: begin
+                state_next = ST_CN_SHIFT;
             end
 
             ST_CN_SHIFT: begin

@@ -57,13 +57,8 @@ module hld_eng_solver_datapath (
     input  wire [   `HLD_VEC_W-1:0] vector_in,
     output wire [2*`HLD_COEF_W-1:0] vector_data,
 
-    // cache reads of the front end and the conversion
-    input  wire [`HLD_BASIS_INDEX_W-1:0] front_idx,
-    output wire [       `HLD_COEF_W-1:0] front_re,
-    output wire [       `HLD_COEF_W-1:0] front_im,
-    input  wire [`HLD_BASIS_INDEX_W-1:0] conv_idx,
-    output wire [       `HLD_COEF_W-1:0] conv_re,
-    output wire [       `HLD_COEF_W-1:0] conv_im
+    // cache read by the front end and the conversion, {im, re} per entry
+    output wire [`HLD_VEC_W-1:0] cache_vector
 );
 
     // ------------------------------------------------------------------------
@@ -163,6 +158,13 @@ module hld_eng_solver_datapath (
     reg [OP_W-1:0] op_kind_next;
     reg [2*COEF_W-1:0] vector_data_reg;
     reg [2*COEF_W-1:0] vector_data_next;
+    reg [LAMBDA_W-1:0] lambda_reg;
+
+    // range checks
+    reg pivot_fault_reg;
+    reg num_fits_reg;
+    reg result_fits_reg;
+    reg coef_overflow_reg;
 
     // arrays
     reg [INV_W-1:0] inv_reg[0:NB-1];
@@ -211,7 +213,7 @@ module hld_eng_solver_datapath (
 
     // factor row and pivot
     wire [NUM_W-1:0] lambda_wide = {
-        {(NUM_W - LAMBDA_W - LAMBDA_SHIFT) {1'b0}}, lambda, {LAMBDA_SHIFT{1'b0}}
+        {(NUM_W - LAMBDA_W - LAMBDA_SHIFT) {1'b0}}, lambda_reg, {LAMBDA_SHIFT{1'b0}}
     };
     wire [NUM_W-1:0] hold_re_wide = {{(NUM_W - WORD_W) {hold_re_reg[WORD_W-1]}}, hold_re_reg};
     wire [NUM_W-1:0] hold_im_wide = {{(NUM_W - WORD_W) {hold_im_reg[WORD_W-1]}}, hold_im_reg};
@@ -250,6 +252,14 @@ module hld_eng_solver_datapath (
     // new vector
     wire [COEF_W:0] coef_re = round_coef(cache_row_re, amount_reg);
     wire [COEF_W:0] coef_im = round_coef(cache_row_im, amount_reg);
+
+    // range checks
+    wire pivot_not_positive = pivot[NUM_W-1] || pivot == {NUM_W{1'b0}};
+    wire num_in_range = (num_re[NUM_W-1:OPA_W-1] == {(NUM_W-OPA_W+1){num_re[NUM_W-1]}}) &&
+        (num_im[NUM_W-1:OPA_W-1] == {(NUM_W-OPA_W+1){num_im[NUM_W-1]}});
+    wire result_in_range = (result0 <= limit_hi) && (result0 >= limit_lo) &&
+        (result1 <= limit_hi) && (result1 >= limit_lo);
+    wire coef_out_of_range = coef_re[COEF_W] || coef_im[COEF_W];
 
     // ------------------------------------------------------------------------
     // Next values
@@ -346,17 +356,25 @@ module hld_eng_solver_datapath (
     // ------------------------------------------------------------------------
     always @(posedge clk) begin
         if (!rst_n) begin
-            amount_reg      <= {SHIFT_W{1'b0}};
-            op_kind_reg     <= OP_DOT;
-            vector_data_reg <= {2 * COEF_W{1'b0}};
-            op_valid_reg    <= 1'b0;
-            mul_valid_reg   <= {MUL_LAT{1'b0}};
+            amount_reg        <= {SHIFT_W{1'b0}};
+            op_kind_reg       <= OP_DOT;
+            vector_data_reg   <= {2 * COEF_W{1'b0}};
+            op_valid_reg      <= 1'b0;
+            mul_valid_reg     <= {MUL_LAT{1'b0}};
+            pivot_fault_reg   <= 1'b1;
+            num_fits_reg      <= 1'b0;
+            result_fits_reg   <= 1'b0;
+            coef_overflow_reg <= 1'b1;
         end else begin
-            amount_reg      <= amount_next;
-            op_kind_reg     <= op_kind_next;
-            vector_data_reg <= vector_data_next;
-            op_valid_reg    <= op_valid_next & ~clear;
-            mul_valid_reg   <= {mul_valid_reg[MUL_LAT-2:0], op_valid_reg & ~clear};
+            amount_reg        <= amount_next;
+            op_kind_reg       <= op_kind_next;
+            vector_data_reg   <= vector_data_next;
+            op_valid_reg      <= op_valid_next & ~clear;
+            mul_valid_reg     <= {mul_valid_reg[MUL_LAT-2:0], op_valid_reg & ~clear};
+            pivot_fault_reg   <= pivot_not_positive;
+            num_fits_reg      <= num_in_range;
+            result_fits_reg   <= result_in_range;
+            coef_overflow_reg <= coef_out_of_range;
         end
     end
 
@@ -376,6 +394,7 @@ module hld_eng_solver_datapath (
         op_b0_reg    <= op_b0_next;
         op_b1_reg    <= op_b1_next;
         mul_comp_reg <= {mul_comp_reg[MUL_LAT-2:0], op_comp_reg};
+        lambda_reg   <= lambda;
 
         // extra word of a row read
         if (read_extra) begin
@@ -465,24 +484,31 @@ module hld_eng_solver_datapath (
     // ------------------------------------------------------------------------
     // Outputs
     // ------------------------------------------------------------------------
-    assign scale_start = scale_ready & num_fits;
-    assign word_load = scale_step & product_valid;
-    assign product_write = word_load & result_fits & ~phase_factor;
-    assign coef_write = coef_step & ~coef_overflow;
-    assign mul_busy = op_valid_reg | (|mul_valid_reg);
+    // The product is written in the clock it arrives, so the write is gated
+    // by the unregistered check. The sequencer acts on the registered one.
+    assign scale_start   = scale_ready & num_fits_reg;
+    assign word_load     = scale_step & product_valid;
+    assign product_write = word_load & result_in_range & ~phase_factor;
+    assign coef_write    = coef_step & ~coef_overflow_reg;
+
+    // status, all from registers
+    assign mul_busy      = op_valid_reg | (|mul_valid_reg);
     assign product_valid = mul_valid_reg[MUL_LAT-1];
-    assign pivot_fault = pivot[NUM_W-1] || pivot == {NUM_W{1'b0}};
-    assign num_fits = (num_re[NUM_W-1:OPA_W-1] == {(NUM_W-OPA_W+1){num_re[NUM_W-1]}}) &&
-        (num_im[NUM_W-1:OPA_W-1] == {(NUM_W-OPA_W+1){num_im[NUM_W-1]}});
-    assign result_fits = (result0 <= limit_hi) && (result0 >= limit_lo) &&
-        (result1 <= limit_hi) && (result1 >= limit_lo);
-    assign coef_overflow = coef_re[COEF_W] || coef_im[COEF_W];
-    assign word_re = word_re_reg;
-    assign word_im = word_im_reg;
-    assign vector_data = vector_data_reg;
-    assign front_re = cache_re_reg[front_idx][COEF_W-1:0];
-    assign front_im = cache_im_reg[front_idx][COEF_W-1:0];
-    assign conv_re = cache_re_reg[conv_idx][COEF_W-1:0];
-    assign conv_im = cache_im_reg[conv_idx][COEF_W-1:0];
+    assign pivot_fault   = pivot_fault_reg;
+    assign num_fits      = num_fits_reg;
+    assign result_fits   = result_fits_reg;
+    assign coef_overflow = coef_overflow_reg;
+    assign word_re       = word_re_reg;
+    assign word_im       = word_im_reg;
+    assign vector_data   = vector_data_reg;
+
+    // cache in the layout of vector_in
+    genvar entry;
+    generate
+        for (entry = 0; entry < NB; entry = entry + 1) begin : g_cache_vector
+            assign cache_vector[2*COEF_W*entry+:COEF_W]        = cache_re_reg[entry][COEF_W-1:0];
+            assign cache_vector[2*COEF_W*entry+COEF_W+:COEF_W] = cache_im_reg[entry][COEF_W-1:0];
+        end
+    endgenerate
 
 endmodule
