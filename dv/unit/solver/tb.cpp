@@ -394,6 +394,10 @@ struct Bench {
     std::unique_ptr<VerilatedContext> context;
     std::unique_ptr<Vhld_eng_solver> dut;
     std::mt19937_64 rng;
+    // The NE source and the write blocking draw from a generator of their
+    // own, seeded for every job, so a change of the solver's clock count
+    // does not move the cases that follow.
+    std::mt19937_64 source_rng;
     uint64_t passed = 0;
     uint64_t failed = 0;
     uint64_t clocks = 0;
@@ -403,7 +407,8 @@ struct Bench {
     int ne_delay = -1;
     FILE* dump = nullptr;
 
-    explicit Bench(int argc, char** argv) : context(new VerilatedContext), rng(0x534F4C56) {
+    explicit Bench(int argc, char** argv)
+        : context(new VerilatedContext), rng(0x534F4C56), source_rng(0x534F5243) {
         context->commandArgs(argc, argv);
         context->errorLimit(1000000);
         dut.reset(new Vhld_eng_solver(context.get()));
@@ -414,6 +419,8 @@ struct Bench {
     uint64_t rand_bits(int bits) { return rng() & ((uint64_t(1) << bits) - 1); }
     double rand_unit() { return double(rng() >> 11) * (1.0 / 9007199254740992.0); }
     int rand_range(int lo, int hi) { return lo + int(rng() % uint64_t(hi - lo + 1)); }
+    double source_unit() { return double(source_rng() >> 11) * (1.0 / 9007199254740992.0); }
+    int source_range(int lo, int hi) { return lo + int(source_rng() % uint64_t(hi - lo + 1)); }
 
     void check(const std::string& what, bool ok) {
         if (ok) {
@@ -478,7 +485,7 @@ struct Bench {
     void clock(const Job& job, Observed& obs) {
         dut->ne_ack = 0;
         if (dut->ne_req) {
-            if (ne_delay < 0) ne_delay = rand_range(0, max_ne_delay);
+            if (ne_delay < 0) ne_delay = source_range(0, max_ne_delay);
             if (ne_delay == 0) {
                 dut->ne_ack = 1;
                 unsigned addr = dut->ne_addr;
@@ -495,8 +502,8 @@ struct Bench {
         }
         if (block_left > 0) {
             block_left--;
-        } else if (rand_unit() < block_prob) {
-            block_left = rand_range(20, 600);
+        } else if (source_unit() < block_prob) {
+            block_left = source_range(20, 600);
         }
         dut->write_blocked = block_left > 0;
         dut->clk = 0;
@@ -542,6 +549,7 @@ struct Bench {
 
     Observed run_job(const Job& job) {
         Observed obs;
+        source_rng.seed(rng());
         apply_job(job);
         dut->start = 1;
         clock(job, obs);
@@ -823,6 +831,25 @@ int main(int argc, char** argv) {
         build_equations(b, job, Shape::Good, 0.05 + b.rand_unit(), 14, shift);
         Observed obs = run_case(job, "centred", false);
         (void)obs;
+        if (g_bt_fault) centred_bt_faults++;
+        else if (reference_job(job).solved) centred_solved++;
+    }
+
+    // Full-range applied vectors with the largest lambda. Strong basis rows
+    // and a small fit keep eb at least two below the row exponent, so the
+    // term lambda c is not shifted down and passes 2^38 in most rows.
+    for (int round = 0; round < 4; round++) {
+        b.max_ne_delay = round % 4;
+        b.block_prob = 0.0;
+        Job job;
+        random_config(b, job, 4 * round + 2);
+        job.lambda = 65535;
+        for (int j = 0; j < kMaxBasis; j++) {
+            job.vec_re[j] = b.rand_range(-(1 << 23) + 1, (1 << 23) - 1);
+            job.vec_im[j] = b.rand_range(-(1 << 23) + 1, (1 << 23) - 1);
+        }
+        build_equations(b, job, Shape::Good, 0.001, 16, 0);
+        run_case(job, "centred_edge", false);
         if (g_bt_fault) centred_bt_faults++;
         else if (reference_job(job).solved) centred_solved++;
     }
