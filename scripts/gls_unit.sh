@@ -35,6 +35,7 @@ row=$(awk -v unit="$unit" '$1 == unit' dv/gls/units.txt)
 read -r _ controls low stimulus <<< "$row"
 [[ $controls == all ]] && controls=""
 [[ $low == - ]] && low=""
+[[ $stimulus == - ]] && stimulus=""
 
 mkdir -p "$work"
 echo "gls-unit: $unit ($top $defines), netlist $netlist"
@@ -116,6 +117,11 @@ fi
 # Reset from X in Icarus
 # ----------------------------------------------------------------------------
 if [[ $mode == reset ]]; then
+    # A unit whose outputs are all data without a reset has nothing to check
+    if [[ $controls == none ]]; then
+        echo "gls-unit: NOT APPLICABLE $unit reset: no output of the unit is reset"
+        exit 0
+    fi
     python3 dv/gls/gls_bench.py reset "$work/netlist.v" "$top" "$work/reset_tb.v" \
         --known "$controls" --low "$low" || fail "bench not generated"
     if ! timeout "$build_timeout" iverilog -o "$work/reset.vvp" -s gls_reset_tb "$work/reset_tb.v" "$work/netlist.v" \

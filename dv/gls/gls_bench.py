@@ -188,16 +188,36 @@ def random_value(width):
 
 
 def stimulus(items):
+    """Input name to (kind, value, weight base, first random clock, value
+    before it)."""
     table = {}
     for item in items or []:
+        item, _, hold = item.partition("@")
+        m = re.fullmatch(r"(\d+)(?::([0-9A-Fa-f]+))?", hold)
+        if hold and not m:
+            fail(f"stimulus {item}@{hold} is not held as @CLOCK or @CLOCK:VALUE")
+        start = int(m.group(1)) if hold else 0
+        before = int(m.group(2), 16) if hold and m.group(2) else 0
         m = re.fullmatch(r"(\w+)=(\d+)/(\d+)", item)
         if m:
-            table[m.group(1)] = ("weight", int(m.group(2)), int(m.group(3)))
+            table[m.group(1)] = ("weight", int(m.group(2)), int(m.group(3)), start, before)
+            continue
+        m = re.fullmatch(r"(\w+)~", item)
+        if m:
+            table[m.group(1)] = ("toggle", 0, 0, start, before)
+            continue
+        m = re.fullmatch(r"(\w+)\+", item)
+        if m:
+            table[m.group(1)] = ("count", 0, 0, start, before)
+            continue
+        m = re.fullmatch(r"(\w+):([0-9A-Fa-f]+)", item)
+        if m:
+            table[m.group(1)] = ("constant", int(m.group(2), 16), 0, start, before)
             continue
         m = re.fullmatch(r"(\w+)&([0-9A-Fa-f]+)", item)
         if not m:
-            fail(f"stimulus {item} is neither NAME=A/B nor NAME&MASK")
-        table[m.group(1)] = ("mask", int(m.group(2), 16), 0)
+            fail(f"stimulus {item} is neither NAME=A/B, NAME&MASK, NAME:VALUE, NAME~ nor NAME+")
+        table[m.group(1)] = ("mask", int(m.group(2), 16), 0, start, before)
     return table
 
 
@@ -208,15 +228,19 @@ def compare(args):
     table = stimulus(args.stimulus)
     qualifiers = {}
     for item in args.qualify or []:
+        m = re.fullmatch(r"(\w+)\?from=(\d+)", item)
+        if m and m.group(1) in {p[1] for p in outputs}:
+            qualifiers[m.group(1)] = ("from", m.group(2))
+            continue
         m = re.fullmatch(r"(\w+)\?(\w+)=([01])", item)
         if not m or m.group(1) not in {p[1] for p in outputs} or m.group(2) not in {p[1] for p in outputs}:
-            fail(f"qualifier {item} is not OUTPUT?FLAG=0|1 over outputs of {args.top}")
+            fail(f"qualifier {item} is neither OUTPUT?FLAG=0|1 over outputs of {args.top} nor OUTPUT?from=CLOCK")
         qualifiers[m.group(1)] = (m.group(2), m.group(3))
     unknown = set(table) - {p[1] for p in inputs}
     if unknown:
         fail(f"stimulus names no input of {args.top}: {sorted(unknown)}")
-    if not {"clk", "rst_n"} <= {p[1] for p in port_list if p[0] == "input"}:
-        fail(f"{args.top} has no clk or rst_n input")
+    if "clk" not in {p[1] for p in port_list if p[0] == "input"}:
+        fail(f"{args.top} has no clk input")
 
     v = []
     v.append("`timescale 1ns / 1ps\n\nmodule gls_compare_tb;\n\n")
@@ -241,7 +265,9 @@ def compare(args):
     v.append("    task check;\n        begin\n")
     for _, name, _ in outputs:
         condition = f"rtl_{name} !== gate_{name}"
-        if name in qualifiers:
+        if name in qualifiers and qualifiers[name][0] == "from":
+            condition = f"clock >= {qualifiers[name][1]} && {condition}"
+        elif name in qualifiers:
             flag, value = qualifiers[name]
             condition = f"rtl_{flag} == {value} && {condition}"
         v.append(f"            if ({condition}) begin\n")
@@ -270,12 +296,20 @@ def compare(args):
     v.append("            rst_n = clock >= reset_clocks;\n")
     for _, name, width in inputs:
         if name in table and table[name][0] == "weight":
-            _, a, b = table[name]
+            _, a, b, _, _ = table[name]
             v.append(f"            {name} = ($urandom % {b}) < {a};\n")
+        elif name in table and table[name][0] == "toggle":
+            v.append(f"            {name} = {width}'(clock % 2);\n")
+        elif name in table and table[name][0] == "count":
+            v.append(f"            {name} = {width}'(clock - reset_clocks);\n")
+        elif name in table and table[name][0] == "constant":
+            v.append(f"            {name} = {width}'h{table[name][1]:X};\n")
         elif name in table:
             v.append(f"            {name} = {width}'({random_value(width)}) & {width}'h{table[name][1]:X};\n")
         else:
             v.append(f"            {name} = {width}'({random_value(width)});\n")
+        if name in table and table[name][3] > 0:
+            v.append(f"            if (clock < {table[name][3]}) {name} = {width}'h{table[name][4]:X};\n")
     v.append("            #4;\n")
     v.append("            if (clock >= reset_clocks) check;\n")
     v.append("            #1 clk = 1'b1;\n            #5 clk = 1'b0;\n        end\n\n")
@@ -308,6 +342,13 @@ def reset(args):
     if not known:
         known = set(names)
     known |= low | high
+
+    # A unit without rst_n must be known once the reset time has pushed
+    # known inputs through it.
+    if "rst_n" not in {p[1] for p in port_list if p[0] == "input"}:
+        if low or high:
+            fail(f"{args.top} has no rst_n, so no output can be checked through the reset")
+        args.stated = max(args.stated, args.reset_clocks)
 
     v = []
     v.append("`timescale 1ns / 1ps\n\nmodule gls_reset_tb;\n\n")
