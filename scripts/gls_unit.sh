@@ -117,10 +117,10 @@ fi
 # Reset from X in Icarus
 # ----------------------------------------------------------------------------
 if [[ $mode == reset ]]; then
-    # A unit whose outputs are all data without a reset has nothing to check
+    # A unit whose outputs are all data without a reset has nothing to
+    # check, which is reported as a failure rather than a pass.
     if [[ $controls == none ]]; then
-        echo "gls-unit: NOT APPLICABLE $unit reset: no output of the unit is reset"
-        exit 0
+        fail "no output of the unit is reset, the check does not apply"
     fi
     python3 dv/gls/gls_bench.py reset "$work/netlist.v" "$top" "$work/reset_tb.v" \
         --known "$controls" --low "$low" || fail "bench not generated"
