@@ -37,21 +37,6 @@ them without failing.
 | ``closed_loop_nmse``,              | Failing test   | Model self-tests of the same NMSE        |
 | ``recommended_mild``               |                | target, figures in the row above         |
 +------------------------------------+----------------+------------------------------------------+
-| ``eng_reset_arm_clock``            | Failing test   | The model loads a starting vector or a   |
-|                                    |                | refresh at the end of its solve slot.    |
-|                                    |                | The RTL has ended the load by clock      |
-|                                    |                | 26,000 of 29,000 (``JOB_STATUS``         |
-|                                    |                | committed there). An engine reset that   |
-|                                    |                | begins in the last clock of the solve    |
-|                                    |                | slot abandons the load in the model      |
-|                                    |                | only. The RTL keeps the loaded set in    |
-|                                    |                | the inactive bank as section 3.1         |
-|                                    |                | requires, so ``DPD_TERM_CFG``, the       |
-|                                    |                | ``JOB_STATUS`` of that slot and the DAC  |
-|                                    |                | beats after a software swap differ from  |
-|                                    |                | the model. Resets from the arming clock  |
-|                                    |                | and the clock after it agree             |
-+------------------------------------+----------------+------------------------------------------+
 | Linear residual in the output NMSE | Weakness       | The five-tap fit of the output NMSE      |
 |                                    |                | cannot follow the loop delay filter of   |
 |                                    |                | the PA model, and leaves a linear        |

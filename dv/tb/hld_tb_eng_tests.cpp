@@ -13,6 +13,7 @@
 #include "hld_engine_model.h"
 #include "hld_tb_engine_ref.h"
 #include "hld_tb_slot.h"
+#include "hld_tb_solve_watch.h"
 #include "hld_tb_tests.h"
 
 namespace {
@@ -2110,71 +2111,22 @@ void test_eng_reset_rstn(HldEnv& env) {
 // ----------------------------------------------------------------------------
 // Engine resets in the solve slot
 // ----------------------------------------------------------------------------
-// One register read and the clock in which its data was sampled
-struct Sampled {
-  int64_t clock;
-  uint32_t value;
-};
-
-Sampled sample(HldEnv& env, uint32_t addr) {
-  auto op = env.post_read(addr, 0, true);
-  env.wait(op);
-  return Sampled{op->ar_hs + 1, op->rdata};
-}
-
-// Solve busy stretch of path 0 in ENG_STATUS and the samples of JOB_STATUS
-// around its committed outcome, in clocks of the solve slot
-struct SolveWatch {
-  int64_t busy_first = -1;
-  int64_t busy_last = -1;
-  int64_t idle_after = -1;
-  int64_t status_old = -1;
-  int64_t status_new = -1;
-};
+using SolveWatch = HldSolveWatch;
 
 SolveWatch watch_solve(Eng& e, int slot, bool commit) {
-  HldEnv& env = e.env;
-  SolveWatch w;
   run_to(e, slot, 0);
-  const int64_t base = e.slot_start(slot);
-  while (env.now() < e.slot_start(slot + 1) - 200) {
-    Sampled status = sample(env, HLD_ENG_STATUS);
-    bool busy = ((status.value >> 5) & 1) && ((status.value >> 3) & 3) == 0;
-    if (busy && w.busy_first < 0) w.busy_first = status.clock - base;
-    if (busy) w.busy_last = status.clock - base;
-    if (!busy && w.busy_last >= 0 && w.idle_after < 0) w.idle_after = status.clock - base;
-    if (commit && w.status_new < 0) {
-      Sampled job = sample(env, HLD_JOB_STATUS(0));
-      if ((job.value & 0xF) == kHldOutCommitted) w.status_new = job.clock - base;
-      else w.status_old = job.clock - base;
-    }
-    if (w.idle_after >= 0 && (!commit || w.status_new >= 0)) break;
-  }
-  return w;
+  return hld_watch_solve(e.env, e.slot_start(slot), e.slot_start(slot + 1) - 200, commit);
 }
 
-std::string watch_text(const SolveWatch& w) {
-  return "busy " + num(w.busy_first) + "-" + num(w.busy_last) + ", idle at " + num(w.idle_after) + ", JOB_STATUS old at " +
-         num(w.status_old) + ", committed at " + num(w.status_new);
-}
+std::string watch_text(const SolveWatch& w) { return hld_watch_text(w); }
 
 // JOB_STATUS of path 0 polled through one slot until it shows the outcome
 SolveWatch watch_outcome(Eng& e, int slot, int outcome) {
-  HldEnv& env = e.env;
-  SolveWatch w;
   run_to(e, slot, 0);
-  const int64_t base = e.slot_start(slot);
-  while (env.now() < e.slot_start(slot + 1) - 200 && w.status_new < 0) {
-    Sampled job = sample(env, HLD_JOB_STATUS(0));
-    if (int(job.value & 0xF) == outcome) w.status_new = job.clock - base;
-    else w.status_old = job.clock - base;
-  }
-  return w;
+  return hld_watch_outcome(e.env, e.slot_start(slot), e.slot_start(slot + 1) - 200, outcome);
 }
 
-// A status field shows an event of clock E from a clock in E .. E + 3, so a
-// sample without it at clock o and one with it at clock n give E in o - 2 .. n.
-int64_t event_first(const SolveWatch& w) { return std::max<int64_t>(w.status_old - 2, 0); }
+int64_t event_first(const SolveWatch& w) { return hld_event_first(w); }
 
 // engine reset with writes made while it is held, no checks
 void reset_and_write(Eng& e, const std::vector<std::pair<uint32_t, uint32_t>>& writes) {

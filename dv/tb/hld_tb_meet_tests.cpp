@@ -9,6 +9,8 @@
 #include <vector>
 
 #include "hld_engine_model.h"
+#include "hld_tb_engine_ref.h"
+#include "hld_tb_solve_watch.h"
 #include "hld_tb_tests.h"
 
 namespace {
@@ -1149,6 +1151,10 @@ void test_eng_capture_path_reset(HldEnv& env) {
 // the reset. Where nothing is armed, a software swap written in the reset
 // takes the same beat and puts the loaded set on air, where the scoreboard
 // compares it with the model. Each case starts a new ADAPT epoch.
+//
+// A reset in clock a - 1 cuts the solve slot. The model keeps the load only
+// when it knows that the load ended before the reset, so that case runs last
+// with the load end measured in the solve slots of the cases before it.
 struct ArmReset {
   const char* name;
   int64_t offset;
@@ -1233,27 +1239,57 @@ void test_eng_reset_arm_clock(HldEnv& env) {
   // loaded set: term 0 enabled with the delays of ENG_TERM_CFG[0], the other terms off
   const uint32_t loaded_first = HLD_TERM_CFG(1, 0, 0), loaded_last = 0;
 
-  const std::vector<ArmReset> cases = {{"reset from the clock before the arming clock", -1},
-                                       {"reset from the arming clock", 0},
-                                       {"reset from the clock after the arming clock", 1}};
+  const std::vector<ArmReset> cases = {{"reset from the arming clock", 0},
+                                       {"reset from the clock after the arming clock", 1},
+                                       {"reset from the clock before the arming clock", -1}};
   uint32_t bank = 0;
   bool valid = false;
+  int64_t load_first = -1, load_last = -1;
   for (const ArmReset& c : cases) {
     const std::string tag = c.name;
     const int64_t arm = m.slot_start(2);
     const int64_t beat = arm + kArmBeat;
     const bool armed = c.offset > 0;
-
-    // The model loads at the end of the solve slot, so only JOB_STATUS,
-    // which the scoreboard also takes at the slot end, is read in it.
     const int64_t solve_read = int64_t(m.slot_len) - 3000;
-    run_to(m, 1, solve_read);
-    check_status_at(env, p, env.now() + 25, status_fields(bank, valid, false, HLD_MODE_ADAPT), tag + ", solve slot");
     JobView model{};
-    JobView counts = job_view(env, p, &model);
-    env.check(counts.outcome == kHldOutCommitted,
-              tag + ": placement: the starting-vector load has not ended by clock " + num(solve_read) +
-                  " of its solve slot, JOB_STATUS outcome " + num(counts.outcome));
+    JobView counts{};
+
+    if (c.offset >= 0) {
+      // The model publishes JOB_STATUS at the end of the solve slot, and
+      // the scoreboard compares a read in that slot with the value at its
+      // end. The load end is therefore polled only in a solve slot that ends
+      // before the reset. Section 5.7 puts the committed outcome in the
+      // clock in which the load ends.
+      run_to(m, 1, 0);
+      HldSolveWatch load = hld_watch_outcome(env, m.slot_start(1), m.slot_start(1) + solve_read, kHldOutCommitted);
+      env.note(tag + ": starting-vector load ends in solve slot clock " + num(hld_event_first(load)) + " .. " +
+               num(load.status_new));
+      if (!env.check(load.status_new >= 0, tag + ": placement: the starting-vector load has not ended by clock " +
+                                               num(solve_read) + " of its solve slot"))
+        return;
+      if (load_last < 0) {
+        load_first = hld_event_first(load);
+        load_last = load.status_new;
+      }
+      env.check(hld_event_first(load) <= load_last && load.status_new >= load_first,
+                tag + ": starting-vector load ends in clock " + num(hld_event_first(load)) + " .. " +
+                    num(load.status_new) + ", " + num(load_first) + " .. " + num(load_last) + " before");
+      run_to(m, 1, solve_read);
+      check_status_at(env, p, env.now() + 25, status_fields(bank, valid, false, HLD_MODE_ADAPT), tag + ", solve slot");
+      counts = job_view(env, p, &model);
+      env.check(counts.outcome == kHldOutCommitted,
+                tag + ": JOB_STATUS outcome " + num(counts.outcome) + " in clock " + num(solve_read) +
+                    " of the solve slot, after the load end");
+    } else {
+      // job registers read before the solve slot that the reset cuts
+      counts = job_view(env, p, &model);
+      if (HldEngineRef* ref = env.engine_ref()) ref->set_solve_end_clocks(load_first, load_last, -1, -1, 0);
+      env.check(load_last >= 0 && load_last < int64_t(m.slot_len) - 1,
+                tag + ": placement: the starting-vector load ends in clock " + num(load_last) +
+                    " of its solve slot, not before the reset");
+      run_to(m, 1, solve_read);
+      check_status_at(env, p, env.now() + 25, status_fields(bank, valid, false, HLD_MODE_ADAPT), tag + ", solve slot");
+    }
     write_okay_at(env, HLD_BOUNDARY_PERIOD(p), kArmPeriod, beat - 1 - int64_t(kArmPeriod), tag);
 
     // the reset begins in the clock after the write is performed
