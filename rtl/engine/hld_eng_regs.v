@@ -120,30 +120,6 @@ module hld_eng_regs (
     localparam ENG_STATUS_W = `HLD_ENG_STATUS_W;
     localparam NUM_COUNT = 3 * NUM_PATHS;
 
-    localparam KIND_W = 5;
-    localparam [KIND_W-1:0] KIND_NONE = 5'd0;
-    localparam [KIND_W-1:0] KIND_CONFIG = 5'd1;
-    localparam [KIND_W-1:0] KIND_STATUS = 5'd2;
-    localparam [KIND_W-1:0] KIND_SLOT_INDEX = 5'd3;
-    localparam [KIND_W-1:0] KIND_BASIS = 5'd4;
-    localparam [KIND_W-1:0] KIND_TERM = 5'd5;
-    localparam [KIND_W-1:0] KIND_MODE = 5'd6;
-    localparam [KIND_W-1:0] KIND_PERIOD = 5'd7;
-    localparam [KIND_W-1:0] KIND_DEADLINE = 5'd8;
-    localparam [KIND_W-1:0] KIND_PHASE = 5'd9;
-    localparam [KIND_W-1:0] KIND_JOB_STATUS = 5'd10;
-    localparam [KIND_W-1:0] KIND_COUNT = 5'd11;
-    localparam [KIND_W-1:0] KIND_MIN_SLACK = 5'd12;
-    localparam [KIND_W-1:0] KIND_LAST_NMSE = 5'd13;
-    localparam [KIND_W-1:0] KIND_CAPTURE_INDEX = 5'd14;
-    localparam [KIND_W-1:0] KIND_QUARANTINE_CLEAR = 5'd15;
-    localparam [KIND_W-1:0] KIND_GAIN_REF = 5'd16;
-    localparam [KIND_W-1:0] KIND_START = 5'd17;
-    localparam [KIND_W-1:0] KIND_NE = 5'd18;
-    localparam [KIND_W-1:0] KIND_SOLVE = 5'd19;
-    localparam [KIND_W-1:0] KIND_GOOD = 5'd20;
-    localparam [KIND_W-1:0] KIND_ENG_DELAY = 5'd21;
-
     // Global words from 0x0100
     localparam [3:0] WORD_SLOT_LEN = 4'd0;
     localparam [3:0] WORD_SETTLE = 4'd1;
@@ -177,12 +153,20 @@ module hld_eng_regs (
     localparam [3:0] WORD_COMPLETE_COUNT = 4'd12;
     localparam [3:0] WORD_ENG_DELAY = 4'd13;
 
-    // Counter select, event kind times paths plus path
-    localparam [1:0] COUNT_FAULT = 2'd0;
-    localparam [1:0] COUNT_MISS = 2'd1;
-    localparam [1:0] COUNT_COMPLETE = 2'd2;
+    // Words mapped in each page, one bit per word
+    localparam NUM_WORDS = 16;
+    localparam [NUM_WORDS-1:0] GLOBAL_READABLE = 16'h7FFF;
+    localparam [NUM_WORDS-1:0] GLOBAL_WRITABLE = 16'h1FFF;
+    localparam [NUM_WORDS-1:0] PATH_READABLE = 16'h3FFF;
+    localparam [NUM_WORDS-1:0] PATH_WRITABLE = 16'h1C6F;
 
+    // Blocks and pages of the map
+    localparam [7:0] PAGE_GLOBAL = 8'h01;
+    localparam [7:0] PAGE_PATH = 8'h02;
+    localparam [5:0] PAGE_START = 6'b000001;
+    localparam [1:0] BLOCK_CONFIG = 2'b00;
     localparam [2:0] BLOCK_TERM = 3'b010;
+    localparam [1:0] PAGE_WINDOW = 2'b10;
     localparam [9:0] NE_LIMIT = `HLD_NE_ENTRIES;
     localparam [7:0] PAGE_SOLVE = 8'hA4;
     localparam [5:0] PAGE_GOOD = 6'b101010;
@@ -193,97 +177,94 @@ module hld_eng_regs (
 
     localparam [1:0] PART_EXP = 2'd2;
 
+    // Read address predecoded in bit pairs, pair k holding bits 2k+3:2k+2
+    localparam NUM_PAIRS = 7;
+    localparam PAIR_32 = 0;
+    localparam PAIR_54 = 4;
+    localparam PAIR_76 = 8;
+    localparam PAIR_98 = 12;
+    localparam PAIR_1110 = 16;
+    localparam PAIR_1312 = 20;
+    localparam PAIR_1514 = 24;
+    localparam LINE_GLOBAL = PAIR_98 + 1;
+    localparam LINE_PATH = PAIR_98 + 2;
+
+    // Decoded blocks
+    localparam HIT_W = 8;
+    localparam HIT_CONFIG = 0;
+    localparam HIT_TERM = 1;
+    localparam HIT_BASIS = 2;
+    localparam HIT_PATH = 3;
+    localparam HIT_START = 4;
+    localparam HIT_NE = 5;
+    localparam HIT_SOLVE = 6;
+    localparam HIT_GOOD = 7;
+
     // ------------------------------------------------------------------------
     // Address decode
     // ------------------------------------------------------------------------
-    function [KIND_W-1:0] decode_kind;
+    // Each block is a flat compare of the word address, because a register
+    // read answers in the clock of reg_rd and a priority chain of compares
+    // does not fit between the input and output budgets of the unit. A
+    // normal equation entry takes precedence over the solve and good pages.
+    function [HIT_W-1:0] decode_block;
         input [ADDR_W-1:2] addr;
+        reg ne_entry;
         begin
-            decode_kind = KIND_NONE;
-            if (addr[15:12] == 4'h0) begin
-                if (addr[11:8] == 4'h1) begin
-                    if (addr[7:6] == 2'b00) begin
-                        case (addr[5:2])
-                            WORD_STATUS:     decode_kind = KIND_STATUS;
-                            WORD_SLOT_INDEX: decode_kind = KIND_SLOT_INDEX;
-                            4'd15:           decode_kind = KIND_NONE;
-                            default:         decode_kind = KIND_CONFIG;
-                        endcase
-                    end else if (addr[7:5] == BLOCK_TERM) begin
-                        decode_kind = KIND_TERM;
-                    end else if (addr[7]) begin
-                        decode_kind = KIND_BASIS;
-                    end
-                end else if (addr[11:8] == 4'h2) begin
-                    case (addr[5:2])
-                        WORD_MODE:             decode_kind = KIND_MODE;
-                        WORD_PERIOD:           decode_kind = KIND_PERIOD;
-                        WORD_DEADLINE:         decode_kind = KIND_DEADLINE;
-                        WORD_PHASE:            decode_kind = KIND_PHASE;
-                        WORD_JOB_STATUS:       decode_kind = KIND_JOB_STATUS;
-                        WORD_FAULT_COUNT:      decode_kind = KIND_COUNT;
-                        WORD_MISS_COUNT:       decode_kind = KIND_COUNT;
-                        WORD_MIN_SLACK:        decode_kind = KIND_MIN_SLACK;
-                        WORD_LAST_NMSE:        decode_kind = KIND_LAST_NMSE;
-                        WORD_CAPTURE_INDEX:    decode_kind = KIND_CAPTURE_INDEX;
-                        WORD_QUARANTINE_CLEAR: decode_kind = KIND_QUARANTINE_CLEAR;
-                        WORD_GAIN_REF:         decode_kind = KIND_GAIN_REF;
-                        WORD_COMPLETE_COUNT:   decode_kind = KIND_COUNT;
-                        WORD_ENG_DELAY:        decode_kind = KIND_ENG_DELAY;
-                        default:               decode_kind = KIND_NONE;
-                    endcase
-                end else if (addr[11:10] == 2'b01) begin
-                    decode_kind = KIND_START;
-                end
-            end else if (addr[15:14] == 2'b10) begin
-                if ((addr[13:4] < NE_LIMIT) && (addr[3:2] <= PART_EXP)) begin
-                    decode_kind = KIND_NE;
-                end else if (addr[15:8] == PAGE_SOLVE) begin
-                    decode_kind = KIND_SOLVE;
-                end else if (addr[15:10] == PAGE_GOOD) begin
-                    decode_kind = KIND_GOOD;
-                end
-            end
+            ne_entry = (addr[15:14] == PAGE_WINDOW) && (addr[13:4] < NE_LIMIT) &&
+                (addr[3:2] <= PART_EXP);
+            decode_block[HIT_CONFIG] = (addr[15:6] == {PAGE_GLOBAL, BLOCK_CONFIG});
+            decode_block[HIT_TERM] = (addr[15:5] == {PAGE_GLOBAL, BLOCK_TERM});
+            decode_block[HIT_BASIS] = (addr[15:7] == {PAGE_GLOBAL, 1'b1});
+            decode_block[HIT_PATH] = (addr[15:8] == PAGE_PATH);
+            decode_block[HIT_START] = (addr[15:10] == PAGE_START);
+            decode_block[HIT_NE] = ne_entry;
+            decode_block[HIT_SOLVE] = (addr[15:8] == PAGE_SOLVE);
+            decode_block[HIT_GOOD] = (addr[15:10] == PAGE_GOOD);
         end
     endfunction
 
     // Store word {region, path, basis, part}
     function [STORE_W-1:0] store_word;
-        input [KIND_W-1:0] kind;
+        input solve_page;
+        input good_page;
         input [9:2] addr;
         begin
-            case (kind)
-                KIND_SOLVE: store_word = {REGION_SOLVE, 2'b00, addr[7:2]};
-                KIND_GOOD:  store_word = {REGION_GOOD, addr[9:8], addr[7:2]};
-                default:    store_word = {REGION_START, addr[9:8], addr[7:2]};
-            endcase
+            if (solve_page) begin
+                store_word = {REGION_SOLVE, 2'b00, addr[7:2]};
+            end else if (good_page) begin
+                store_word = {REGION_GOOD, addr[9:8], addr[7:2]};
+            end else begin
+                store_word = {REGION_START, addr[9:8], addr[7:2]};
+            end
         end
     endfunction
 
-    function [1:0] count_kind;
-        input [3:0] word;
-        begin
-            case (word)
-                WORD_FAULT_COUNT: count_kind = COUNT_FAULT;
-                WORD_MISS_COUNT:  count_kind = COUNT_MISS;
-                default:          count_kind = COUNT_COMPLETE;
-            endcase
+    wire [      HIT_W-1:0] wr_hit;
+    wire [      HIT_W-1:0] rd_hit;
+    wire [ PATH_SEL_W-1:0] wr_path;
+    wire [ PATH_SEL_W-1:0] wr_start_path;
+    wire [            3:0] wr_word;
+    wire [            3:0] rd_word;
+
+    // Pair lines of the read address
+    (* keep *)
+    wire [NUM_PAIRS*4-1:0] rd_pair_hit;
+
+    assign wr_hit        = decode_block(reg_wr_addr[ADDR_W-1:2]);
+    assign rd_hit        = decode_block(reg_rd_addr[ADDR_W-1:2]);
+    assign wr_path       = reg_wr_addr[7:6];
+    assign wr_start_path = reg_wr_addr[9:8];
+    assign wr_word       = reg_wr_addr[5:2];
+    assign rd_word       = reg_rd_addr[5:2];
+
+    genvar index;
+    generate
+        for (index = 0; index < NUM_PAIRS * 4; index = index + 1) begin : g_pair_hit
+            localparam integer VALUE = index % 4;
+            assign rd_pair_hit[index] = (reg_rd_addr[2*(index/4)+2+:2] == VALUE[1:0]);
         end
-    endfunction
-
-    wire [    KIND_W-1:0] wr_kind;
-    wire [    KIND_W-1:0] rd_kind;
-    wire [PATH_SEL_W-1:0] wr_path;
-    wire [PATH_SEL_W-1:0] rd_path;
-    wire [           3:0] wr_word;
-    wire [           3:0] rd_word;
-
-    assign wr_kind = decode_kind(reg_wr_addr[ADDR_W-1:2]);
-    assign rd_kind = decode_kind(reg_rd_addr[ADDR_W-1:2]);
-    assign wr_path = (wr_kind == KIND_START) ? reg_wr_addr[9:8] : reg_wr_addr[7:6];
-    assign rd_path = reg_rd_addr[7:6];
-    assign wr_word = reg_wr_addr[5:2];
-    assign rd_word = reg_rd_addr[5:2];
+    endgenerate
 
     // Only word addresses are decoded
     /* verilator lint_off UNUSEDSIGNAL */
@@ -294,28 +275,17 @@ module hld_eng_regs (
     // ------------------------------------------------------------------------
     // Write acceptance
     // ------------------------------------------------------------------------
-    reg  wr_refused;
+    wire wr_writable;
+    wire wr_refused;
     wire wr_accept;
 
-    always @* begin
-        case (wr_kind)
-            KIND_CONFIG:           wr_refused = 1'b0;
-            KIND_BASIS:            wr_refused = 1'b0;
-            KIND_TERM:             wr_refused = 1'b0;
-            KIND_MODE:             wr_refused = 1'b0;
-            KIND_PERIOD:           wr_refused = 1'b0;
-            KIND_DEADLINE:         wr_refused = 1'b0;
-            KIND_PHASE:            wr_refused = 1'b0;
-            KIND_COUNT:            wr_refused = 1'b0;
-            KIND_QUARANTINE_CLEAR: wr_refused = 1'b0;
-            KIND_GAIN_REF:         wr_refused = 1'b0;
-            KIND_START:            wr_refused = engine_owns_next[wr_path];
-            default:               wr_refused = 1'b1;
-        endcase
-    end
+    assign wr_writable  = (wr_hit[HIT_CONFIG] && GLOBAL_WRITABLE[wr_word]) ||
+        wr_hit[HIT_TERM] || wr_hit[HIT_BASIS] ||
+        (wr_hit[HIT_PATH] && PATH_WRITABLE[wr_word]) || wr_hit[HIT_START];
+    assign wr_refused = !wr_writable || (wr_hit[HIT_START] && engine_owns_next[wr_start_path]);
 
     assign reg_wr_error = wr_refused;
-    assign wr_accept    = reg_wr && !wr_refused;
+    assign wr_accept = reg_wr && !wr_refused;
 
     // ------------------------------------------------------------------------
     // Engine configuration
@@ -338,7 +308,7 @@ module hld_eng_regs (
 
     wire                         config_wr;
 
-    assign config_wr = wr_accept && (wr_kind == KIND_CONFIG);
+    assign config_wr = wr_accept && wr_hit[HIT_CONFIG];
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -376,10 +346,10 @@ module hld_eng_regs (
                     default:            ;
                 endcase
             end
-            if (wr_accept && (wr_kind == KIND_BASIS)) begin
+            if (wr_accept && wr_hit[HIT_BASIS]) begin
                 basis_reg[reg_wr_addr[6:2]*BASIS_W+:BASIS_W] <= reg_wr_data[BASIS_W-1:0];
             end
-            if (wr_accept && (wr_kind == KIND_TERM)) begin
+            if (wr_accept && wr_hit[HIT_TERM]) begin
                 term_reg[reg_wr_addr[4:2]*TERM_W+:TERM_W] <= reg_wr_data[TERM_W:1];
             end
         end
@@ -408,18 +378,18 @@ module hld_eng_regs (
             quarantine_clear_reg <= {NUM_PATHS{1'b0}};
         end else begin
             for (p = 0; p < NUM_PATHS; p = p + 1) begin
-                quarantine_clear_reg[p] <= wr_accept && (wr_path == p[1:0]) &&
-                    (wr_kind == KIND_QUARANTINE_CLEAR) && reg_wr_data[0];
+                quarantine_clear_reg[p] <= wr_accept && wr_hit[HIT_PATH] && (wr_path == p[1:0]) &&
+                    (wr_word == WORD_QUARANTINE_CLEAR) && reg_wr_data[0];
                 if (gain_ref_wr[p]) begin
                     gain_ref_reg[GAIN_W*p+:GAIN_W] <= gain_ref_wdata;
                 end
-                if (wr_accept && (wr_path == p[1:0])) begin
-                    case (wr_kind)
-                        KIND_MODE: mode_req_reg[MODE_W*p+:MODE_W] <= reg_wr_data[MODE_W-1:0];
-                        KIND_PERIOD: period_reg[SLOTS_W*p+:SLOTS_W] <= reg_wr_data[SLOTS_W-1:0];
-                        KIND_DEADLINE: deadline_reg[SLOTS_W*p+:SLOTS_W] <= reg_wr_data[SLOTS_W-1:0];
-                        KIND_PHASE: phase_reg[SLOTS_W*p+:SLOTS_W] <= reg_wr_data[SLOTS_W-1:0];
-                        KIND_GAIN_REF: gain_ref_reg[GAIN_W*p+:GAIN_W] <= reg_wr_data[GAIN_W-1:0];
+                if (wr_accept && wr_hit[HIT_PATH] && (wr_path == p[1:0])) begin
+                    case (wr_word)
+                        WORD_MODE: mode_req_reg[MODE_W*p+:MODE_W] <= reg_wr_data[MODE_W-1:0];
+                        WORD_PERIOD: period_reg[SLOTS_W*p+:SLOTS_W] <= reg_wr_data[SLOTS_W-1:0];
+                        WORD_DEADLINE: deadline_reg[SLOTS_W*p+:SLOTS_W] <= reg_wr_data[SLOTS_W-1:0];
+                        WORD_PHASE: phase_reg[SLOTS_W*p+:SLOTS_W] <= reg_wr_data[SLOTS_W-1:0];
+                        WORD_GAIN_REF: gain_ref_reg[GAIN_W*p+:GAIN_W] <= reg_wr_data[GAIN_W-1:0];
                         default: ;
                     endcase
                 end
@@ -440,13 +410,13 @@ module hld_eng_regs (
         for (count = 0; count < NUM_COUNT; count = count + 1) begin : g_count
             localparam integer KIND = count / NUM_PATHS;
             localparam integer PATH = count % NUM_PATHS;
+            localparam [3:0] WORD = (KIND == 0) ? WORD_FAULT_COUNT :
+                (KIND == 1) ? WORD_MISS_COUNT : WORD_COMPLETE_COUNT;
 
             wire clear_write;
 
-            assign clear_write = wr_accept && (wr_kind == KIND_COUNT) && (wr_path == PATH[1:0]) &&
-                (count_kind(
-                wr_word
-            ) == KIND[1:0]);
+            assign clear_write = wr_accept && wr_hit[HIT_PATH] && (wr_path == PATH[1:0]) &&
+                (wr_word == WORD);
 
             hld_event_counter #(
                 .COUNT_W(DATA_W)
@@ -464,64 +434,135 @@ module hld_eng_regs (
     // ------------------------------------------------------------------------
     // Register reads
     // ------------------------------------------------------------------------
-    reg         [ DATA_W-1:0] read_word;
-    reg                       read_error;
-    wire                      rd_window;
-    wire signed [SLACK_W-1:0] rd_slack;
-    wire signed [ NMSE_W-1:0] rd_nmse;
-    wire        [        4:0] rd_count_sel;
+    reg     [          NUM_WORDS*DATA_W-1:0] global_words;
+    reg     [NUM_PATHS*NUM_WORDS*DATA_W-1:0] path_words;
+    wire                                     rd_low_page;
+    reg     [                    DATA_W-1:0] read_word;
+    wire                                     read_error;
+    wire                                     rd_window;
+    wire                                     rd_mapped;
+    wire                                     rd_store_solve;
+    wire                                     rd_store_good;
 
-    assign rd_window    = (rd_kind == KIND_START) || (rd_kind == KIND_NE) ||
-        (rd_kind == KIND_SOLVE) || (rd_kind == KIND_GOOD);
-    assign rd_slack = min_slack[SLACK_W*rd_path+:SLACK_W];
-    assign rd_nmse = last_nmse[NMSE_W*rd_path+:NMSE_W];
-    assign rd_count_sel = {1'b0, count_kind(rd_word), rd_path};
+    // The pair lines, pages and selects are kept as nets, because synthesis
+    // otherwise merges the decode into the AND-OR and lengthens the path
+    // from reg_rd_addr.
+    (* keep *)
+    wire                                     rd_global_page;
+    (* keep *)
+    wire                                     rd_path_page;
+    (* keep *)
+    wire    [                 NUM_WORDS-1:0] rd_global_sel;
+    (* keep *)
+    wire    [       NUM_PATHS*NUM_WORDS-1:0] rd_path_sel;
+    (* keep *)
+    wire    [                 NUM_TERMS-1:0] rd_term_sel;
+    (* keep *)
+    wire    [                 NUM_BASIS-1:0] rd_basis_sel;
 
+    integer                                  w;
+    integer                                  offset;
+
+    // Global words
     always @* begin
-        read_word  = {DATA_W{1'b0}};
-        read_error = 1'b0;
-        case (rd_kind)
-            KIND_CONFIG: begin
-                case (rd_word)
-                    WORD_SLOT_LEN:      read_word[SLOT_LEN_W-1:0] = slot_len_reg;
-                    WORD_SETTLE:        read_word[SETTLE_W-1:0] = settle_reg;
-                    WORD_OBS_OFFSET:    read_word[OFFSET_W-1:0] = obs_offset_reg;
-                    WORD_NUM_BASIS:     read_word[NUM_BASIS_W-1:0] = num_basis_reg;
-                    WORD_MU:            read_word[MU_W-1:0] = mu_reg;
-                    WORD_LAMBDA:        read_word[LAMBDA_W-1:0] = lambda_reg;
-                    WORD_FAULT_LIMIT:   read_word[LIMIT_W-1:0] = fault_limit_reg;
-                    WORD_NMSE_MARGIN:   read_word[NMSE_LIMIT_W-1:0] = nmse_margin_reg;
-                    WORD_NMSE_CEILING:  read_word[NMSE_LIMIT_W-1:0] = nmse_ceiling_reg;
-                    WORD_OBS_POWER_MIN: read_word[POWER_W-1:0] = obs_power_min_reg;
-                    WORD_SAT_LIMIT:     read_word[SAT_W-1:0] = sat_limit_reg;
-                    WORD_CORR_MIN:      read_word[CORR_W-1:0] = corr_min_reg;
-                    WORD_TX_POWER_MIN:  read_word[POWER_W-1:0] = tx_power_min_reg;
-                    default:            read_word = {DATA_W{1'b0}};
-                endcase
-            end
-            KIND_STATUS: read_word[ENG_STATUS_W-1:0] = eng_status;
-            KIND_SLOT_INDEX: read_word = slot_index;
-            KIND_BASIS: read_word[BASIS_W-1:0] = basis_reg[reg_rd_addr[6:2]*BASIS_W+:BASIS_W];
-            KIND_TERM: read_word[TERM_W:1] = term_reg[reg_rd_addr[4:2]*TERM_W+:TERM_W];
-            KIND_MODE: read_word[MODE_W-1:0] = mode_req_reg[MODE_W*rd_path+:MODE_W];
-            KIND_PERIOD: read_word[SLOTS_W-1:0] = period_reg[SLOTS_W*rd_path+:SLOTS_W];
-            KIND_DEADLINE: read_word[SLOTS_W-1:0] = deadline_reg[SLOTS_W*rd_path+:SLOTS_W];
-            KIND_PHASE: read_word[SLOTS_W-1:0] = phase_reg[SLOTS_W*rd_path+:SLOTS_W];
-            KIND_JOB_STATUS: read_word[STATUS_W-1:0] = job_status[STATUS_W*rd_path+:STATUS_W];
-            KIND_COUNT: read_word = count_value[rd_count_sel*DATA_W+:DATA_W];
-            KIND_MIN_SLACK: read_word = {{(DATA_W - SLACK_W) {rd_slack[SLACK_W-1]}}, rd_slack};
-            KIND_LAST_NMSE: read_word = {{(DATA_W - NMSE_W) {rd_nmse[NMSE_W-1]}}, rd_nmse};
-            KIND_CAPTURE_INDEX: read_word = capture_index[`HLD_INDEX_W*rd_path+:`HLD_INDEX_W];
-            KIND_GAIN_REF: read_word[GAIN_W-1:0] = gain_ref_reg[GAIN_W*rd_path+:GAIN_W];
-            KIND_QUARANTINE_CLEAR: read_word = {DATA_W{1'b0}};
-            KIND_ENG_DELAY: begin
-                read_word[`HLD_DELAY_W-1:0]    = held_delays[`HLD_DELAY_W*rd_path+:`HLD_DELAY_W];
-                read_word[`HLD_DELAY_HELD_BIT] = held[rd_path];
-            end
-            KIND_NONE: read_error = 1'b1;
-            default: read_word = {DATA_W{1'b0}};
-        endcase
+        global_words                                         = {(NUM_WORDS * DATA_W) {1'b0}};
+        global_words[WORD_SLOT_LEN*DATA_W+:SLOT_LEN_W]       = slot_len_reg;
+        global_words[WORD_SETTLE*DATA_W+:SETTLE_W]           = settle_reg;
+        global_words[WORD_OBS_OFFSET*DATA_W+:OFFSET_W]       = obs_offset_reg;
+        global_words[WORD_NUM_BASIS*DATA_W+:NUM_BASIS_W]     = num_basis_reg;
+        global_words[WORD_MU*DATA_W+:MU_W]                   = mu_reg;
+        global_words[WORD_LAMBDA*DATA_W+:LAMBDA_W]           = lambda_reg;
+        global_words[WORD_FAULT_LIMIT*DATA_W+:LIMIT_W]       = fault_limit_reg;
+        global_words[WORD_NMSE_MARGIN*DATA_W+:NMSE_LIMIT_W]  = nmse_margin_reg;
+        global_words[WORD_NMSE_CEILING*DATA_W+:NMSE_LIMIT_W] = nmse_ceiling_reg;
+        global_words[WORD_OBS_POWER_MIN*DATA_W+:POWER_W]     = obs_power_min_reg;
+        global_words[WORD_SAT_LIMIT*DATA_W+:SAT_W]           = sat_limit_reg;
+        global_words[WORD_CORR_MIN*DATA_W+:CORR_W]           = corr_min_reg;
+        global_words[WORD_TX_POWER_MIN*DATA_W+:POWER_W]      = tx_power_min_reg;
+        global_words[WORD_STATUS*DATA_W+:ENG_STATUS_W]       = eng_status;
+        global_words[WORD_SLOT_INDEX*DATA_W+:DATA_W]         = slot_index;
     end
+
+    // Path words, QUARANTINE_CLEAR reading 0
+    always @* begin
+        path_words = {(NUM_PATHS * NUM_WORDS * DATA_W) {1'b0}};
+        for (p = 0; p < NUM_PATHS; p = p + 1) begin
+            offset = p * NUM_WORDS * DATA_W;
+            path_words[offset+WORD_MODE*DATA_W+:MODE_W] = mode_req_reg[MODE_W*p+:MODE_W];
+            path_words[offset+WORD_PERIOD*DATA_W+:SLOTS_W] = period_reg[SLOTS_W*p+:SLOTS_W];
+            path_words[offset+WORD_DEADLINE*DATA_W+:SLOTS_W] = deadline_reg[SLOTS_W*p+:SLOTS_W];
+            path_words[offset+WORD_PHASE*DATA_W+:SLOTS_W] = phase_reg[SLOTS_W*p+:SLOTS_W];
+            path_words[offset+WORD_JOB_STATUS*DATA_W+:STATUS_W] = job_status[STATUS_W*p+:STATUS_W];
+            path_words[offset+WORD_FAULT_COUNT*DATA_W+:DATA_W] = count_value[p*DATA_W+:DATA_W];
+            path_words[offset+WORD_MISS_COUNT*DATA_W+:DATA_W] =
+                count_value[(NUM_PATHS+p)*DATA_W+:DATA_W];
+            path_words[offset+WORD_MIN_SLACK*DATA_W+:DATA_W] = {
+                {(DATA_W - SLACK_W) {min_slack[SLACK_W*p+SLACK_W-1]}}, min_slack[SLACK_W*p+:SLACK_W]
+            };
+            path_words[offset+WORD_LAST_NMSE*DATA_W+:DATA_W] = {
+                {(DATA_W - NMSE_W) {last_nmse[NMSE_W*p+NMSE_W-1]}}, last_nmse[NMSE_W*p+:NMSE_W]
+            };
+            path_words[offset+WORD_CAPTURE_INDEX*DATA_W+:DATA_W] =
+                capture_index[`HLD_INDEX_W*p+:`HLD_INDEX_W];
+            path_words[offset+WORD_GAIN_REF*DATA_W+:GAIN_W] = gain_ref_reg[GAIN_W*p+:GAIN_W];
+            path_words[offset+WORD_COMPLETE_COUNT*DATA_W+:DATA_W] =
+                count_value[(2*NUM_PATHS+p)*DATA_W+:DATA_W];
+            path_words[offset+WORD_ENG_DELAY*DATA_W+:`HLD_DELAY_W] =
+                held_delays[`HLD_DELAY_W*p+:`HLD_DELAY_W];
+            path_words[offset+WORD_ENG_DELAY*DATA_W+`HLD_DELAY_HELD_BIT] = held[p];
+        end
+    end
+
+    // One-hot selects from the pair lines
+    assign rd_low_page = rd_pair_hit[PAIR_1514] && rd_pair_hit[PAIR_1312] && rd_pair_hit[PAIR_1110];
+    assign rd_global_page = rd_low_page && rd_pair_hit[LINE_GLOBAL];
+    assign rd_path_page = rd_low_page && rd_pair_hit[LINE_PATH];
+
+    generate
+        for (index = 0; index < NUM_WORDS; index = index + 1) begin : g_global_sel
+            assign rd_global_sel[index] = rd_global_page && rd_pair_hit[PAIR_76] &&
+                rd_pair_hit[PAIR_54+index/4] && rd_pair_hit[PAIR_32+index%4];
+        end
+        for (index = 0; index < NUM_PATHS * NUM_WORDS; index = index + 1) begin : g_path_sel
+            assign rd_path_sel[index] = rd_path_page && rd_pair_hit[PAIR_76+index/NUM_WORDS] &&
+                rd_pair_hit[PAIR_54+(index%NUM_WORDS)/4] && rd_pair_hit[PAIR_32+index%4];
+        end
+        for (index = 0; index < NUM_TERMS; index = index + 1) begin : g_term_sel
+            assign rd_term_sel[index] = rd_global_page && rd_pair_hit[PAIR_76+1] &&
+                rd_pair_hit[PAIR_54+index/4] && rd_pair_hit[PAIR_32+index%4];
+        end
+        for (index = 0; index < NUM_BASIS; index = index + 1) begin : g_basis_sel
+            assign rd_basis_sel[index] = rd_global_page && rd_pair_hit[PAIR_76+2+index/16] &&
+                rd_pair_hit[PAIR_54+(index%16)/4] && rd_pair_hit[PAIR_32+index%4];
+        end
+    endgenerate
+
+    // AND-OR of the selected words
+    always @* begin
+        read_word = {DATA_W{1'b0}};
+        for (w = 0; w < NUM_WORDS; w = w + 1) begin
+            read_word = read_word | ({DATA_W{rd_global_sel[w]}} & global_words[w*DATA_W+:DATA_W]);
+        end
+        for (w = 0; w < NUM_PATHS * NUM_WORDS; w = w + 1) begin
+            read_word = read_word | ({DATA_W{rd_path_sel[w]}} & path_words[w*DATA_W+:DATA_W]);
+        end
+        for (w = 0; w < NUM_BASIS; w = w + 1) begin
+            read_word[BASIS_W-1:0] = read_word[BASIS_W-1:0] |
+                ({BASIS_W{rd_basis_sel[w]}} & basis_reg[w*BASIS_W+:BASIS_W]);
+        end
+        for (w = 0; w < NUM_TERMS; w = w + 1) begin
+            read_word[TERM_W:1] = read_word[TERM_W:1] |
+                ({TERM_W{rd_term_sel[w]}} & term_reg[w*TERM_W+:TERM_W]);
+        end
+    end
+
+    assign rd_window = rd_hit[HIT_START] || rd_hit[HIT_NE] || rd_hit[HIT_SOLVE] || rd_hit[HIT_GOOD];
+    assign rd_mapped  = (rd_hit[HIT_CONFIG] && GLOBAL_READABLE[rd_word]) || rd_hit[HIT_TERM] ||
+        rd_hit[HIT_BASIS] || (rd_hit[HIT_PATH] && PATH_READABLE[rd_word]) || rd_window;
+    assign read_error = !rd_mapped;
+
+    assign rd_store_solve = rd_hit[HIT_SOLVE] && !rd_hit[HIT_NE];
+    assign rd_store_good = rd_hit[HIT_GOOD] && !rd_hit[HIT_NE];
 
     // ------------------------------------------------------------------------
     // Window reads and store writes
@@ -534,15 +575,15 @@ module hld_eng_regs (
         .clk         (clk),
         .rst_n       (rst_n),
         .read_start  (reg_rd && rd_window),
-        .read_store  (rd_kind != KIND_NE),
-        .read_addr   (store_word(rd_kind, reg_rd_addr[9:2])),
+        .read_store  (!rd_hit[HIT_NE]),
+        .read_addr   (store_word(rd_store_solve, rd_store_good, reg_rd_addr[9:2])),
         .read_entry  (reg_rd_addr[13:4]),
         .read_part   (reg_rd_addr[3:2]),
         .answer      (answer),
         .answer_error(answer_error),
         .answer_data (answer_data),
-        .write_start (wr_accept && (wr_kind == KIND_START)),
-        .write_addr  (store_word(KIND_START, reg_wr_addr[9:2])),
+        .write_start (wr_accept && wr_hit[HIT_START]),
+        .write_addr  (store_word(1'b0, 1'b0, reg_wr_addr[9:2])),
         .write_data  (reg_wr_data),
         .store_req   (store_req),
         .store_wr    (store_wr),
