@@ -38,7 +38,11 @@ The main settings are given in the table below.
 +------------------------+---------------------------------------------------+
 
 The whole design (``hld_dfe_top``) is synthesized in one run by
-``make synth``. On the 8-core machine, shared with two layout runs and
+``make synth``. Sections 2 and 3 were measured on the RTL before the
+changes of this release to the pulse builder, the scheduler, the solver's
+datapath and control and the engine registers, and ``make synth`` was not
+run again after them. Section 4 gives the figures of those units on this
+release's RTL. On the 8-core machine, shared with two layout runs and
 the CI run, the Yosys step took 37 minutes and 2.3 GB of memory. The
 timing report on the flattened netlist takes about 11 GB, so it was held
 until the CI run had ended and then took about 5 minutes. ``make synth`` fails when the Yosys log reports an
@@ -52,7 +56,7 @@ placement.
 =================
 
 The cells and area of the whole design and of its units are given in the
-table below, measured by ``make synth`` on this release. A unit's figure
+table below, measured by ``make synth`` on the earlier RTL. A unit's figure
 includes its submodules and macros (275.2 um^2 for each table macro, 3,368
 um^2 for each engine buffer macro), counted from the per-module statistics
 of the run. The design totals 2,777,178 cells and 386,978.9 um^2.
@@ -125,7 +129,7 @@ been made.
 No setup path fails at the WC corner before placement. The worst setup
 slack of the whole design is 873.8 ps, and the total negative slack is 0.
 The worst setup slack of each unit is given in the table below, measured
-by ``make synth`` on this release (report ``synth_unit_slack.rpt``). Each
+by ``make synth`` on the earlier RTL (report ``synth_unit_slack.rpt``). Each
 row holds the endpoints inside the unit and not inside a unit listed below
 it, and the four paths share their rows.
 
@@ -232,9 +236,10 @@ misses a criterion.
 |                        | and 40 ps minimum in, 1085 ps maximum and -20 ps  |
 |                        | minimum out; the budget is given in the SDC       |
 +------------------------+---------------------------------------------------+
-| Floorplan              | 45 % core utilization (20 % for ``cfr_gen``, 12 % |
-|                        | for ``corr_ne``), square core, 2 um margin,       |
-|                        | placement density 0.60                            |
+| Floorplan              | 45 % core utilization (30 % for ``builder`` and   |
+|                        | ``regfile``, 25 % for ``sched``, 20 % for         |
+|                        | ``cfr_gen``, 12 % for ``corr_ne``), square core,  |
+|                        | 2 um margin, placement density 0.60               |
 +------------------------+---------------------------------------------------+
 | Timing repair          | every failing endpoint (``TNS_END_PERCENT`` 100)  |
 |                        | after placement, clock tree and global routing,   |
@@ -353,9 +358,15 @@ unless defines are given.
 | ``align_log``       | ``hld_eng_align_log``       | none                       | 330     | Alignment split, logarithm     |
 |                     |                             |                            |         | (one of two)                   |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
+| ``align_divider``   | ``hld_seq_divider``         | parameters of its instance | 1,501   | Alignment split, divider       |
+|                     |                             | in the alignment           |         |                                |
++---------------------+-----------------------------+----------------------------+---------+--------------------------------+
 
 The cells of the first nine units apart from ``actuator`` were measured by
-``make synth`` on this release (section 2). The others were measured by a
+``make synth`` on the earlier RTL (section 2); the figures after routing on
+this release's RTL are in section 4.3. The counts of ``builder``,
+``sched``, ``eng_regs`` and ``solver_datapath`` in this table are those of
+the earlier RTL. The others were measured by a
 synthesis-only run of the flow with the settings of ``make
 pnr``, each with its submodules. ``actuator``, ``cfr_pool``,
 ``cfr_stage``, ``corr_ne``, ``solver_datapath`` and ``align_lag`` were
@@ -365,7 +376,10 @@ multiply-accumulators, the solver and the alignment at full size), which
 can differ by a few percent from a run of the module alone: a solver
 multiplier has 13,206 cells in the solver and 12,960 in the datapath run.
 ``cfr_gen`` has 3,657 ports, which do not fit along the edge of a 45 % core
-(pin placement fails), so its core is sized for 20 %. Hold is repaired to a
+(pin placement fails), so its core is sized for 20 %, and ``builder``
+(4,490 port bits) and ``regfile`` (4,873) for 30 %. ``sched`` holds the
+coefficient store's 166.6 um tall RAM macro, which does not fit in a
+square core of 45 %, so its core is sized for 25 %. Hold is repaired to a
 10 ps margin rather than to zero, because detailed routing can take a few
 picoseconds off a hold slack that was repaired on global-route parasitics
 (a table macro pin of the actuator ended 1.3 ps short at BC).
@@ -414,10 +428,10 @@ The reductions and splits are as follows:
   (138,536 cells), a count that ``hld_eng_align`` sets itself, so
   ``HLD_ALIGN_GROUP_LAGS`` sets only the default of the correlator laid out
   on its own. The rest of the alignment holds 87,455 cells and has no size
-  of its own, so its modules are laid out at full size. The divider (1,496
-  cells) is not laid out, because its default widths are not those the
-  alignment gives it, and neither is the alignment's own logic (1,325
-  cells).
+  of its own, so its modules are laid out at full size. The divider takes
+  the widths of its instance as parameters of the top
+  (``VERILOG_TOP_PARAMS``). The alignment's own logic (1,325 cells) is not
+  laid out.
 
 The register file and the engine registers hold 45,941 cells together,
 but no module holds both but the whole design (one sits in the top, the

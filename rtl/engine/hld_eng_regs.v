@@ -366,6 +366,7 @@ module hld_eng_regs (
     reg     [        NUM_PATHS-1:0] quarantine_clear_reg;
 
     integer                         p;
+    integer                         path;
 
     // A software GAIN_REF write wins over the latch of the same clock
     always @(posedge clk) begin
@@ -486,30 +487,30 @@ module hld_eng_regs (
     // Path words, QUARANTINE_CLEAR reading 0
     always @* begin
         path_words = {(NUM_PATHS * NUM_WORDS * DATA_W) {1'b0}};
-        for (p = 0; p < NUM_PATHS; p = p + 1) begin
-            offset = p * NUM_WORDS * DATA_W;
-            path_words[offset+WORD_MODE*DATA_W+:MODE_W] = mode_req_reg[MODE_W*p+:MODE_W];
-            path_words[offset+WORD_PERIOD*DATA_W+:SLOTS_W] = period_reg[SLOTS_W*p+:SLOTS_W];
-            path_words[offset+WORD_DEADLINE*DATA_W+:SLOTS_W] = deadline_reg[SLOTS_W*p+:SLOTS_W];
-            path_words[offset+WORD_PHASE*DATA_W+:SLOTS_W] = phase_reg[SLOTS_W*p+:SLOTS_W];
-            path_words[offset+WORD_JOB_STATUS*DATA_W+:STATUS_W] = job_status[STATUS_W*p+:STATUS_W];
-            path_words[offset+WORD_FAULT_COUNT*DATA_W+:DATA_W] = count_value[p*DATA_W+:DATA_W];
+        for (path = 0; path < NUM_PATHS; path = path + 1) begin
+            offset = path * NUM_WORDS * DATA_W;
+            path_words[offset+WORD_MODE*DATA_W+:MODE_W] = mode_req_reg[MODE_W*path+:MODE_W];
+            path_words[offset+WORD_PERIOD*DATA_W+:SLOTS_W] = period_reg[SLOTS_W*path+:SLOTS_W];
+            path_words[offset+WORD_DEADLINE*DATA_W+:SLOTS_W] = deadline_reg[SLOTS_W*path+:SLOTS_W];
+            path_words[offset+WORD_PHASE*DATA_W+:SLOTS_W] = phase_reg[SLOTS_W*path+:SLOTS_W];
+            path_words[offset+WORD_JOB_STATUS*DATA_W+:STATUS_W] = job_status[STATUS_W*path+:STATUS_W];
+            path_words[offset+WORD_FAULT_COUNT*DATA_W+:DATA_W] = count_value[path*DATA_W+:DATA_W];
             path_words[offset+WORD_MISS_COUNT*DATA_W+:DATA_W] =
-                count_value[(NUM_PATHS+p)*DATA_W+:DATA_W];
+                count_value[(NUM_PATHS+path)*DATA_W+:DATA_W];
             path_words[offset+WORD_MIN_SLACK*DATA_W+:DATA_W] = {
-                {(DATA_W - SLACK_W) {min_slack[SLACK_W*p+SLACK_W-1]}}, min_slack[SLACK_W*p+:SLACK_W]
+                {(DATA_W - SLACK_W) {min_slack[SLACK_W*path+SLACK_W-1]}}, min_slack[SLACK_W*path+:SLACK_W]
             };
             path_words[offset+WORD_LAST_NMSE*DATA_W+:DATA_W] = {
-                {(DATA_W - NMSE_W) {last_nmse[NMSE_W*p+NMSE_W-1]}}, last_nmse[NMSE_W*p+:NMSE_W]
+                {(DATA_W - NMSE_W) {last_nmse[NMSE_W*path+NMSE_W-1]}}, last_nmse[NMSE_W*path+:NMSE_W]
             };
             path_words[offset+WORD_CAPTURE_INDEX*DATA_W+:DATA_W] =
-                capture_index[`HLD_INDEX_W*p+:`HLD_INDEX_W];
-            path_words[offset+WORD_GAIN_REF*DATA_W+:GAIN_W] = gain_ref_reg[GAIN_W*p+:GAIN_W];
+                capture_index[`HLD_INDEX_W*path+:`HLD_INDEX_W];
+            path_words[offset+WORD_GAIN_REF*DATA_W+:GAIN_W] = gain_ref_reg[GAIN_W*path+:GAIN_W];
             path_words[offset+WORD_COMPLETE_COUNT*DATA_W+:DATA_W] =
-                count_value[(2*NUM_PATHS+p)*DATA_W+:DATA_W];
+                count_value[(2*NUM_PATHS+path)*DATA_W+:DATA_W];
             path_words[offset+WORD_ENG_DELAY*DATA_W+:`HLD_DELAY_W] =
-                held_delays[`HLD_DELAY_W*p+:`HLD_DELAY_W];
-            path_words[offset+WORD_ENG_DELAY*DATA_W+`HLD_DELAY_HELD_BIT] = held[p];
+                held_delays[`HLD_DELAY_W*path+:`HLD_DELAY_W];
+            path_words[offset+WORD_ENG_DELAY*DATA_W+`HLD_DELAY_HELD_BIT] = held[path];
         end
     end
 
