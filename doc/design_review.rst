@@ -200,6 +200,14 @@ software and the engine both reach, and of the job timing.
 |       | clock 3, and lengths below 8    |              |                                 |                                |
 |       | had no stated outcome           |              |                                 |                                |
 +-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-29 | An engine reset that began in   | Model        | The reset wins over step 1: no  | ``eng_reset_arm_clock``,       |
+|       | the clock in which step 1 arms  | mismatch     | swap is armed and the inactive  | ``eng_reset_load_end``,        |
+|       | the swap of a finished load had |              | bank keeps the loaded set,      | ``eng_reset_solve_slot``       |
+|       | no stated outcome, and the      |              | which software owns while the   |                                |
+|       | model abandoned a load that the |              | effective mode is OFF (section  |                                |
+|       | design had finished before the  |              | 3.1). The model keeps a load    |                                |
+|       | reset                           |              | that ended before the reset     |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
 
 3. Engine invariants and corner cases
 =====================================
