@@ -58,35 +58,45 @@ them without failing.
 |                                    |                | ``eng_linearization_32`` can reach the   |
 |                                    |                | run limit of the coverage build          |
 +------------------------------------+----------------+------------------------------------------+
-| Layout of the units                | Partly run     | ``make pnr`` defines 30 units (section   |
+| Layout of the units                | Partly run     | ``make pnr`` defines 31 units (section   |
 |                                    |                | 4.2 of the synthesis results). On this   |
-|                                    |                | release 9 of them were laid out, and     |
-|                                    |                | each passes every criterion:             |
-|                                    |                | ``halfband``, ``capture``, ``actuator``, |
+|                                    |                | release 17 of them were laid out and     |
+|                                    |                | pass every criterion: ``halfband``,      |
+|                                    |                | ``capture``, ``builder``, ``actuator``,  |
 |                                    |                | ``cfr_gen``, ``cfr_cordic``,             |
 |                                    |                | ``corr_ne``, ``solver_front``,           |
-|                                    |                | ``solver_conv``, ``align_lag``.          |
-|                                    |                | ``corr_stream``, ``cfr_pool`` had not    |
-|                                    |                | finished routing when this release was   |
-|                                    |                | made. The other 19 were not started, for |
-|                                    |                | lack of time on the shared machine,      |
-|                                    |                | where a unit took 20 to 80 minutes:      |
-|                                    |                | ``builder``, ``sched``, ``regfile``,     |
-|                                    |                | ``eng_regs``, ``cfr_stage``,             |
-|                                    |                | ``corr_target``, ``corr_mac``,           |
-|                                    |                | ``corr_gen``, ``solver_control``,        |
+|                                    |                | ``solver_conv``, ``solver_control``,     |
 |                                    |                | ``solver_reader``, ``solver_datapath``,  |
-|                                    |                | ``align_filter``, ``align_error``,       |
-|                                    |                | ``align_peak``, ``align_gain``,          |
-|                                    |                | ``align_seq``, ``align_mul``,            |
-|                                    |                | ``align_hold``, ``align_log``. The       |
-|                                    |                | routed figures of ``halfband``,          |
-|                                    |                | ``cfr_gen`` and ``cfr_cordic`` come from |
-|                                    |                | a copy whose shared header lacked the    |
-|                                    |                | size macro of the lag correlator, which  |
-|                                    |                | none of them uses; the sources of every  |
-|                                    |                | laid-out unit are otherwise those of     |
-|                                    |                | this release                             |
+|                                    |                | ``align_lag``, ``align_filter``,         |
+|                                    |                | ``align_mul``, ``align_hold`` and        |
+|                                    |                | ``align_log``. ``eng_regs`` misses setup |
+|                                    |                | at WC by 29.0 ps after its second layout |
+|                                    |                | (95.4 ps in the first), on the read path |
+|                                    |                | from ``reg_rd_addr`` to ``reg_rd_data``, |
+|                                    |                | which must answer in the clock of the    |
+|                                    |                | read and so runs from an input port to   |
+|                                    |                | an output port within 542 ps of logic.   |
+|                                    |                | ``solver_datapath`` missed by 732.9 ps   |
+|                                    |                | in its first layout and passes after the |
+|                                    |                | RTL fix of section 4.3. Twelve units     |
+|                                    |                | were not laid out for lack of time on    |
+|                                    |                | the shared machine, where a unit took 5  |
+|                                    |                | to 75 minutes: ``sched``, ``regfile``,   |
+|                                    |                | ``cfr_pool``, ``cfr_stage``,             |
+|                                    |                | ``corr_target``, ``corr_mac``,           |
+|                                    |                | ``corr_gen``, ``corr_stream``,           |
+|                                    |                | ``align_error``, ``align_peak``,         |
+|                                    |                | ``align_gain`` and ``align_seq``. The    |
+|                                    |                | detailed routing of ``sched`` was        |
+|                                    |                | stopped by the kernel at 12.8 GB beside  |
+|                                    |                | another layout and the CI, which is no   |
+|                                    |                | result. The run of ``align_divider``     |
+|                                    |                | stopped in clock tree synthesis (hold    |
+|                                    |                | repair reached the buffer limit of the   |
+|                                    |                | resizer, RSZ-0060) and had taken the     |
+|                                    |                | divider's default widths, because its    |
+|                                    |                | top parameters did not reach synthesis,  |
+|                                    |                | so the divider has no result either      |
 +------------------------------------+----------------+------------------------------------------+
 | Crest-reduction stage above 40,000 | Missed target  | No size macro gets the stage below       |
 | cells                              |                | 40,000 cells: at 1 of its 8 generators   |
@@ -106,10 +116,10 @@ them without failing.
 |                                    |                | Their own top-level logic is not laid    |
 |                                    |                | out: the accumulator's 2,658 cells, the  |
 |                                    |                | solver's working RAM macro and the       |
-|                                    |                | alignment's 1,325 cells and divider. The |
-|                                    |                | input and output slices are not laid out |
-|                                    |                | either, and the whole design is not laid |
-|                                    |                | out in one piece                         |
+|                                    |                | alignment's 1,325 cells. The input and   |
+|                                    |                | output slices are not laid out either,   |
+|                                    |                | and the whole design is not laid out in  |
+|                                    |                | one piece                                |
 +------------------------------------+----------------+------------------------------------------+
 | Gate-level simulation of the whole | Not run        | Both builds of the whole-design netlist  |
 | design                             |                | (the top-level test in Verilator and the |
@@ -118,29 +128,42 @@ them without failing.
 |                                    |                | memory and the cost per cell are given   |
 |                                    |                | in the verification plan, section 11.4.  |
 |                                    |                | Both checks ran instead on the routed    |
-|                                    |                | half-band filter, pulse generator and    |
-|                                    |                | CORDIC, and on eight unit modules taken  |
-|                                    |                | out of the whole-design netlist, and     |
-|                                    |                | passed with seed 1 (seed 2 in the next   |
-|                                    |                | row). The actuator, the correlation      |
-|                                    |                | accumulator, the solver and the          |
-|                                    |                | alignment were not simulated as          |
-|                                    |                | netlists, and no netlist run covers the  |
+|                                    |                | netlists of the current RTL of           |
+|                                    |                | ``halfband``, ``cfr_cordic``,            |
+|                                    |                | ``cfr_gen``, ``capture``, ``actuator``,  |
+|                                    |                | ``solver_front``, ``solver_conv``,       |
+|                                    |                | ``corr_ne``, ``align_lag``,              |
+|                                    |                | ``align_filter``, ``builder``,           |
+|                                    |                | ``solver_datapath``, ``solver_control``, |
+|                                    |                | ``eng_regs``, ``solver_reader``,         |
+|                                    |                | ``align_hold`` and ``align_log``, with   |
+|                                    |                | seed 1 and no mismatch and every control |
+|                                    |                | output known from the first clock        |
+|                                    |                | (``builder`` also on seeds 2 and 3,      |
+|                                    |                | ``solver_datapath`` on seed 2). The      |
+|                                    |                | units not laid out were checked only on  |
+|                                    |                | synthesized netlists, which does not     |
+|                                    |                | count, and no netlist run covers the     |
 |                                    |                | connections between the units            |
 +------------------------------------+----------------+------------------------------------------+
-| Pulse bank valid with entries not  | Weakness       | ``make gls GLS_UNIT=builder GLS_SEED=2`` |
-| written since reset                |                | on the whole-design netlist fails:       |
-|                                    |                | ``pulse_bank0`` differs from the RTL in  |
-|                                    |                | the entries of taps 0 and 1 while        |
-|                                    |                | ``null_bank0`` is 0 (1,130 clocks). The  |
-|                                    |                | run passes with other initial states, so |
-|                                    |                | the bank held entries never written      |
-|                                    |                | since the reset. The bench drives        |
-|                                    |                | ``commit``, ``bank_in_use`` and          |
-|                                    |                | ``sample_index`` at random, which the    |
-|                                    |                | path never does, and whether legal       |
-|                                    |                | traffic can reach this state is not      |
-|                                    |                | known                                    |
+| Pulse bank valid with entries not  | Weakness       | The whole-design netlist of the earlier  |
+| written since reset                |                | RTL failed ``make gls GLS_UNIT=builder   |
+|                                    |                | GLS_SEED=2``, because a switch sample    |
+|                                    |                | reached during a build spread the        |
+|                                    |                | entries over both banks and marked valid |
+|                                    |                | a bank whose first taps were never       |
+|                                    |                | written since the reset (DR-27). The     |
+|                                    |                | path never produces that traffic, but    |
+|                                    |                | the builder now holds its target bank    |
+|                                    |                | through a build and marks the first item |
+|                                    |                | of a tap by a flag, and ``unit/builder`` |
+|                                    |                | covers both with random initial states.  |
+|                                    |                | The routed netlist of the new builder    |
+|                                    |                | passes seeds 1 to 3 and the reset check. |
+|                                    |                | The random stimulus of the gate-level    |
+|                                    |                | bench still drives ``commit``,           |
+|                                    |                | ``bank_in_use`` and ``sample_index`` in  |
+|                                    |                | ways the path never does                 |
 +------------------------------------+----------------+------------------------------------------+
 | Verilog cell models in Verilator   | Weakness       | With the platform's Verilog cell models, |
 |                                    |                | Verilator updated the flip-flops of the  |
@@ -153,14 +176,15 @@ them without failing.
 +------------------------------------+----------------+------------------------------------------+
 | CI run time on two cores           | Not measured   | A run on two cores has not been measured |
 |                                    |                | on this release. On eight cores shared   |
-|                                    |                | with two layout runs and the synthesis,  |
-|                                    |                | ``.ci/run`` passed in 1,985 s with 7,152 |
-|                                    |                | s of processor time (coverage 1,982 s,   |
-|                                    |                | mutants 1,601 s, formal 642 s, lint with |
-|                                    |                | elaboration 207 s). Divided over two     |
-|                                    |                | cores that processor time alone is about |
-|                                    |                | 60 minutes, an estimate and not a        |
-|                                    |                | measurement                              |
+|                                    |                | with two layout runs, ``.ci/run`` passed |
+|                                    |                | in 2,603 s with 10,339 s of processor    |
+|                                    |                | time (coverage 2,599 s, mutants 1,694 s, |
+|                                    |                | formal 607 s, lint with elaboration 230  |
+|                                    |                | s). Divided over two cores that          |
+|                                    |                | processor time alone is about 86         |
+|                                    |                | minutes, an estimate and not a           |
+|                                    |                | measurement, within the CI limit of 120  |
+|                                    |                | minutes but with less margin than before |
 +------------------------------------+----------------+------------------------------------------+
 | Mutant m09 waived                  | Weakness       | The fault changes a reset value that     |
 |                                    |                | only empty beats read, so no test can    |
@@ -185,55 +209,64 @@ them without failing.
 |                                    |                | and models held software requests but no |
 |                                    |                | armed software swap                      |
 +------------------------------------+----------------+------------------------------------------+
-| Alignment end clock sized by       | Weakness       | The alignment ends 13,620 clocks after   |
-| analysis                           |                | its start for every capture. The padding |
-|                                    |                | was sized by working through the slowest |
-|                                    |                | path (a latched gain after 26 scaling    |
-|                                    |                | shifts, a late error write-back and a    |
-|                                    |                | logarithm of 47 shifts). No test reaches |
-|                                    |                | that path (the unit bench reaches 24     |
-|                                    |                | shifts), and the checker                 |
-|                                    |                | ``hld_eng_timing_chk`` asserts the end   |
-|                                    |                | clock in every run, so a longer path     |
-|                                    |                | would fail a test rather than pass       |
-|                                    |                | unseen                                   |
+| Alignment end clock without margin | Weakness       | The slowest alignment path (a latched    |
+|                                    |                | gain after 26 scaling shifts, a late     |
+|                                    |                | error write-back and a logarithm of 47   |
+|                                    |                | shifts) is reachable, and the unit case  |
+|                                    |                | ``slow_all`` of ``unit/align`` drives    |
+|                                    |                | it. It enters the end wait one clock     |
+|                                    |                | before the end clock, so the padding     |
+|                                    |                | leaves no clock to spare, and the        |
+|                                    |                | decision clock has none either. Any      |
+|                                    |                | clock added to that path fails           |
+|                                    |                | ``done_in_fixed_clock`` of               |
+|                                    |                | ``hld_align_chk`` in ``slow_all``        |
 +------------------------------------+----------------+------------------------------------------+
 | Accumulation clocks taken from the | Weakness       | The accumulation clocks ``C(N)`` of      |
 | design                             |                | section 6.3 of the specification were    |
-|                                    |                | measured on the RTL for every ``N`` and  |
-|                                    |                | written into the specification, which    |
-|                                    |                | the model follows. They were not derived |
-|                                    |                | by an independent count of the           |
-|                                    |                | accumulator's passes                     |
+|                                    |                | measured on the RTL. The model self-test |
+|                                    |                | now checks every value against a count   |
+|                                    |                | of whole passes over the window in the   |
+|                                    |                | pass order that section 6.3 states (at   |
+|                                    |                | least the passes and the target sweeps,  |
+|                                    |                | and less than one sweep above the        |
+|                                    |                | count). The clocks of a pass beyond the  |
+|                                    |                | window and the latency at either end are |
+|                                    |                | not stated, so the exact values are not  |
+|                                    |                | derived independently                    |
 +------------------------------------+----------------+------------------------------------------+
-| Engine reset phases of the solve   | Weakness       | ``eng_reset_engine`` places its resets   |
-| slot                               |                | in settling, capture, alignment and      |
-|                                    |                | accumulation and in the first clock      |
-|                                    |                | after each ends, by the clocks of        |
-|                                    |                | section 6.3. The specification gives no  |
-|                                    |                | clocks for the solve, the conversion and |
-|                                    |                | the load, so the resets of the solve     |
-|                                    |                | slot are placed by the diagnostic busy   |
-|                                    |                | bit of ``ENG_STATUS``, and none is       |
-|                                    |                | placed in the conversion or after the    |
-|                                    |                | end of the load                          |
+| Engine reset phases of the solve   | Weakness       | The specification gives no clocks for    |
+| slot                               |                | the solve, the conversion and the load.  |
+|                                    |                | ``eng_reset_solve_slot`` and             |
+|                                    |                | ``eng_reset_load_end`` measure them on   |
+|                                    |                | the design through ``JOB_STATUS``        |
+|                                    |                | (committed in the load-end clock,        |
+|                                    |                | section 5.7), the conversion-fault       |
+|                                    |                | report and the busy bit of               |
+|                                    |                | ``ENG_STATUS``, and pass them to the     |
+|                                    |                | model, which then keeps what ended       |
+|                                    |                | before a reset. The conversion-fault     |
+|                                    |                | clocks were measured for an overflow of  |
+|                                    |                | bin 63 only. A reset in a solve slot     |
+|                                    |                | with a solver fault or a blocked load,   |
+|                                    |                | which have no measured clocks, makes the |
+|                                    |                | model fail rather than guess. The model  |
+|                                    |                | publishes the outcome of a solve slot at |
+|                                    |                | its end, so a ``JOB_STATUS`` read in a   |
+|                                    |                | solve slot that a reset cuts is compared |
+|                                    |                | with the old value only, and the solve   |
+|                                    |                | window is not compared after a reset     |
+|                                    |                | between the end of a solve and the end   |
+|                                    |                | of its load                              |
 +------------------------------------+----------------+------------------------------------------+
-| Short slots                        | Weakness       | The specification states no smallest     |
-|                                    |                | ``ENG_SLOT_LEN``. In a slot shorter than |
-|                                    |                | 8 clocks a job cut in capture ends in    |
-|                                    |                | the last clock of the slot rather than   |
-|                                    |                | in clock 7, which the specification does |
-|                                    |                | not state. Such slots cannot hold a      |
-|                                    |                | capture, and no test uses them.          |
-|                                    |                | ``work_slot`` of the engine tests does   |
-|                                    |                | not cover the work of 5 or 7 basis       |
-|                                    |                | functions, which no test uses            |
-+------------------------------------+----------------+------------------------------------------+
-| Candidate kept through an          | Weakness       | ``eng_overrun_keeps_good`` checks, with  |
-| accumulation overrun               |                | one basis function and one seed, that a  |
-|                                    |                | candidate accepted at the alignment end  |
-|                                    |                | stays the last good set when the         |
-|                                    |                | accumulation of the same job overruns    |
+| Smallest slot length               | Weakness       | A slot is at least 64 clocks (section    |
+|                                    |                | 6.1). ``eng_short_slot`` and             |
+|                                    |                | ``unit/sched`` cover lengths below that. |
+|                                    |                | The random register tests still write    |
+|                                    |                | 1000 in place of an ``ENG_SLOT_LEN`` of  |
+|                                    |                | 0, and the slot-length branch of         |
+|                                    |                | ``hld_eng_config_chk`` below 64 runs     |
+|                                    |                | only in ``eng_short_slot``               |
 +------------------------------------+----------------+------------------------------------------+
 | Receiver coupling in twin runs     | Weakness       | The harness receiver leaks the previous  |
 |                                    |                | path into the next capture at about      |
@@ -254,4 +287,40 @@ them without failing.
 | EVM method                         | Weakness       | EVM is the in-band error against the     |
 |                                    |                | input, filtered to each carrier. The     |
 |                                    |                | carriers are not demodulated             |
++------------------------------------+----------------+------------------------------------------+
+| Inactive bank after a cut load     | Weakness       | After an engine reset in a load, the     |
+|                                    |                | inactive bank may hold part of a set     |
+|                                    |                | (section 3.1). The model keeps the old   |
+|                                    |                | bank instead of marking it unknown. No   |
+|                                    |                | test reads or swaps that bank before the |
+|                                    |                | next starting-vector load rewrites it,   |
+|                                    |                | so no test can see the difference        |
++------------------------------------+----------------+------------------------------------------+
+| No basis function in ADAPT         | Weakness       | With ``ENG_NUM_BASIS`` 0 an ADAPT path   |
+|                                    |                | loads an empty set, the actuator sends   |
+|                                    |                | zeros (section 4.4) and the job ends     |
+|                                    |                | with feedback loss, while the model ends |
+|                                    |                | the load with a solver fault. The        |
+|                                    |                | specification does not decide this case, |
+|                                    |                | so ``eng_work_slot_every_n`` runs the 0  |
+|                                    |                | case in MONITOR                          |
++------------------------------------+----------------+------------------------------------------+
+| ``CAPTURE_INDEX`` after an overrun | Weakness       | Section 6.2 keeps ``CAPTURE_INDEX`` when |
+|                                    |                | a job ends as an overrun. In runs with   |
+|                                    |                | slots of 300 and 1,000 clocks, where the |
+|                                    |                | capture window had started, the model    |
+|                                    |                | set it and the design kept its value. No |
+|                                    |                | test in the suite reaches this case, and |
+|                                    |                | the model is not yet fixed               |
++------------------------------------+----------------+------------------------------------------+
+| Early switch during a build        | Weakness       | The builder now holds its target bank    |
+|                                    |                | through a build, so a switch sample      |
+|                                    |                | reached during a build (which the path   |
+|                                    |                | never produces, section 4.2) no longer   |
+|                                    |                | spreads the entries over both banks.     |
+|                                    |                | After such a switch ``cfr_active`` stays |
+|                                    |                | 0 once the target completes, which the   |
+|                                    |                | specification does not cover and         |
+|                                    |                | ``a_cfr_active`` of ``hld_builder_chk``  |
+|                                    |                | would report                             |
 +------------------------------------+----------------+------------------------------------------+

@@ -428,10 +428,11 @@ The reductions and splits are as follows:
   (138,536 cells), a count that ``hld_eng_align`` sets itself, so
   ``HLD_ALIGN_GROUP_LAGS`` sets only the default of the correlator laid out
   on its own. The rest of the alignment holds 87,455 cells and has no size
-  of its own, so its modules are laid out at full size. The divider takes
-  the widths of its instance as parameters of the top
-  (``VERILOG_TOP_PARAMS``). The alignment's own logic (1,325 cells) is not
-  laid out.
+  of its own, so its modules are laid out at full size. The widths of the
+  divider's instance are passed as parameters of the top
+  (``VERILOG_TOP_PARAMS``), which did not reach synthesis in the run of
+  this release (section 4.3). The alignment's own logic (1,325 cells) is
+  not laid out.
 
 The register file and the engine registers hold 45,941 cells together,
 but no module holds both but the whole design (one sits in the top, the
@@ -457,13 +458,13 @@ passes with every net routed, no router violation and no negative slack.
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
 | ``capture``         | 20,000 | 2429.0  | 50.0  | 1009.0 | 70.2   | 1440.5 | 33.5   | 0   | 0        | pass    |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``builder``         |        |         |       |        |        |        |        |     |          | not run |
+| ``builder``         | 36,595 | 4950.0  | 34.0  | 629.5  | 56.5   | 1200.9 | 24.6   | 0   | 0        | pass    |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
 | ``sched``           |        |         |       |        |        |        |        |     |          | not run |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
 | ``regfile``         |        |         |       |        |        |        |        |     |          | not run |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``eng_regs``        |        |         |       |        |        |        |        |     |          | not run |
+| ``eng_regs``        | 13,151 | 1738.0  | 52.0  | -29.0  | 47.7   | 259.9  | 31.3   | 0   | 0        | miss    |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
 | ``actuator``        | 34,055 | 4910.0  | 47.0  | 625.5  | 97.1   | 1193.1 | 18.1   | 0   | 0        | pass    |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
@@ -471,7 +472,7 @@ passes with every net routed, no router violation and no negative slack.
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
 | ``cfr_cordic``      | 15,753 | 1946.0  | 45.0  | 771.7  | 47.2   | 1249.4 | 28.6   | 0   | 0        | pass    |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``cfr_pool``        |        |         |       |        |        |        |        |     |          | running |
+| ``cfr_pool``        |        |         |       |        |        |        |        |     |          | not run |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
 | ``cfr_stage``       |        |         |       |        |        |        |        |     |          | not run |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
@@ -481,7 +482,7 @@ passes with every net routed, no router violation and no negative slack.
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
 | ``corr_gen``        |        |         |       |        |        |        |        |     |          | not run |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``corr_stream``     |        |         |       |        |        |        |        |     |          | running |
+| ``corr_stream``     |        |         |       |        |        |        |        |     |          | not run |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
 | ``corr_ne``         | 8,862  | 4349.0  | 13.0  | 865.4  | 51.2   | 1237.5 | 16.5   | 0   | 0        | pass    |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
@@ -489,15 +490,15 @@ passes with every net routed, no router violation and no negative slack.
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
 | ``solver_conv``     | 13,787 | 1738.0  | 47.0  | 61.7   | 56.1   | 323.3  | 32.8   | 0   | 0        | pass    |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``solver_control``  |        |         |       |        |        |        |        |     |          | not run |
+| ``solver_control``  | 1,291  | 146.0   | 55.0  | 268.1  | 18.8   | 417.1  | 28.4   | 0   | 0        | pass    |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``solver_reader``   |        |         |       |        |        |        |        |     |          | not run |
+| ``solver_reader``   | 659    | 86.0    | 50.0  | 286.0  | 18.5   | 422.8  | 30.2   | 0   | 0        | pass    |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``solver_datapath`` |        |         |       |        |        |        |        |     |          | not run |
+| ``solver_datapath`` | 39,776 | 5077.0  | 47.0  | 25.1   | 57.4   | 921.3  | 25.3   | 0   | 0        | pass    |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
 | ``align_lag``       | 21,776 | 2726.0  | 46.0  | 826.0  | 65.3   | 1354.2 | 37.2   | 0   | 0        | pass    |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``align_filter``    |        |         |       |        |        |        |        |     |          | not run |
+| ``align_filter``    | 34,171 | 4354.0  | 46.0  | 934.3  | 66.6   | 1367.3 | 32.6   | 0   | 0        | pass    |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
 | ``align_error``     |        |         |       |        |        |        |        |     |          | not run |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
@@ -507,21 +508,61 @@ passes with every net routed, no router violation and no negative slack.
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
 | ``align_seq``       |        |         |       |        |        |        |        |     |          | not run |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``align_mul``       |        |         |       |        |        |        |        |     |          | not run |
+| ``align_mul``       | 1,909  | 227.0   | 52.0  | 1273.4 | 35.0   | 1471.2 | 36.5   | 0   | 0        | pass    |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``align_hold``      |        |         |       |        |        |        |        |     |          | not run |
+| ``align_hold``      | 603    | 73.0    | 55.0  | 216.4  | 16.5   | 395.0  | 27.2   | 0   | 0        | pass    |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``align_log``       |        |         |       |        |        |        |        |     |          | not run |
+| ``align_log``       | 411    | 63.0    | 55.0  | 1256.4 | 19.8   | 1469.6 | 27.5   | 0   | 0        | pass    |
++---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
+| ``align_divider``   |        |         |       |        |        |        |        |     |          | failed  |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
 
-Nine of the 30 units were laid out on this release, and each passes.
-The three units laid out first (``halfband``, ``cfr_gen``, ``cfr_cordic``)
-ran on a copy whose shared header lacked the size macro of the lag
-correlator, which none of them uses. The runs of ``corr_stream`` and ``cfr_pool`` had not
-finished when this release was made (``running``). The other 19 units were not started
-(``not run``), for lack of time on the shared 8-core machine, where a
-unit took 20 to 80 minutes beside the other runs. The hold slack at BC is
-the smallest margin of most units, between 14 and 37 ps.
+Seventeen of the 31 units pass every criterion after routing: ``halfband``,
+``capture``, ``builder``, ``actuator``, ``cfr_gen``, ``cfr_cordic``,
+``corr_ne``, ``solver_front``, ``solver_conv``, ``solver_control``,
+``solver_reader``, ``solver_datapath``, ``align_lag``, ``align_filter``,
+``align_mul``, ``align_hold`` and ``align_log``.
+
+``solver_datapath`` and ``eng_regs`` missed setup at WC in their first
+layout, on paths from an input port to an output port. The datapath missed
+by 732.9 ps (from ``lambda`` through the pivot to ``pivot_fault``, and from
+``row`` through the cache row to ``coef_overflow``), the engine registers
+by 95.4 ps (from ``reg_rd_addr`` through the read decode to
+``reg_rd_data``). Both were fixed in the RTL, and the table gives their
+second layout. The datapath now registers ``lambda`` and the four status
+flags that the solver control reads, and the control waits one clock for a
+flag whose inputs change in the clock before, so a solve of ``N`` basis
+functions takes ``N^2 + 4N`` clocks more. The engine registers decode the
+read address into one select per word without a priority chain. The second
+layout of ``eng_regs`` still misses by 29.0 ps, so after two attempts it is
+listed in the known issues with that figure. The run of ``align_divider``
+stopped in clock tree synthesis, where hold repair reached the buffer limit
+of the resizer (RSZ-0060), and it had taken the divider's default widths
+rather than those of the alignment, because the top parameters did not
+reach synthesis. It has no result.
+
+Every port has a budget of 1085 ps of the 2712 ps clock on either side
+(section 4.1), which assumes that a unit registers each port on one side,
+so a path from an input port straight to an output port keeps 542 ps for
+its logic. A scan of the other units with Yosys found such paths of at most
+14 generic gate levels (in the scheduler), against 20 on the read path that
+failed.
+
+``sched`` was started, but the kernel stopped its detailed routing at 12.8
+GB while another layout and the CI ran on the 24 GB machine, so it has no
+result. Twelve units, ``sched`` among them, were not laid out on this
+release for lack of time on the shared machine: ``sched``, ``regfile``,
+``cfr_pool``, ``cfr_stage``, ``corr_target``, ``corr_mac``, ``corr_gen``,
+``corr_stream``, ``align_error``, ``align_peak``, ``align_gain`` and
+``align_seq``.
+
+Every unit was laid out from the RTL of this release. The units laid out
+before the last change to the shared header lack the smallest slot length
+there, and ``halfband``, ``cfr_gen`` and ``cfr_cordic`` also the size macro
+of the lag correlator. None of them uses either macro.
+
+The hold slack at BC is the smallest margin of most units, between 14 and
+37 ps.
 
 5. What was not run
 ===================
@@ -529,8 +570,9 @@ the smallest margin of most units, between 14 and 37 ps.
 The following steps have not been run:
 
 * floorplan to routing of the whole design in one piece, and of the units
-  marked ``running`` or ``not run`` in section 4.3;
+  marked ``not run`` or ``failed`` in section 4.3;
+* ``make synth`` on this release's RTL (sections 2 and 3 give the earlier
+  RTL);
 * simulation of the whole-design netlist, which exceeds the memory of the
   build machine (verification plan, section 11); the gate-level checks ran
-  on the routed netlists of three units and on unit modules taken out of
-  the whole-design netlist.
+  on the routed netlists of the laid-out units.

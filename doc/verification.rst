@@ -1131,12 +1131,10 @@ select, or the default of a state case that only an unused encoding
 reaches. A point that is merely hard to reach gets a test.
 
 The figures below were measured by ``make coverage`` as ``.ci/run`` calls
-it, with ``JOBS=8`` on an 8-core machine that was also running a synthesis
-for part of the time. The suite took 1,198 s, every test passed except those
-of the known-failing list, and all 58 cover points were reached. An earlier
-run of the same suite, before the long runs were started first, took 1,920 s
-on the same machine beside a synthesis and a mutant run. The figures
-per unit folder are given in the table below, and those per file in
+it, with ``JOBS=8`` on an 8-core machine that was also running two layouts.
+The suite took 2,599 s, every test passed except those of the
+known-failing list, and all 63 cover points were reached. The figures per
+unit folder are given in the table below, and those per file in
 ``build/coverage/report.txt``.
 
 +-----------------+--------------------------+--------------------------+
@@ -1144,46 +1142,50 @@ per unit folder are given in the table below, and those per file in
 +=================+==========================+==========================+
 | ``rtl/common``  | 14 of 14 (100.0 %)       | 26 of 26 (100.0 %)       |
 +-----------------+--------------------------+--------------------------+
-| ``rtl/engine``  | 1,131 of 1,137 (99.5 %)  | 828 of 840 (98.6 %)      |
+| ``rtl/engine``  | 1,079 of 1,090 (99.0 %)  | 889 of 904 (98.3 %)      |
 +-----------------+--------------------------+--------------------------+
-| ``rtl/regs``    | 109 of 109 (100.0 %)     | 70 of 70 (100.0 %)       |
+| ``rtl/regs``    | 111 of 111 (100.0 %)     | 78 of 78 (100.0 %)       |
 +-----------------+--------------------------+--------------------------+
 | ``rtl/top``     | none                     | 14 of 14 (100.0 %)       |
 +-----------------+--------------------------+--------------------------+
-| ``rtl/tx``      | 410 of 410 (100.0 %)     | 252 of 252 (100.0 %)     |
+| ``rtl/tx``      | 412 of 412 (100.0 %)     | 254 of 254 (100.0 %)     |
 +-----------------+--------------------------+--------------------------+
-| Total           | 1,664 of 1,670 (99.6 %)  | 1,190 of 1,202 (99.0 %)  |
+| Total           | 1,616 of 1,627 (99.3 %)  | 1,261 of 1,276 (98.8 %)  |
 +-----------------+--------------------------+--------------------------+
 
-Eight points were excluded, all case defaults of the kinds above. The 18
+Seven points were excluded, all case defaults of the kinds above. The 26
 points missed are listed in the table below.
 
 +--------------------------------------+--------+--------------------------------------+
 | File                                 | Points | Condition not reached                |
 +======================================+========+======================================+
-| ``hld_eng_sched.v``,                 | 9      | ``ENG_SLOT_LEN`` of 0, a store not   |
-| ``hld_eng_sched_path.v``,            |        | yet ready at the start of an         |
-| ``hld_eng_sched_release.v``          |        | accumulation or solve, a saturated   |
-|                                      |        | fault count or deadline counter, a   |
-|                                      |        | quarantine while an unjudged         |
-|                                      |        | candidate is applied, and a period   |
-|                                      |        | of 0                                 |
+| ``hld_eng_sched.v``,                 | 9      | A store or solver not yet ready at   |
+| ``hld_eng_sched_path.v``,            |        | the start of an accumulation or      |
+| ``hld_eng_sched_release.v``,         |        | solve, a saturated fault count or    |
+| ``hld_eng_sched_store.v``            |        | deadline counter, a quarantine while |
+|                                      |        | an unjudged candidate is applied, a  |
+|                                      |        | period of 0 and the default of the   |
+|                                      |        | store's task case                    |
 +--------------------------------------+--------+--------------------------------------+
-| ``hld_eng_align.v``,                 | 3      | A flat correlation peak (zero        |
+| ``hld_eng_align.v``,                 | 4      | A flat correlation peak (zero        |
 | ``hld_eng_align_seq.v``,             |        | parabola denominator) and the        |
 | ``hld_eng_align_log.v``              |        | logarithm of zero                    |
 +--------------------------------------+--------+--------------------------------------+
-| ``hld_fd_table.v``                   | 4      | Fractional delays never estimated    |
+| ``hld_fd_table.v``                   | 7      | Fractional delays never estimated    |
 +--------------------------------------+--------+--------------------------------------+
-| ``hld_eng_solver_datapath.v``,       | 2      | A zero coefficient shifted left by   |
-| ``hld_eng_solver_control.v``         |        | more than 23, and a substitution     |
-|                                      |        | numerator past its width             |
+| ``hld_eng_solver_datapath.v``,       | 3      | A zero coefficient shifted left by   |
+| ``hld_eng_solver_control.v``         |        | more than 23, a substitution         |
+|                                      |        | numerator past its width and a       |
+|                                      |        | coefficient past its width in the    |
+|                                      |        | conversion shift                     |
 +--------------------------------------+--------+--------------------------------------+
-
-The solver was divided into its sequencer, row reader and datapath files
-after this run. Its two missed points were found in ``hld_eng_solver.v``
-and are listed under the files that now hold those lines, and the figures
-above were not measured again.
+| ``hld_eng_regs_window.v``            | 2      | A store answer with no read waiting  |
+|                                      |        | or a stale read, and the default of  |
+|                                      |        | the port state case                  |
++--------------------------------------+--------+--------------------------------------+
+| ``hld_eng_corr_ne.v``                | 1      | A clock of the issue stage with      |
+|                                      |        | nothing to issue and no write grant  |
++--------------------------------------+--------+--------------------------------------+
 
 5. Interpretations
 ==================

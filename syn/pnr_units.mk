@@ -134,8 +134,9 @@ PNR_DEFINES_align_lag := -D HLD_ALIGN_GROUP_LAGS=2
 # their own at full size, with the cells they have inside the alignment:
 # filter 34,329, error 29,118, peak search 7,109, gain 6,312, sequencer
 # 5,012, multiplier 1,606, hold 488, logarithm 330, divider 1,501. The
-# divider takes the widths of its instance in the alignment as parameters
-# of the top.
+# widths of the divider's instance in the alignment are passed as top
+# parameters, which did not reach synthesis in the runs so far (the run
+# took the default widths).
 PNR_TOP_align_filter := hld_eng_align_filter
 PNR_DEFINES_align_filter :=
 PNR_TOP_align_error  := hld_eng_align_error

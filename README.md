@@ -22,11 +22,14 @@ runs on one 368.64 MHz clock and targets the ASAP7 PDK.
 ## Release
 
 This release is not yet 1.0. Every feature is built and tested at the top
-level, and `make synth` times the whole design with no failing setup path
-before placement. The layout has not passed: `make pnr` defines 30 units
-on ASAP7, of which 9 were laid out on this release and pass, and the
-whole-design netlist is too large for gate-level simulation on the
-build machine (see the known issues).
+level. `make synth` last timed the whole design, with no failing setup path
+before placement, on the RTL before this release's changes to the pulse
+builder, the scheduler, the solver and the engine registers, and was not
+run again. The layout has not passed: `make pnr` defines 31 units on ASAP7,
+of which 17 were laid out on this release and pass, `eng_regs` misses setup
+by 29.0 ps after two layouts, and the others were not laid out. The
+whole-design netlist is too large for gate-level simulation on the build
+machine (see the known issues).
 
 ## Features
 
@@ -42,9 +45,9 @@ build machine (see the known issues).
 | Adaptation engine: capture, alignment with a held loop delay per path, accumulator, Cholesky solver with regularization centred on the applied set, EDF scheduler, health monitor | Built and tested; the fixed-point NMSE target is met at the top level and missed in two model self-tests (see the known issues) |
 | Mode changes that wait for swaps armed or held by the old owner, writes in the clock of a change judged by the new mode, whole-vector read of the last good window | Built and tested |
 | Requests of software and engine on one register, bank or store decided in the specification: engine configuration taken per job, slot length taken at the boundary, `GAIN_REF` latch against writes, held delay against `QUARANTINE_CLEAR`, commit writes in the switch clock, loads into a path held in reset, last good window outside ADAPT | Built and tested, each in the deciding clock and the clocks beside it |
-| Fixed job timing of the engine (alignment end 13,628 clocks after the capture end, accumulation end a stated count later), capture results at the end of a slot kept with their own class | Built and tested |
-| Layout unit by unit with the OpenROAD flow (`make pnr`), reduced sizes and splits through the shared header | Flow built; 9 of 30 units laid out on this release, each passing (`doc/synthesis.rst` section 4.3) |
-| Gate-level checks of netlists against the RTL and from unknown state (`make gls`, `make gls-reset`) | Built; run on three routed units and eight unit modules of the whole-design netlist, not on the whole design (see the known issues) |
+| Fixed job timing of the engine (alignment end 13,628 clocks after the capture end, accumulation end a stated count later), capture results at the end of a slot kept with their own class, slots of at least 64 clocks | Built and tested |
+| Layout unit by unit with the OpenROAD flow (`make pnr`), reduced sizes and splits through the shared header | Flow built; 17 of 31 units laid out on this release and passing, `eng_regs` 29.0 ps short of setup (`doc/synthesis.rst` section 4.3) |
+| Gate-level checks of netlists against the RTL and from unknown state (`make gls`, `make gls-reset`) | Built; run on the routed netlists of the laid-out units, not on the whole design (see the known issues) |
 
 ## Measured results
 
@@ -61,24 +64,23 @@ after six refreshes.
 | EVM, same signal | 3.5 % and 17.5 % budgets | 2.34 % and 9.47 % | `hld_tb --test papr_evm_narrow` |
 | PAPR at 0.01 % CCDF, 100 MHz 256-QAM + 40 MHz QPSK | at most 7.5 dB | 6.85 dB (input 9.31 dB) | `hld_tb --test papr_evm_wide` |
 | EVM, same signal | 3.5 % and 17.5 % budgets | 3.00 % and 12.90 % | `hld_tb --test papr_evm_wide` |
-| ACLR improvement over no predistortion, mild point (ACLR -44 to -47 dBc without) | at least 15 dB per path | 19.3, 18.2, 17.7 and 18.3 dB on paths 0 to 3 | `hld_tb --test eng_linearization` |
-| ACLR improvement, hard point (ACLR -29 to -33 dBc without) | at least 15 dB per path | 27.0, 24.7, 26.1 and 28.3 dB | `hld_tb --test eng_linearization_hard` |
+| ACLR improvement over no predistortion, mild point (ACLR -44 to -47 dBc without) | at least 15 dB per path | 26.0, 26.0, 27.0 and 23.7 dB on paths 0 to 3 | `hld_tb --test eng_linearization` |
+| ACLR improvement, hard point (ACLR -29 to -33 dBc without) | at least 15 dB per path | 27.1, 24.8, 26.0 and 28.3 dB | `hld_tb --test eng_linearization_hard` |
 | ACLR improvement, mild point, 32 basis functions | at least 15 dB per path | 26.6, 28.2, 27.5 and 24.3 dB | `hld_tb --test eng_linearization_32` |
-| Fixed-point against double-precision NMSE, mild point | within 1 dB | -57.9 against -58.0 dB on path 0, gaps of 0.0 to 0.2 dB on the four paths | `hld_tb --test eng_linearization` |
-| Fixed-point against double-precision NMSE, hard point | within 1 dB | -52.0 against -52.0 dB on path 0, gaps of -0.1 to 0.0 dB | `hld_tb --test eng_linearization_hard` |
+| Fixed-point against double-precision NMSE, mild point | within 1 dB | -60.2 against -60.7 dB on path 0, gaps of 0.3 to 0.6 dB on the four paths | `hld_tb --test eng_linearization` |
+| Fixed-point against double-precision NMSE, hard point | within 1 dB | -51.9 against -52.1 dB on path 0, gaps of -0.1 to 0.2 dB | `hld_tb --test eng_linearization_hard` |
 | Fixed-point against double-precision NMSE, mild point, 32 basis functions | within 1 dB | -59.6 against -59.8 dB on path 0, gaps of 0.0 to 0.5 dB | `hld_tb --test eng_linearization_32` |
 | Held loop delay: kept across captures, re-acquired after a step | | `ENG_DELAY` equal to the model on every capture | `hld_tb --test eng_delay_hold` |
 | Refresh interval, four healthy paths, 32 basis functions | at most 2 ms | 1.953 ms on every path | `hld_tb --test eng_refresh` |
 | Healthy paths: deadline misses and refresh interval | none, at most 2 ms | checked in every top-level test with healthy paths, none failed the check | every `hld_tb` test |
 | Isolation: other paths bit-identical to a twin run without the injected events | bit-identical | identical on eight seeds | `hld_tb --test eng_random`, `eng_late_swap` |
-| Solver against `numpy.linalg.lstsq` | agreement | extra fit error -100.0 dB (lambda 0) and -98.8 dB (lambda 200) | `hld_tb --test eng_lstsq` |
+| Solver against `numpy.linalg.lstsq` | agreement | extra fit error -98.3 dB (lambda 0) and -108.2 dB (lambda 200) | `hld_tb --test eng_lstsq` |
 | RTL line and branch coverage | at least 90 % each | 99.3 % of line points, 98.8 % of branch points, 63 of 63 cover points, with the runs marked `plain` in `dv/tb/long_runs.txt` built without counters | `make coverage` |
 | Formal proofs | every proof passes | 19 of 19 tasks pass (k-induction or proof where the table of the verification plan says so, the scheduler bounded at 24 clocks) | `make formal` |
 | Mutants run in CI | every row killed, proved equivalent or waived (at most two) | 35 rows of 9 units: 30 killed (m25 by `make lint`), 4 proved equivalent by proofs that the target runs, 1 waived (m09); m28 left the table because synthesis refuses it | `make mutants` as `.ci/run` calls it |
-| Setup slack before placement, whole design, WC corner | no failing path | 873.8 ps worst, no failing path (2,777,178 cells, 386,978.9 um^2) | `make synth` |
-| Layout after routing: every net routed, no router violation, no negative setup or hold slack at WC and BC | every unit | 9 of 30 units laid out, each passing; the others not run on this release | `make pnr PNR_UNITS=...` |
-| Routed netlists against the RTL and from X | bit-exact outputs, control outputs known from reset | `halfband`, `cfr_gen` and `cfr_cordic`: no mismatch on seeds 1 and 2, every output known from the first clock | `make gls GLS_UNIT=...`, `make gls-reset GLS_UNIT=...` |
-| CI run time, eight cores | about half an hour | 1,985 s (33 min), passed, on a clean clone with an empty HOME, with two layout runs and the synthesis on the same machine | `env -i HOME=... PATH=... CI=true bash .ci/run` |
+| Layout after routing: every net routed, no router violation, no negative setup or hold slack at WC and BC | every unit | 17 of 31 units laid out and passing; `eng_regs` -29.0 ps setup at WC after its second layout; `align_divider` stopped in clock tree synthesis; the others not run on this release | `make pnr PNR_UNITS=...` |
+| Routed netlists against the RTL and from X | bit-exact outputs, control outputs known from reset | the routed netlists of 17 units (every passing unit but `align_mul`, and `eng_regs`): no mismatch on seed 1 (`builder` on seeds 1 to 3), every control output known from the first clock | `make gls GLS_UNIT=...`, `make gls-reset GLS_UNIT=...` |
+| CI run time, eight cores | about half an hour | 2,603 s (43 min), passed, on a clean clone with an empty HOME, with two layout runs on the same machine | `env -i HOME=... PATH=... CI=true bash .ci/run` |
 | CI run time, two cores | under 75 minutes (CI limit 120) | not measured on this release (see the known issues) | the same command under `taskset -c 0,1` |
 
 ## Use
