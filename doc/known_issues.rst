@@ -112,6 +112,22 @@ them without failing.
 |                                    |                | the CORDIC pass; the pool and the stage  |
 |                                    |                | were not laid out on this release        |
 +------------------------------------+----------------+------------------------------------------+
+| Engine register read path after    | Missed target  | ``eng_regs`` misses setup at WC after    |
+| routing                            |                | two layouts: by 95.4 ps, and by 29.0 ps  |
+|                                    |                | after its read decode was flattened      |
+|                                    |                | (best figure, 13,151 cells, hold and BC  |
+|                                    |                | met, no router violation). The read of a |
+|                                    |                | register answers in the clock of         |
+|                                    |                | ``reg_rd`` (section 5.1 of the           |
+|                                    |                | specification), so the path from         |
+|                                    |                | ``reg_rd_addr`` to ``reg_rd_data`` runs  |
+|                                    |                | from an input port to an output port and |
+|                                    |                | keeps 542 ps of logic within the port    |
+|                                    |                | budgets. A third approach would register |
+|                                    |                | the answer inside the register file's    |
+|                                    |                | read, which changes the read timing of   |
+|                                    |                | section 5.1                              |
++------------------------------------+----------------+------------------------------------------+
 | Logic of split units not laid out  | Not run        | The accumulator, the solver and the      |
 |                                    |                | alignment are laid out as their modules  |
 |                                    |                | (section 4.2 of the synthesis results).  |
@@ -325,42 +341,4 @@ them without failing.
 |                                    |                | specification does not cover and         |
 |                                    |                | ``a_cfr_active`` of ``hld_builder_chk``  |
 |                                    |                | would report                             |
-+------------------------------------+----------------+------------------------------------------+
-| Alignment end clock without margin | Weakness       | The slowest alignment path (a latched    |
-|                                    |                | gain after 26 scaling shifts, a late     |
-|                                    |                | error write-back and a logarithm of 47   |
-|                                    |                | shifts) is reachable, and the unit case  |
-|                                    |                | ``slow_all`` of ``unit/align`` drives    |
-|                                    |                | it. It enters the end wait one clock     |
-|                                    |                | before the end clock, so the padding     |
-|                                    |                | leaves no clock to spare, and the        |
-|                                    |                | decision clock has none either. Any      |
-|                                    |                | clock added to that path fails           |
-|                                    |                | ``done_in_fixed_clock`` of               |
-|                                    |                | ``hld_align_chk`` in ``slow_all``        |
-+------------------------------------+----------------+------------------------------------------+
-| Smallest slot length               | Weakness       | A slot is at least 64 clocks (section    |
-|                                    |                | 6.1). ``eng_short_slot`` and             |
-|                                    |                | ``unit/sched`` cover lengths below that. |
-|                                    |                | The random register tests still write    |
-|                                    |                | 1000 in place of an ``ENG_SLOT_LEN`` of  |
-|                                    |                | 0, and the slot-length branch of         |
-|                                    |                | ``hld_eng_config_chk`` below 64 runs     |
-|                                    |                | only in ``eng_short_slot``               |
-+------------------------------------+----------------+------------------------------------------+
-| Engine register read path after    | Missed target  | ``eng_regs`` misses setup at WC after    |
-| routing                            |                | two layouts: by 95.4 ps, and by 29.0 ps  |
-|                                    |                | after its read decode was flattened      |
-|                                    |                | (best figure, 13,151 cells, hold and BC  |
-|                                    |                | met, no router violation). The read of a |
-|                                    |                | register answers in the clock of         |
-|                                    |                | ``reg_rd`` (section 5.1 of the           |
-|                                    |                | specification), so the path from         |
-|                                    |                | ``reg_rd_addr`` to ``reg_rd_data`` runs  |
-|                                    |                | from an input port to an output port and |
-|                                    |                | keeps 542 ps of logic within the port    |
-|                                    |                | budgets. A third approach would register |
-|                                    |                | the answer inside the register file's    |
-|                                    |                | read, which changes the read timing of   |
-|                                    |                | section 5.1                              |
 +------------------------------------+----------------+------------------------------------------+
