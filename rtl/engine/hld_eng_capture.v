@@ -328,8 +328,9 @@ module hld_eng_capture (
     // ------------------------------------------------------------------------
     // Verdict
     // ------------------------------------------------------------------------
-    // Events of one clock rank as their outcome codes: capture gap, feedback
-    // loss, saturation, then no signal.
+    // Events of one clock rank as capture gap, no signal, feedback loss,
+    // then saturation. A silent path must not be faulted through its quiet
+    // observed segment.
     wire                 tx_gap_late;
     wire                 obs_gap_late;
     wire                 final_late;
@@ -348,12 +349,12 @@ module hld_eng_capture (
     always @* begin
         if (tx_gap_late) begin
             verdict = `HLD_OUT_CAPTURE_GAP;
+        end else if (tx_low) begin
+            verdict = `HLD_OUT_NO_SIGNAL;
         end else if (obs_gap_late || obs_low) begin
             verdict = `HLD_OUT_FEEDBACK;
         end else if (obs_saturated) begin
             verdict = `HLD_OUT_SATURATION;
-        end else if (tx_low) begin
-            verdict = `HLD_OUT_NO_SIGNAL;
         end else begin
             verdict = `HLD_OUT_NONE;
         end

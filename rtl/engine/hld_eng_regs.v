@@ -475,7 +475,9 @@ module hld_eng_regs (
         global_words[WORD_LAMBDA*DATA_W+:LAMBDA_W]           = lambda_reg;
         global_words[WORD_FAULT_LIMIT*DATA_W+:LIMIT_W]       = fault_limit_reg;
         global_words[WORD_NMSE_MARGIN*DATA_W+:NMSE_LIMIT_W]  = nmse_margin_reg;
-        global_words[WORD_NMSE_CEILING*DATA_W+:NMSE_LIMIT_W] = nmse_ceiling_reg;
+        global_words[WORD_NMSE_CEILING*DATA_W+:DATA_W]       = {
+            {(DATA_W - NMSE_LIMIT_W) {nmse_ceiling_reg[NMSE_LIMIT_W-1]}}, nmse_ceiling_reg
+        };
         global_words[WORD_OBS_POWER_MIN*DATA_W+:POWER_W]     = obs_power_min_reg;
         global_words[WORD_SAT_LIMIT*DATA_W+:SAT_W]           = sat_limit_reg;
         global_words[WORD_CORR_MIN*DATA_W+:CORR_W]           = corr_min_reg;
