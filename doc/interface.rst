@@ -190,10 +190,11 @@ reset as the table below gives.
 |                                    | begins is cancelled in its first clock         |
 +------------------------------------+------------------------------------------------+
 
-An engine reset alone acts on the engine outputs, registers and work in
-flight as the table below gives. It begins in the clock after the write
-of 1 to ``CTRL.ENGINE_RESET`` is performed and ends in the clock after the
-write of 0. The transmit paths never see it.
+The engine is held in reset from the clock after the write of 1 to
+``CTRL.ENGINE_RESET`` is performed up to and including the clock in which
+the write of 0 is performed. An engine reset alone acts on the engine
+outputs, registers and work in flight as the table below gives. The
+transmit paths never see it.
 
 +----------------------------------+----------------------------------------------+
 | Item                             | Outcome of an engine reset                   |
@@ -331,7 +332,8 @@ samples see zeros in its place.
 
 ``s_axis_obs_tready`` is 1 in every clock outside ``rst_n`` and the engine
 reset. Observed beats are discarded except inside a capture window
-(section 6.2). ``obs_path_sel`` changes only at a slot start.
+(section 6.2). ``obs_path_sel`` changes in clock 6 of a slot that
+dispatches a capture (section 6.2) and to 0 in an engine reset.
 
 4. Transmit path arithmetic
 ===========================
@@ -537,9 +539,10 @@ writes and ``SWAP_REQ`` are refused too.
 The slave has one outstanding transaction per channel. Write address and
 write data are accepted independently, in either order and with any
 valid-to-ready timing. ``awready`` is 1 while no write address is held,
-and ``wready`` while no write data is held. Once both are held the write
-is performed in the next clock and ``bvalid`` rises in the clock after
-that. Both are released by the B handshake. ``arready`` is 1 while no read
+and ``wready`` while no write data is held. When the later of the AW and
+W handshakes is in clock ``h``, the write is performed in clock ``h + 1``
+and ``bvalid`` rises in clock ``h + 2``. Address and data are released by
+the B handshake. ``arready`` is 1 while no read
 is in progress, and ``rvalid`` rises two clocks after the AR handshake,
 with the data sampled one clock after the handshake. A write and a read
 in progress together are independent and their order of effect is free,
