@@ -182,7 +182,7 @@ reset as the table below gives.
 +------------------------------------+------------------------------------------------+
 | Capture of the path                | Section 6.2                                    |
 +------------------------------------+------------------------------------------------+
-| ``CFR_COMMIT``                     | Accepted and cancelled at once. The bank it    |
+| Write of 1 to ``CFR_COMMIT``       | Accepted and cancelled at once. The bank it    |
 |                                    | would build becomes null, ``SWITCH_INDEX``     |
 |                                    | reads 512 and no switch follows                |
 +------------------------------------+------------------------------------------------+
@@ -510,7 +510,8 @@ boundary beat that enters the actuator while it is armed. That beat and all
 later beats use the other bank, which becomes valid, and the swap is no
 longer armed. The bank select travels with the beats, so both lanes and
 every term of one beat use one bank. ``SWAP_INDEX`` reports the sample
-index of the swap beat.
+index of the swap beat. A swap beat that entered in advance ``a < 103``
+after a path reset (or ``rst_n``) reports ``a - 103`` modulo 2^32.
 
 Boundary rule. A boundary counter ``c`` is 0 after a path reset. On every
 advance the beat at the actuator input is a boundary beat when
@@ -524,11 +525,12 @@ beat when ``(s + 103) mod PERIOD = BOUNDARY_OFFSET``.
 
 Writes to the inactive bank. ``DPD_TERM_CFG`` and the LUT window always
 address the inactive bank. They are refused with SLVERR from the clock in
-which a swap is armed until 16 advances after the swap beat entered the
-actuator, because beats still in the actuator read the old bank until then
-(``PATH_STATUS.DPD_WRITE_BLOCKED``). A path reset clears this drain count
-but not an armed swap. While the path is in ADAPT mode (section 6) these
-writes and ``SWAP_REQ`` are refused too.
+which a swap is armed up to and including the clock of the 16th advance
+after the swap beat entered the actuator, because beats still in the
+actuator read the old bank until then (``PATH_STATUS.DPD_WRITE_BLOCKED``).
+A path reset clears this drain count but not an armed swap. While the path
+is in ADAPT mode (section 6) these writes and a write of 1 to ``SWAP_REQ``
+are refused too.
 
 5. Register interface
 =====================
@@ -542,12 +544,11 @@ valid-to-ready timing. ``awready`` is 1 while no write address is held,
 and ``wready`` while no write data is held. When the later of the AW and
 W handshakes is in clock ``h``, the write is performed in clock ``h + 1``
 and ``bvalid`` rises in clock ``h + 2``. Address and data are released by
-the B handshake. ``arready`` is 1 while no read
-is in progress, and ``rvalid`` rises two clocks after the AR handshake,
-with the data sampled one clock after the handshake. A write and a read
-in progress together are independent and their order of effect is free,
-except that a read sampled in the clock in which a write is performed
-returns the old value.
+the B handshake. ``arready`` is 1 while no read is in progress, and
+``rvalid`` rises two clocks after the AR handshake, with the data sampled
+one clock after the handshake. A write and a read in progress together
+are independent and their order of effect is free, except that a read
+sampled in the clock in which a write is performed returns the old value.
 
 Every access is a full 32-bit word, and the two low address bits are
 ignored. An access to an unmapped address, a read of a write-only window,
@@ -713,7 +714,8 @@ in the table below.
 |               |                       |      |       | ``EN``, [2:1] ``SIG_DELAY``, [4:3]   |
 |               |                       |      |       | ``ENV_DELAY``                        |
 +---------------+-----------------------+------+-------+--------------------------------------+
-| 0x240         | ``DPD_LUT_STAGE``     | RW   | 0     | [17:0] I part of the next LUT write  |
+| 0x240         | ``DPD_LUT_STAGE``     | RW   | 0     | [17:0] I part of the next LUT write, |
+|               |                       |      |       | read back zero-extended              |
 +---------------+-----------------------+------+-------+--------------------------------------+
 | 0x800 + 256t  | ``DPD_LUT[t][i]``     | WW   |       | [17:0] Q part. The write stores      |
 | + 4i          |                       |      |       | ``(DPD_LUT_STAGE, Q)`` as entry      |
@@ -737,7 +739,9 @@ are given in the table below.
 +-------+-----------------------+----------------------------------------------+
 | 3     | ``SWAP_ARMED``        | A swap is armed                              |
 +-------+-----------------------+----------------------------------------------+
-| 4     | ``DPD_WRITE_BLOCKED`` | Inactive bank writes are refused now         |
+| 4     | ``DPD_WRITE_BLOCKED`` | A swap is armed or its drain of section 4.4  |
+|       |                       | runs. ADAPT refuses the writes as well,      |
+|       |                       | which ``MODE`` shows                         |
 +-------+-----------------------+----------------------------------------------+
 | 5     | ``CFR_BANK``          | Pulse bank of the latest switch              |
 +-------+-----------------------+----------------------------------------------+
@@ -751,8 +755,10 @@ are given in the table below.
 +-------+-----------------------+----------------------------------------------+
 
 A write of 1 to ``SWAP_REQ`` while a swap is armed is refused with
-SLVERR. ``BOUNDARY_PERIOD`` and ``BOUNDARY_OFFSET`` may be written at any
-time.
+SLVERR. A write of 0 to ``SWAP_REQ`` or ``CFR_COMMIT`` is accepted and has
+no effect, in every state. ``DPD_LUT_STAGE``, ``BOUNDARY_PERIOD`` and
+``BOUNDARY_OFFSET`` may be written at any time, and a write to them is
+never refused.
 
 5.6 Adaptation engine registers
 -------------------------------
@@ -1520,12 +1526,12 @@ effective mode becomes OFF is discarded without a miss or a completion, and
 
 In OFF and MONITOR software owns the inactive predistortion bank and the
 coefficient store. In ADAPT the engine owns them, and software writes to
-them and ``SWAP_REQ`` are refused with SLVERR. A ``SWAP_REQ``, inactive bank
-or coefficient store write of the path performed in clock 1 of the slot in
-which its mode changes is judged by the new mode. A change to ADAPT
-therefore refuses it, and a change from ADAPT accepts it. With these rules
-the path never takes a set on air that was armed by an owner other than
-the owner of its effective mode.
+them and writes of 1 to ``SWAP_REQ`` are refused with SLVERR. Such a write
+of the path performed in clock 1 of the slot in which its mode changes is
+judged by the new mode. A change to ADAPT therefore refuses it, and a
+change from ADAPT accepts it. With these rules the path never takes a set
+on air that was armed by an owner other than the owner of its effective
+mode.
 
 The first ADAPT job, and each later one until such a load has ended without
 a fault, converts and loads the starting vector in its solve slot instead
@@ -1636,23 +1642,26 @@ in the table below with its outcome.
 | ``SWAP_REQ`` write in the clock of a boundary | The boundary is not taken. The swap      |
 | beat                                          | waits for the next boundary beat         |
 +-----------------------------------------------+------------------------------------------+
-| ``SWAP_REQ`` write while a swap is armed      | SLVERR, nothing changes                  |
+| Write of 1 to ``SWAP_REQ`` while a swap is    | SLVERR, nothing changes                  |
+| armed                                         |                                          |
 +-----------------------------------------------+------------------------------------------+
 | Inactive bank write while armed or draining   | SLVERR, nothing changes                  |
 +-----------------------------------------------+------------------------------------------+
-| ``CFR_COMMIT`` while a commit is pending      | SLVERR, nothing changes                  |
+| Write of 1 to ``CFR_COMMIT`` while a commit   | SLVERR, nothing changes                  |
+| is pending                                    |                                          |
 +-----------------------------------------------+------------------------------------------+
 | Shadow carrier or threshold write while a     | SLVERR, nothing changes                  |
 | commit is pending                             |                                          |
 +-----------------------------------------------+------------------------------------------+
-| ``CFR_COMMIT`` or shadow write in the switch  | SLVERR, nothing changes                  |
-| clock of a pending commit (section 4.2)       |                                          |
+| Write of 1 to ``CFR_COMMIT``, or shadow       | SLVERR, nothing changes                  |
+| write, in the switch clock of a pending       |                                          |
+| commit (section 4.2)                          |                                          |
 +-----------------------------------------------+------------------------------------------+
 | ``CFR_COMMIT`` or shadow write in the clock   | Accepted. A shadow write is used by the  |
 | after the switch clock                        | next commit only                         |
 +-----------------------------------------------+------------------------------------------+
-| ``CFR_COMMIT`` while the path is held in      | Accepted and cancelled at once. The bank |
-| reset                                         | it would build is null, ``SWITCH_INDEX`` |
+| Write of 1 to ``CFR_COMMIT`` while the path   | Accepted and cancelled at once. The bank |
+| is held in reset                              | it would build is null, ``SWITCH_INDEX`` |
 |                                               | reads 512, the active bank stays         |
 +-----------------------------------------------+------------------------------------------+
 | Carrier disabled while its pulses are in      | Pulses in flight unchanged. Peaks from   |
@@ -1711,9 +1720,9 @@ in the table below with its outcome.
 |                                               | ``MODE`` change waits for the next       |
 |                                               | boundary                                 |
 +-----------------------------------------------+------------------------------------------+
-| ``SWAP_REQ``, inactive bank or coefficient    | Judged by the new mode. A change to      |
-| store write in clock 1 of a ``MODE`` change   | ADAPT refuses it with SLVERR, a change   |
-|                                               | from ADAPT accepts it                    |
+| Write of 1 to ``SWAP_REQ``, inactive bank or  | Judged by the new mode. A change to      |
+| coefficient store write in clock 1 of a       | ADAPT refuses it with SLVERR, a change   |
+| ``MODE`` change                               | from ADAPT accepts it                    |
 +-----------------------------------------------+------------------------------------------+
 | Last good window read while the health        | Each word is of the old or the new       |
 | monitor updates the vector                    | vector. Section 5.7 gives the read of a  |
