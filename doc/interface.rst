@@ -788,7 +788,7 @@ registers sit at ``0x0200 + 0x40*p`` plus the offset.
 |                  |                       |      |        | diagonal                         |
 +------------------+-----------------------+------+--------+----------------------------------+
 | 0x0118           | ``ENG_FAULT_LIMIT``   | RW   | 4      | [7:0] consecutive faults to      |
-|                  |                       |      |        | quarantine                       |
+|                  |                       |      |        | quarantine, 0 never quarantines  |
 +------------------+-----------------------+------+--------+----------------------------------+
 | 0x011C           | ``ENG_NMSE_MARGIN``   | RW   | 0x300  | [15:0] divergence margin, dB     |
 |                  |                       |      |        | scale 2^-8                       |
@@ -813,7 +813,8 @@ registers sit at ``0x0200 + 0x40*p`` plus the offset.
 |                  |                       |      |        | capture busy, [4:3] path in      |
 |                  |                       |      |        | solve, [5] solve busy, [7:6]     |
 |                  |                       |      |        | path of the last solve, [13:8]   |
-|                  |                       |      |        | highest bin of the last capture  |
+|                  |                       |      |        | ``Hr`` of the last accumulation  |
+|                  |                       |      |        | (section 6.4)                    |
 +------------------+-----------------------+------+--------+----------------------------------+
 | 0x0138           | ``ENG_SLOT_INDEX``    | RO   | 0      | Slots since the engine reset     |
 +------------------+-----------------------+------+--------+----------------------------------+
@@ -865,10 +866,11 @@ The job outcome codes are 0 none, 1 committed, 2 rolled back, 3 capture
 gap, 4 feedback loss, 5 saturation, 6 alignment, 7 solver, 8 conversion,
 9 overrun, 10 no signal, 11 dropped. A MONITOR job without a fault and the
 job that loads the starting vector report committed. ``MIN_SLACK``,
-``LAST_NMSE``, ``ENG_NMSE_CEILING`` and the vector windows are signed and
-read back sign-extended. Bits [5:0] of ``ENG_STATUS`` show unit activity for
+``LAST_NMSE``, ``ENG_NMSE_CEILING``, the coefficient store and the vector
+windows of section 5.7 are signed and read back sign-extended. Bits [5:0] of ``ENG_STATUS`` show unit activity for
 diagnosis only. Bits [7:6] give the path of the last solve, where the
-conversion of a starting vector counts as a solve.
+conversion of a starting vector counts as a solve. MONITOR jobs and other
+jobs that do not solve leave bits [13:8] unchanged.
 
 A job that solves ends the work of its dispatch slot in clock ``e + 13,628
 + C(N)`` of the slot (section 6.3), where the capture end ``e`` lies near
@@ -910,7 +912,8 @@ starting vector takes it in the same clock.
 +------------------------------------+-------------------------------+----------------------------+
 | ``JOB_PERIOD``, ``JOB_PHASE``      | Clock 3 of slot ``t``, for    | The release test of that   |
 |                                    | the release at the boundary   | boundary                   |
-|                                    | of slot ``t + 1``             |                            |
+|                                    | of slot ``t + 1`` (slot 0 in  |                            |
+|                                    | section 6.1)                  |                            |
 +------------------------------------+-------------------------------+----------------------------+
 | ``JOB_DEADLINE``                   | Clock 2, by a job released in | The end of the job         |
 |                                    | that clock                    |                            |
@@ -930,16 +933,24 @@ The windows of the engine are listed in the table below.
 | 0x0400 + 0x100p + 8j    | RW   | Coefficient store, starting vector of     |
 | (+0 re, +4 im)          |      | path ``p``, basis ``j``, signed 24-bit,   |
 |                         |      | scale 2^-16. Writes refused in ADAPT.     |
+|                         |      | Reset value 0, so every word reads 0 and  |
+|                         |      | loads as 0 until it is written after      |
+|                         |      | ``rst_n``.                                |
 +-------------------------+------+-------------------------------------------+
 | 0x8000 + 16k            | RO   | Normal equations of the last accumulated  |
 | (+0 re, +4 im, +8 exp)  |      | capture, entry ``k = 0 .. 559`` (upper    |
-|                         |      | triangle row by row, then ``B``)          |
+|                         |      | triangle row by row, then ``B``), signed  |
+|                         |      | 32-bit mantissas and an unsigned exponent |
 +-------------------------+------+-------------------------------------------+
 | 0xA400 + 8j             | RO   | Vector ``cn`` of the last solve, signed   |
-| (+0 re, +4 im)          |      | 24-bit, scale 2^-16                       |
+| (+0 re, +4 im)          |      | 24-bit, scale 2^-16. After a solver fault |
+|                         |      | the window is not defined until the next  |
+|                         |      | solve or conversion. Entries from the     |
+|                         |      | job's ``ENG_NUM_BASIS`` on are not        |
+|                         |      | defined.                                  |
 +-------------------------+------+-------------------------------------------+
-| 0xA800 + 0x100p + 8j    | RO   | Last good vector of path ``p``            |
-| (+0 re, +4 im)          |      |                                           |
+| 0xA800 + 0x100p + 8j    | RO   | Last good vector of path ``p``, signed    |
+| (+0 re, +4 im)          |      | 24-bit, scale 2^-16                       |
 +-------------------------+------+-------------------------------------------+
 
 Reads of these windows may take up to 64 clocks, so ``rvalid`` rises
@@ -1003,8 +1014,9 @@ Each path has a period ``T``, a relative deadline ``D`` and a phase ``P``
 in slots (``JOB_PERIOD``, ``JOB_DEADLINE``, ``JOB_PHASE``). A path whose
 effective mode is MONITOR or ADAPT and which is not quarantined releases a
 job at every slot ``t = P + k*T`` (``k = 0, 1, ...``) with absolute
-deadline ``d = t + D``. At each slot boundary the scheduler acts in this
-order:
+deadline ``d = t + D``. The release test of slot 0 takes ``JOB_PHASE`` in
+the last clock of the reset, so slot 0 releases the paths whose phase is
+then 0. At each slot boundary the scheduler acts in this order:
 
 1. Jobs end. Work of the previous slot that is unfinished is aborted as an
    overrun (section 6.7). A job whose capture checks are still in flight is
