@@ -1178,7 +1178,8 @@ Each window is checked in 8 segments of 512 samples as it is captured. With
   component at -32768 or 32767 is a saturation fault.
 
 A check acts at the end of its segment. The job ends at the first fault or
-outcome in time.
+outcome in time. Outcomes of one clock rank as capture gap, no signal,
+feedback loss, saturation.
 
 The checks of the beat in clock ``e`` report in clock ``e + 7``. The clock
 in which the result of a capture acts near the end of its dispatch slot is
@@ -1202,17 +1203,16 @@ outcome in time among them, or with the overrun fault when none of them
 fired. A capture whose last observed beat falls in the last six clocks of
 the slot therefore ends as an overrun. ``JOB_STATUS``, ``FAULT_COUNT``, the
 consecutive-fault count, ``JOB_FAULT`` and the quarantine follow this
-outcome as for a job ended inside its slot. ``CAPTURE_INDEX`` is set as for
-a capture that ends in its slot, and keeps its value when the job ends as an
+outcome as for a job ended inside its slot. ``CAPTURE_INDEX`` is set in
+clock 7 when a check fired, and is left unchanged when the job ends as an
 overrun.
 
 When the outcome is a capture-gap, feedback-loss or saturation fault that
 arms the swap back of section 6.6, the engine's request reaches the path in
 clock 7. The swap is armed from clock 8 and takes the first boundary beat
 after it, and the job completes when it takes effect. A job that arms no
-swap completes in clock 7. An overrun that quarantines the path with a
-candidate applied arms its swap back at the end of slot ``t + 1``, as for
-any overrun. Up to clock 7 the job counts as a job in capture of its path,
+swap completes in clock 7. An overrun arms its swap back by the rule of
+section 6.6. Up to clock 7 the job counts as a job in capture of its path,
 so a release of the path at this boundary is dropped with one miss (section
 6.1) and a mode change waits for the next boundary (section 6.8).
 
@@ -1416,7 +1416,8 @@ path's last good vector. The solver works on the exact entries ``A = m * 2^s``. 
 ``v >> k`` with a negative ``k`` means ``v << -k``. For each ``i``, ``e_i`` is
 the smallest integer (possibly negative) for which ``A[i][i] >> (2*e_i) <
 2^30``; a zero diagonal is a solver fault. With ``eb`` the smallest integer ``>= 0``
-for which every ``|B[i] >> e_i| >> eb < 2^30``:
+for which every ``|B[i] >> e_i| >> eb < 2^30``, where the bound applies to
+each component of the complex value:
 
 * ``At[i][j] = A[i][j] >> (e_i + e_j)`` per component (arithmetic shift),
   and ``At[i][i] += ENG_LAMBDA << 14``;
@@ -1445,7 +1446,7 @@ negating the shifted term:
 Substitution: ``w_i = ((Bt[i] - sum over k < i of L[i][k] * w_k) * inv_i)
 >>> 30`` for ``i = 0 .. N-1``, then ``x_i = ((w_i - sum over k > i of
 conj(L[k][i]) * x_k) * inv_i) >>> 30`` for ``i = N-1 .. 0``. A ``|w_i|`` or
-``|x_i|`` of 2^38 or more is a solver fault. With ``r = eb - e_i - 14`` the
+``|x_i|`` of 2^38 or more in either component is a solver fault. With ``r = eb - e_i - 14`` the
 new vector at scale 2^16 is ``cn_i = x_i << r`` when ``r >= 0`` and ``cn_i =
 (x_i + 2^(-r-1)) >>> -r`` otherwise. A ``cn_i`` outside the signed 24-bit
 range is a solver fault.
@@ -1483,7 +1484,10 @@ the last good set when the accumulation of the same job then overruns, and
 only the new candidate is lost.
 
 A capture-gap, feedback-loss, saturation or alignment fault while a
-candidate is applied also arms the swap back to the last good bank. Every
+candidate is applied also arms the swap back to the last good bank. An
+overrun arms the swap back only when it quarantines the path with a
+candidate applied, at the end of slot ``t + 1``, where ``t`` is the
+dispatch slot of the job. Every
 fault increments ``FAULT_COUNT`` and the consecutive-fault count, which a
 committed or no-signal job clears. At ``ENG_FAULT_LIMIT`` consecutive faults
 the path is quarantined with its last good set applied and gets no jobs
@@ -1577,8 +1581,8 @@ periods and phases every slot has at most one release.
 |                       | a dispatch slot in section 5.6 (about 123,400      |
 |                       | clocks at 24 basis functions)                      |
 +-----------------------+----------------------------------------------------+
-| ``GAIN_REF``          | 0 (latched at the first capture), or the value for |
-|                       | a PA in compression given below                    |
+| ``GAIN_REF``          | 0 (latched at the first ADAPT capture), or the     |
+|                       | value for a PA in compression given below          |
 +-----------------------+----------------------------------------------------+
 | Coefficient store     | 65536 for entry 0, 0 for every other entry         |
 +-----------------------+----------------------------------------------------+
@@ -1806,9 +1810,13 @@ in the table below with its outcome.
 | capture of the path                           | boundary with no job of the path in      |
 |                                               | capture                                  |
 +-----------------------------------------------+------------------------------------------+
-| ``QUARANTINE_CLEAR`` in the clock of a fault  | The fault is counted and quarantines the |
-| that reaches ``ENG_FAULT_LIMIT`` on the path  | path, raising ``QUARANTINE``. The clear  |
-|                                               | then lifts the quarantine and clears the |
+| ``QUARANTINE_CLEAR`` and a fault that reaches | A clear takes effect in the clock after  |
+| ``ENG_FAULT_LIMIT`` on the path               | it is performed. One that takes effect   |
+|                                               | in the clock of the fault acts after the |
+|                                               | fault. The fault is counted and          |
+|                                               | quarantines the path, raising            |
+|                                               | ``QUARANTINE``, and the clear then lifts |
+|                                               | the quarantine and clears the            |
 |                                               | consecutive-fault count, so the path     |
 |                                               | gets its next job                        |
 +-----------------------------------------------+------------------------------------------+
