@@ -21,8 +21,9 @@ chosen boundary.
 4. Write 1 to ``SWAP_REQ``. The swap takes effect at the next boundary beat,
    which ``SWAP_INDEX`` and the ``SWAP_DONE`` interrupt report.
 
-The writes of steps 2 and 3 are refused while ``PATH_STATUS.DPD_WRITE_BLOCKED``
-is set, so software waits for it to clear before it loads the next set.
+The ``DPD_TERM_CFG`` and ``DPD_LUT`` writes of steps 2 and 3 are refused
+while ``PATH_STATUS.DPD_WRITE_BLOCKED`` is set, so software waits for it to
+clear before it loads the next set.
 
 2. Carrier retune
 =================
@@ -49,10 +50,13 @@ The adaptation engine refreshes the tables of every path in ADAPT.
    ``ENG_MU``, ``ENG_LAMBDA`` and the health thresholds.
 2. Write the schedule of each path (``JOB_PERIOD``, ``JOB_DEADLINE``,
    ``JOB_PHASE``) and, if the loop gain is known, ``GAIN_REF``. A
-   ``GAIN_REF`` of 0 latches the measured gain at the first capture.
+   ``GAIN_REF`` of 0 latches the measured gain at the first ADAPT capture.
 3. Write the starting vector of each path into the coefficient store.
 4. Write ``MODE`` = 1 (MONITOR) and check ``LAST_NMSE`` and ``JOB_STATUS``
-   over a few refreshes to confirm that the feedback is aligned.
+   over a few refreshes to confirm that the feedback is aligned. With a
+   ``GAIN_REF`` of 0 MONITOR reports 0 dB, so confirm the alignment by
+   ``JOB_STATUS`` and ``ENG_DELAY``, or write the known loop gain to
+   ``GAIN_REF`` first.
 5. Write ``MODE`` = 2 (ADAPT). The first job loads the starting vector, and
    later jobs refine it. ``COMPLETE_COUNT`` and ``LAST_NMSE`` follow the
    progress.
