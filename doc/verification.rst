@@ -1206,28 +1206,8 @@ choices in the table below.
 |                                   | ``irq`` must be low from the second clock of  |
 |                                   | ``rst_n`` on                                  |
 +-----------------------------------+-----------------------------------------------+
-| Path reset and engine reset       | The reset is the register value, so the       |
-|                                   | outputs are low from the clock after the      |
-|                                   | write that sets it                            |
-+-----------------------------------+-----------------------------------------------+
 | Interrupt flag after its event    | Set in the clock of the event or one clock    |
 |                                   | later. Both are accepted                      |
-+-----------------------------------+-----------------------------------------------+
-| Swap drain                        | Writes performed up to 15 clocks after the    |
-|                                   | swap beat must be refused and from 17 clocks  |
-|                                   | on accepted. The model decides the clock in   |
-|                                   | between                                       |
-+-----------------------------------+-----------------------------------------------+
-| ``DPD_LUT_STAGE`` read-back       | Zero-extended 18 bits, because the field is   |
-|                                   | not marked signed                             |
-+-----------------------------------+-----------------------------------------------+
-| ``SWAP_REQ`` or ``CFR_COMMIT``    | Accepted with OKAY and no effect              |
-| written with bit 0 clear          |                                               |
-+-----------------------------------+-----------------------------------------------+
-| Signed engine fields              | ``ENG_NMSE_CEILING``, ``LAST_NMSE``,          |
-|                                   | ``MIN_SLACK``, the coefficient store and the  |
-|                                   | vector windows may read sign-extended or as   |
-|                                   | the bare field. Both are accepted             |
 +-----------------------------------+-----------------------------------------------+
 | Values beyond a stated range      | ``ENG_SETTLE`` and ``ENG_OBS_OFFSET`` above   |
 |                                   | 2048, ``ENG_NUM_BASIS`` above 32 and ``MODE`` |
@@ -1245,9 +1225,6 @@ choices in the table below.
 |                                   | alignment faults and roll-backs at the        |
 |                                   | capture end, so tests reset after the work of |
 |                                   | a slot, where the design has decided them too |
-+-----------------------------------+-----------------------------------------------+
-| Coefficient store after ``rst_n`` | Not defined until written. Any value is       |
-|                                   | accepted                                      |
 +-----------------------------------+-----------------------------------------------+
 | Feedback power floor              | Tests at low drive lower                      |
 |                                   | ``ENG_OBS_POWER_MIN`` to 0x20, because the    |
