@@ -867,10 +867,11 @@ gap, 4 feedback loss, 5 saturation, 6 alignment, 7 solver, 8 conversion,
 9 overrun, 10 no signal, 11 dropped. A MONITOR job without a fault and the
 job that loads the starting vector report committed. ``MIN_SLACK``,
 ``LAST_NMSE``, ``ENG_NMSE_CEILING``, the coefficient store and the vector
-windows of section 5.7 are signed and read back sign-extended. Bits [5:0] of ``ENG_STATUS`` show unit activity for
-diagnosis only. Bits [7:6] give the path of the last solve, where the
-conversion of a starting vector counts as a solve. MONITOR jobs and other
-jobs that do not solve leave bits [13:8] unchanged.
+windows of section 5.7 are signed and read back sign-extended. Bits [5:0]
+of ``ENG_STATUS`` show unit activity for diagnosis only. Bits [7:6] give
+the path of the last solve, where the conversion of a starting vector
+counts as a solve. MONITOR jobs and other jobs that do not solve leave
+bits [13:8] unchanged.
 
 A job that solves ends the work of its dispatch slot in clock ``e + 13,628
 + C(N)`` of the slot (section 6.3), where the capture end ``e`` lies near
@@ -1178,8 +1179,8 @@ Each window is checked in 8 segments of 512 samples as it is captured. With
   component at -32768 or 32767 is a saturation fault.
 
 A check acts at the end of its segment. The job ends at the first fault or
-outcome in time. Outcomes of one clock rank as capture gap, no signal,
-feedback loss, saturation.
+outcome in time. Outcomes in one clock rank in this order: capture gap,
+no signal, feedback loss, saturation.
 
 The checks of the beat in clock ``e`` report in clock ``e + 7``. The clock
 in which the result of a capture acts near the end of its dispatch slot is
@@ -1211,8 +1212,8 @@ When the outcome is a capture-gap, feedback-loss or saturation fault that
 arms the swap back of section 6.6, the engine's request reaches the path in
 clock 7. The swap is armed from clock 8 and takes the first boundary beat
 after it, and the job completes when it takes effect. A job that arms no
-swap completes in clock 7. An overrun arms its swap back by the rule of
-section 6.6. Up to clock 7 the job counts as a job in capture of its path,
+swap completes in clock 7. Section 6.6 gives when an overrun arms a swap
+back. Up to clock 7 the job counts as a job in capture of its path,
 so a release of the path at this boundary is dropped with one miss (section
 6.1) and a mode change waits for the next boundary (section 6.8).
 
@@ -1445,10 +1446,10 @@ negating the shifted term:
 
 Substitution: ``w_i = ((Bt[i] - sum over k < i of L[i][k] * w_k) * inv_i)
 >>> 30`` for ``i = 0 .. N-1``, then ``x_i = ((w_i - sum over k > i of
-conj(L[k][i]) * x_k) * inv_i) >>> 30`` for ``i = N-1 .. 0``. A ``|w_i|`` or
-``|x_i|`` of 2^38 or more in either component is a solver fault. With ``r = eb - e_i - 14`` the
-new vector at scale 2^16 is ``cn_i = x_i << r`` when ``r >= 0`` and ``cn_i =
-(x_i + 2^(-r-1)) >>> -r`` otherwise. A ``cn_i`` outside the signed 24-bit
+conj(L[k][i]) * x_k) * inv_i) >>> 30`` for ``i = N-1 .. 0``. A ``|w_i|``
+or ``|x_i|`` of 2^38 or more in either component is a solver fault. With
+``r = eb - e_i - 14`` the new vector at scale 2^16 is ``cn_i = x_i << r``
+when ``r >= 0`` and ``cn_i = (x_i + 2^(-r-1)) >>> -r`` otherwise. A ``cn_i`` outside the signed 24-bit
 range is a solver fault.
 
 Conversion. For every term ``t`` and bin ``i = 0 .. 63``,
@@ -1487,9 +1488,8 @@ A capture-gap, feedback-loss, saturation or alignment fault while a
 candidate is applied also arms the swap back to the last good bank. An
 overrun arms the swap back only when it quarantines the path with a
 candidate applied, at the end of slot ``t + 1``, where ``t`` is the
-dispatch slot of the job. Every
-fault increments ``FAULT_COUNT`` and the consecutive-fault count, which a
-committed or no-signal job clears. At ``ENG_FAULT_LIMIT`` consecutive faults
+dispatch slot of the job. Every fault increments ``FAULT_COUNT`` and the
+consecutive-fault count, which a committed or no-signal job clears. At ``ENG_FAULT_LIMIT`` consecutive faults
 the path is quarantined with its last good set applied and gets no jobs
 until ``QUARANTINE_CLEAR``, which also clears the consecutive-fault count.
 MONITOR jobs capture, align and check, report
