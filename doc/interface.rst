@@ -182,7 +182,7 @@ reset as the table below gives.
 +------------------------------------+------------------------------------------------+
 | Capture of the path                | Section 6.2                                    |
 +------------------------------------+------------------------------------------------+
-| ``CFR_COMMIT``                     | Accepted and cancelled at once. The bank it    |
+| Write of 1 to ``CFR_COMMIT``       | Accepted and cancelled at once. The bank it    |
 |                                    | would build becomes null, ``SWITCH_INDEX``     |
 |                                    | reads 512 and no switch follows                |
 +------------------------------------+------------------------------------------------+
@@ -190,10 +190,11 @@ reset as the table below gives.
 |                                    | begins is cancelled in its first clock         |
 +------------------------------------+------------------------------------------------+
 
-An engine reset alone acts on the engine outputs, registers and work in
-flight as the table below gives. It begins in the clock after the write
-of 1 to ``CTRL.ENGINE_RESET`` is performed and ends in the clock after the
-write of 0. The transmit paths never see it.
+The engine is held in reset from the clock after the write of 1 to
+``CTRL.ENGINE_RESET`` is performed up to and including the clock in which
+the write of 0 is performed. An engine reset alone acts on the engine
+outputs, registers and work in flight as the table below gives. The
+transmit paths never see it.
 
 +----------------------------------+----------------------------------------------+
 | Item                             | Outcome of an engine reset                   |
@@ -331,7 +332,8 @@ samples see zeros in its place.
 
 ``s_axis_obs_tready`` is 1 in every clock outside ``rst_n`` and the engine
 reset. Observed beats are discarded except inside a capture window
-(section 6.2). ``obs_path_sel`` changes only at a slot start.
+(section 6.2). ``obs_path_sel`` changes in clock 6 of a slot that
+dispatches a capture (section 6.2) and to 0 in an engine reset.
 
 4. Transmit path arithmetic
 ===========================
@@ -508,7 +510,8 @@ boundary beat that enters the actuator while it is armed. That beat and all
 later beats use the other bank, which becomes valid, and the swap is no
 longer armed. The bank select travels with the beats, so both lanes and
 every term of one beat use one bank. ``SWAP_INDEX`` reports the sample
-index of the swap beat.
+index of the swap beat. A swap beat that entered in advance ``a < 103``
+after a path reset (or ``rst_n``) reports ``a - 103`` modulo 2^32.
 
 Boundary rule. A boundary counter ``c`` is 0 after a path reset. On every
 advance the beat at the actuator input is a boundary beat when
@@ -522,11 +525,12 @@ beat when ``(s + 103) mod PERIOD = BOUNDARY_OFFSET``.
 
 Writes to the inactive bank. ``DPD_TERM_CFG`` and the LUT window always
 address the inactive bank. They are refused with SLVERR from the clock in
-which a swap is armed until 16 advances after the swap beat entered the
-actuator, because beats still in the actuator read the old bank until then
-(``PATH_STATUS.DPD_WRITE_BLOCKED``). A path reset clears this drain count
-but not an armed swap. While the path is in ADAPT mode (section 6) these
-writes and ``SWAP_REQ`` are refused too.
+which a swap is armed up to and including the clock of the 16th advance
+after the swap beat entered the actuator, because beats still in the
+actuator read the old bank until then (``PATH_STATUS.DPD_WRITE_BLOCKED``).
+A path reset clears this drain count but not an armed swap. While the path
+is in ADAPT mode (section 6) these writes and a write of 1 to ``SWAP_REQ``
+are refused too.
 
 5. Register interface
 =====================
@@ -537,14 +541,14 @@ writes and ``SWAP_REQ`` are refused too.
 The slave has one outstanding transaction per channel. Write address and
 write data are accepted independently, in either order and with any
 valid-to-ready timing. ``awready`` is 1 while no write address is held,
-and ``wready`` while no write data is held. Once both are held the write
-is performed in the next clock and ``bvalid`` rises in the clock after
-that. Both are released by the B handshake. ``arready`` is 1 while no read
-is in progress, and ``rvalid`` rises two clocks after the AR handshake,
-with the data sampled one clock after the handshake. A write and a read
-in progress together are independent and their order of effect is free,
-except that a read sampled in the clock in which a write is performed
-returns the old value.
+and ``wready`` while no write data is held. When the later of the AW and
+W handshakes is in clock ``h``, the write is performed in clock ``h + 1``
+and ``bvalid`` rises in clock ``h + 2``. Address and data are released by
+the B handshake. ``arready`` is 1 while no read is in progress, and
+``rvalid`` rises two clocks after the AR handshake, with the data sampled
+one clock after the handshake. A write and a read in progress together
+are independent and their order of effect is free, except that a read
+sampled in the clock in which a write is performed returns the old value.
 
 Every access is a full 32-bit word, and the two low address bits are
 ignored. An access to an unmapped address, a read of a write-only window,
@@ -710,7 +714,8 @@ in the table below.
 |               |                       |      |       | ``EN``, [2:1] ``SIG_DELAY``, [4:3]   |
 |               |                       |      |       | ``ENV_DELAY``                        |
 +---------------+-----------------------+------+-------+--------------------------------------+
-| 0x240         | ``DPD_LUT_STAGE``     | RW   | 0     | [17:0] I part of the next LUT write  |
+| 0x240         | ``DPD_LUT_STAGE``     | RW   | 0     | [17:0] I part of the next LUT write, |
+|               |                       |      |       | read back zero-extended              |
 +---------------+-----------------------+------+-------+--------------------------------------+
 | 0x800 + 256t  | ``DPD_LUT[t][i]``     | WW   |       | [17:0] Q part. The write stores      |
 | + 4i          |                       |      |       | ``(DPD_LUT_STAGE, Q)`` as entry      |
@@ -734,7 +739,9 @@ are given in the table below.
 +-------+-----------------------+----------------------------------------------+
 | 3     | ``SWAP_ARMED``        | A swap is armed                              |
 +-------+-----------------------+----------------------------------------------+
-| 4     | ``DPD_WRITE_BLOCKED`` | Inactive bank writes are refused now         |
+| 4     | ``DPD_WRITE_BLOCKED`` | A swap is armed or its drain of section 4.4  |
+|       |                       | runs. ADAPT refuses the writes as well,      |
+|       |                       | which ``MODE`` shows                         |
 +-------+-----------------------+----------------------------------------------+
 | 5     | ``CFR_BANK``          | Pulse bank of the latest switch              |
 +-------+-----------------------+----------------------------------------------+
@@ -748,8 +755,10 @@ are given in the table below.
 +-------+-----------------------+----------------------------------------------+
 
 A write of 1 to ``SWAP_REQ`` while a swap is armed is refused with
-SLVERR. ``BOUNDARY_PERIOD`` and ``BOUNDARY_OFFSET`` may be written at any
-time.
+SLVERR. A write of 0 to ``SWAP_REQ`` or ``CFR_COMMIT`` is accepted and has
+no effect, in every state. ``DPD_LUT_STAGE``, ``BOUNDARY_PERIOD`` and
+``BOUNDARY_OFFSET`` may be written at any time, and a write to them is
+never refused.
 
 5.6 Adaptation engine registers
 -------------------------------
@@ -779,7 +788,7 @@ registers sit at ``0x0200 + 0x40*p`` plus the offset.
 |                  |                       |      |        | diagonal                         |
 +------------------+-----------------------+------+--------+----------------------------------+
 | 0x0118           | ``ENG_FAULT_LIMIT``   | RW   | 4      | [7:0] consecutive faults to      |
-|                  |                       |      |        | quarantine                       |
+|                  |                       |      |        | quarantine, 0 never quarantines  |
 +------------------+-----------------------+------+--------+----------------------------------+
 | 0x011C           | ``ENG_NMSE_MARGIN``   | RW   | 0x300  | [15:0] divergence margin, dB     |
 |                  |                       |      |        | scale 2^-8                       |
@@ -804,7 +813,8 @@ registers sit at ``0x0200 + 0x40*p`` plus the offset.
 |                  |                       |      |        | capture busy, [4:3] path in      |
 |                  |                       |      |        | solve, [5] solve busy, [7:6]     |
 |                  |                       |      |        | path of the last solve, [13:8]   |
-|                  |                       |      |        | highest bin of the last capture  |
+|                  |                       |      |        | ``Hr`` of the last accumulation  |
+|                  |                       |      |        | (section 6.4)                    |
 +------------------+-----------------------+------+--------+----------------------------------+
 | 0x0138           | ``ENG_SLOT_INDEX``    | RO   | 0      | Slots since the engine reset     |
 +------------------+-----------------------+------+--------+----------------------------------+
@@ -856,10 +866,12 @@ The job outcome codes are 0 none, 1 committed, 2 rolled back, 3 capture
 gap, 4 feedback loss, 5 saturation, 6 alignment, 7 solver, 8 conversion,
 9 overrun, 10 no signal, 11 dropped. A MONITOR job without a fault and the
 job that loads the starting vector report committed. ``MIN_SLACK``,
-``LAST_NMSE``, ``ENG_NMSE_CEILING`` and the vector windows are signed and
-read back sign-extended. Bits [5:0] of ``ENG_STATUS`` show unit activity for
-diagnosis only. Bits [7:6] give the path of the last solve, where the
-conversion of a starting vector counts as a solve.
+``LAST_NMSE``, ``ENG_NMSE_CEILING``, the coefficient store and the vector
+windows of section 5.7 are signed and read back sign-extended. Bits [5:0]
+of ``ENG_STATUS`` show unit activity for diagnosis only. Bits [7:6] give
+the path of the last solve, where the conversion of a starting vector
+counts as a solve. MONITOR jobs and other jobs that do not solve leave
+bits [13:8] unchanged.
 
 A job that solves ends the work of its dispatch slot in clock ``e + 13,628
 + C(N)`` of the slot (section 6.3), where the capture end ``e`` lies near
@@ -901,7 +913,8 @@ starting vector takes it in the same clock.
 +------------------------------------+-------------------------------+----------------------------+
 | ``JOB_PERIOD``, ``JOB_PHASE``      | Clock 3 of slot ``t``, for    | The release test of that   |
 |                                    | the release at the boundary   | boundary                   |
-|                                    | of slot ``t + 1``             |                            |
+|                                    | of slot ``t + 1`` (slot 0 in  |                            |
+|                                    | section 6.1)                  |                            |
 +------------------------------------+-------------------------------+----------------------------+
 | ``JOB_DEADLINE``                   | Clock 2, by a job released in | The end of the job         |
 |                                    | that clock                    |                            |
@@ -921,16 +934,24 @@ The windows of the engine are listed in the table below.
 | 0x0400 + 0x100p + 8j    | RW   | Coefficient store, starting vector of     |
 | (+0 re, +4 im)          |      | path ``p``, basis ``j``, signed 24-bit,   |
 |                         |      | scale 2^-16. Writes refused in ADAPT.     |
+|                         |      | Reset value 0, so every word reads 0 and  |
+|                         |      | loads as 0 until it is written after      |
+|                         |      | ``rst_n``.                                |
 +-------------------------+------+-------------------------------------------+
 | 0x8000 + 16k            | RO   | Normal equations of the last accumulated  |
 | (+0 re, +4 im, +8 exp)  |      | capture, entry ``k = 0 .. 559`` (upper    |
-|                         |      | triangle row by row, then ``B``)          |
+|                         |      | triangle row by row, then ``B``), signed  |
+|                         |      | 32-bit mantissas and an unsigned exponent |
 +-------------------------+------+-------------------------------------------+
 | 0xA400 + 8j             | RO   | Vector ``cn`` of the last solve, signed   |
-| (+0 re, +4 im)          |      | 24-bit, scale 2^-16                       |
+| (+0 re, +4 im)          |      | 24-bit, scale 2^-16. After a solver fault |
+|                         |      | the window is not defined until the next  |
+|                         |      | solve or conversion. Entries from the     |
+|                         |      | job's ``ENG_NUM_BASIS`` on are not        |
+|                         |      | defined.                                  |
 +-------------------------+------+-------------------------------------------+
-| 0xA800 + 0x100p + 8j    | RO   | Last good vector of path ``p``            |
-| (+0 re, +4 im)          |      |                                           |
+| 0xA800 + 0x100p + 8j    | RO   | Last good vector of path ``p``, signed    |
+| (+0 re, +4 im)          |      | 24-bit, scale 2^-16                       |
 +-------------------------+------+-------------------------------------------+
 
 Reads of these windows may take up to 64 clocks, so ``rvalid`` rises
@@ -994,8 +1015,9 @@ Each path has a period ``T``, a relative deadline ``D`` and a phase ``P``
 in slots (``JOB_PERIOD``, ``JOB_DEADLINE``, ``JOB_PHASE``). A path whose
 effective mode is MONITOR or ADAPT and which is not quarantined releases a
 job at every slot ``t = P + k*T`` (``k = 0, 1, ...``) with absolute
-deadline ``d = t + D``. At each slot boundary the scheduler acts in this
-order:
+deadline ``d = t + D``. The release test of slot 0 takes ``JOB_PHASE`` in
+the last clock of the reset, so slot 0 releases the paths whose phase is
+then 0. At each slot boundary the scheduler acts in this order:
 
 1. Jobs end. Work of the previous slot that is unfinished is aborted as an
    overrun (section 6.7). A job whose capture checks are still in flight is
@@ -1157,7 +1179,8 @@ Each window is checked in 8 segments of 512 samples as it is captured. With
   component at -32768 or 32767 is a saturation fault.
 
 A check acts at the end of its segment. The job ends at the first fault or
-outcome in time.
+outcome in time. Outcomes in one clock rank in this order: capture gap,
+no signal, feedback loss, saturation.
 
 The checks of the beat in clock ``e`` report in clock ``e + 7``. The clock
 in which the result of a capture acts near the end of its dispatch slot is
@@ -1181,17 +1204,16 @@ outcome in time among them, or with the overrun fault when none of them
 fired. A capture whose last observed beat falls in the last six clocks of
 the slot therefore ends as an overrun. ``JOB_STATUS``, ``FAULT_COUNT``, the
 consecutive-fault count, ``JOB_FAULT`` and the quarantine follow this
-outcome as for a job ended inside its slot. ``CAPTURE_INDEX`` is set as for
-a capture that ends in its slot, and keeps its value when the job ends as an
+outcome as for a job ended inside its slot. ``CAPTURE_INDEX`` is set in
+clock 7 when a check fired, and is left unchanged when the job ends as an
 overrun.
 
 When the outcome is a capture-gap, feedback-loss or saturation fault that
 arms the swap back of section 6.6, the engine's request reaches the path in
 clock 7. The swap is armed from clock 8 and takes the first boundary beat
 after it, and the job completes when it takes effect. A job that arms no
-swap completes in clock 7. An overrun that quarantines the path with a
-candidate applied arms its swap back at the end of slot ``t + 1``, as for
-any overrun. Up to clock 7 the job counts as a job in capture of its path,
+swap completes in clock 7. Section 6.6 gives when an overrun arms a swap
+back. Up to clock 7 the job counts as a job in capture of its path,
 so a release of the path at this boundary is dropped with one miss (section
 6.1) and a mode change waits for the next boundary (section 6.8).
 
@@ -1395,7 +1417,8 @@ path's last good vector. The solver works on the exact entries ``A = m * 2^s``. 
 ``v >> k`` with a negative ``k`` means ``v << -k``. For each ``i``, ``e_i`` is
 the smallest integer (possibly negative) for which ``A[i][i] >> (2*e_i) <
 2^30``; a zero diagonal is a solver fault. With ``eb`` the smallest integer ``>= 0``
-for which every ``|B[i] >> e_i| >> eb < 2^30``:
+for which every ``|B[i] >> e_i| >> eb < 2^30``, where the bound applies to
+each component of the complex value:
 
 * ``At[i][j] = A[i][j] >> (e_i + e_j)`` per component (arithmetic shift),
   and ``At[i][i] += ENG_LAMBDA << 14``;
@@ -1423,10 +1446,10 @@ negating the shifted term:
 
 Substitution: ``w_i = ((Bt[i] - sum over k < i of L[i][k] * w_k) * inv_i)
 >>> 30`` for ``i = 0 .. N-1``, then ``x_i = ((w_i - sum over k > i of
-conj(L[k][i]) * x_k) * inv_i) >>> 30`` for ``i = N-1 .. 0``. A ``|w_i|`` or
-``|x_i|`` of 2^38 or more is a solver fault. With ``r = eb - e_i - 14`` the
-new vector at scale 2^16 is ``cn_i = x_i << r`` when ``r >= 0`` and ``cn_i =
-(x_i + 2^(-r-1)) >>> -r`` otherwise. A ``cn_i`` outside the signed 24-bit
+conj(L[k][i]) * x_k) * inv_i) >>> 30`` for ``i = N-1 .. 0``. A ``|w_i|``
+or ``|x_i|`` of 2^38 or more in either component is a solver fault. With
+``r = eb - e_i - 14`` the new vector at scale 2^16 is ``cn_i = x_i << r``
+when ``r >= 0`` and ``cn_i = (x_i + 2^(-r-1)) >>> -r`` otherwise. A ``cn_i`` outside the signed 24-bit
 range is a solver fault.
 
 Conversion. For every term ``t`` and bin ``i = 0 .. 63``,
@@ -1462,9 +1485,11 @@ the last good set when the accumulation of the same job then overruns, and
 only the new candidate is lost.
 
 A capture-gap, feedback-loss, saturation or alignment fault while a
-candidate is applied also arms the swap back to the last good bank. Every
-fault increments ``FAULT_COUNT`` and the consecutive-fault count, which a
-committed or no-signal job clears. At ``ENG_FAULT_LIMIT`` consecutive faults
+candidate is applied also arms the swap back to the last good bank. An
+overrun arms the swap back only when it quarantines the path with a
+candidate applied, at the end of slot ``t + 1``, where ``t`` is the
+dispatch slot of the job. Every fault increments ``FAULT_COUNT`` and the
+consecutive-fault count, which a committed or no-signal job clears. At ``ENG_FAULT_LIMIT`` consecutive faults
 the path is quarantined with its last good set applied and gets no jobs
 until ``QUARANTINE_CLEAR``, which also clears the consecutive-fault count.
 MONITOR jobs capture, align and check, report
@@ -1517,12 +1542,12 @@ effective mode becomes OFF is discarded without a miss or a completion, and
 
 In OFF and MONITOR software owns the inactive predistortion bank and the
 coefficient store. In ADAPT the engine owns them, and software writes to
-them and ``SWAP_REQ`` are refused with SLVERR. A ``SWAP_REQ``, inactive bank
-or coefficient store write of the path performed in clock 1 of the slot in
-which its mode changes is judged by the new mode. A change to ADAPT
-therefore refuses it, and a change from ADAPT accepts it. With these rules
-the path never takes a set on air that was armed by an owner other than
-the owner of its effective mode.
+them and writes of 1 to ``SWAP_REQ`` are refused with SLVERR. Such a write
+of the path performed in clock 1 of the slot in which its mode changes is
+judged by the new mode. A change to ADAPT therefore refuses it, and a
+change from ADAPT accepts it. With these rules the path never takes a set
+on air that was armed by an owner other than the owner of its effective
+mode.
 
 The first ADAPT job, and each later one until such a load has ended without
 a fault, converts and loads the starting vector in its solve slot instead
@@ -1556,8 +1581,8 @@ periods and phases every slot has at most one release.
 |                       | a dispatch slot in section 5.6 (about 123,400      |
 |                       | clocks at 24 basis functions)                      |
 +-----------------------+----------------------------------------------------+
-| ``GAIN_REF``          | 0 (latched at the first capture), or the value for |
-|                       | a PA in compression given below                    |
+| ``GAIN_REF``          | 0 (latched at the first ADAPT capture), or the     |
+|                       | value for a PA in compression given below          |
 +-----------------------+----------------------------------------------------+
 | Coefficient store     | 65536 for entry 0, 0 for every other entry         |
 +-----------------------+----------------------------------------------------+
@@ -1633,23 +1658,26 @@ in the table below with its outcome.
 | ``SWAP_REQ`` write in the clock of a boundary | The boundary is not taken. The swap      |
 | beat                                          | waits for the next boundary beat         |
 +-----------------------------------------------+------------------------------------------+
-| ``SWAP_REQ`` write while a swap is armed      | SLVERR, nothing changes                  |
+| Write of 1 to ``SWAP_REQ`` while a swap is    | SLVERR, nothing changes                  |
+| armed                                         |                                          |
 +-----------------------------------------------+------------------------------------------+
 | Inactive bank write while armed or draining   | SLVERR, nothing changes                  |
 +-----------------------------------------------+------------------------------------------+
-| ``CFR_COMMIT`` while a commit is pending      | SLVERR, nothing changes                  |
+| Write of 1 to ``CFR_COMMIT`` while a commit   | SLVERR, nothing changes                  |
+| is pending                                    |                                          |
 +-----------------------------------------------+------------------------------------------+
 | Shadow carrier or threshold write while a     | SLVERR, nothing changes                  |
 | commit is pending                             |                                          |
 +-----------------------------------------------+------------------------------------------+
-| ``CFR_COMMIT`` or shadow write in the switch  | SLVERR, nothing changes                  |
-| clock of a pending commit (section 4.2)       |                                          |
+| Write of 1 to ``CFR_COMMIT``, or shadow       | SLVERR, nothing changes                  |
+| write, in the switch clock of a pending       |                                          |
+| commit (section 4.2)                          |                                          |
 +-----------------------------------------------+------------------------------------------+
 | ``CFR_COMMIT`` or shadow write in the clock   | Accepted. A shadow write is used by the  |
 | after the switch clock                        | next commit only                         |
 +-----------------------------------------------+------------------------------------------+
-| ``CFR_COMMIT`` while the path is held in      | Accepted and cancelled at once. The bank |
-| reset                                         | it would build is null, ``SWITCH_INDEX`` |
+| Write of 1 to ``CFR_COMMIT`` while the path   | Accepted and cancelled at once. The bank |
+| is held in reset                              | it would build is null, ``SWITCH_INDEX`` |
 |                                               | reads 512, the active bank stays         |
 +-----------------------------------------------+------------------------------------------+
 | Carrier disabled while its pulses are in      | Pulses in flight unchanged. Peaks from   |
@@ -1708,9 +1736,9 @@ in the table below with its outcome.
 |                                               | ``MODE`` change waits for the next       |
 |                                               | boundary                                 |
 +-----------------------------------------------+------------------------------------------+
-| ``SWAP_REQ``, inactive bank or coefficient    | Judged by the new mode. A change to      |
-| store write in clock 1 of a ``MODE`` change   | ADAPT refuses it with SLVERR, a change   |
-|                                               | from ADAPT accepts it                    |
+| Write of 1 to ``SWAP_REQ``, inactive bank or  | Judged by the new mode. A change to      |
+| coefficient store write in clock 1 of a       | ADAPT refuses it with SLVERR, a change   |
+| ``MODE`` change                               | from ADAPT accepts it                    |
 +-----------------------------------------------+------------------------------------------+
 | Last good window read while the health        | Each word is of the old or the new       |
 | monitor updates the vector                    | vector. Section 5.7 gives the read of a  |
@@ -1782,9 +1810,13 @@ in the table below with its outcome.
 | capture of the path                           | boundary with no job of the path in      |
 |                                               | capture                                  |
 +-----------------------------------------------+------------------------------------------+
-| ``QUARANTINE_CLEAR`` in the clock of a fault  | The fault is counted and quarantines the |
-| that reaches ``ENG_FAULT_LIMIT`` on the path  | path, raising ``QUARANTINE``. The clear  |
-|                                               | then lifts the quarantine and clears the |
+| ``QUARANTINE_CLEAR`` and a fault that reaches | A clear takes effect in the clock after  |
+| ``ENG_FAULT_LIMIT`` on the path               | it is performed. One that takes effect   |
+|                                               | in the clock of the fault acts after the |
+|                                               | fault. The fault is counted and          |
+|                                               | quarantines the path, raising            |
+|                                               | ``QUARANTINE``, and the clear then lifts |
+|                                               | the quarantine and clears the            |
 |                                               | consecutive-fault count, so the path     |
 |                                               | gets its next job                        |
 +-----------------------------------------------+------------------------------------------+
