@@ -355,6 +355,7 @@ void linearization(HldEnv& env, int point, const std::vector<Term>& terms) {
 void test_eng_linearization(HldEnv& env) { linearization(env, kMild, kSet24); }
 void test_eng_linearization_hard(HldEnv& env) { linearization(env, kHard, kSet24); }
 void test_eng_linearization_32(HldEnv& env) { linearization(env, kMild, kSet32); }
+void test_eng_linearization_32_hard(HldEnv& env) { linearization(env, kHard, kSet32); }
 
 // ============================================================================
 // Held delay
@@ -458,10 +459,11 @@ void test_eng_delay_hold(HldEnv& env) {
 // ============================================================================
 void hld_add_lin_tests(std::vector<HldTestInfo>* list) {
   const std::vector<HldTestInfo> tests = {
-      {"eng_linearization",      test_eng_linearization,      true, false, {1}, 4500000},
-      {"eng_linearization_hard", test_eng_linearization_hard, true, false, {1}, 4500000},
-      {"eng_linearization_32",   test_eng_linearization_32,   true, false, {1}, 6000000},
-      {"eng_delay_hold",         test_eng_delay_hold,         true, false, {1}, 1200000},
+      {"eng_linearization",         test_eng_linearization,         true, false, {1}, 4500000},
+      {"eng_linearization_hard",    test_eng_linearization_hard,    true, false, {1}, 4500000},
+      {"eng_linearization_32",      test_eng_linearization_32,      true, false, {1}, 6000000},
+      {"eng_linearization_32_hard", test_eng_linearization_32_hard, true, false, {1}, 6000000},
+      {"eng_delay_hold",            test_eng_delay_hold,            true, false, {1}, 1200000},
   };
   list->insert(list->end(), tests.begin(), tests.end());
 }
