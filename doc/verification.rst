@@ -1705,9 +1705,9 @@ Both tasks pass. ``make formal`` runs them with the proofs of section 7.
 ===========
 
 The mutant table ``dv/mutants/mutants.tsv`` holds deliberate test bugs,
-each a one-line fault applied only to a copy of the tree. It has 35 rows:
-27 of the first draw of 30 lines over the transmit, register and common
-units (two lines are gone and one row does not build), and 8 of a later
+each a one-line fault applied only to a copy of the tree. It has 36 rows:
+28 of the first draw of 30 lines over the transmit, register and common
+units (one line is gone and one row does not build), and 8 of a later
 draw of 10 over the engine units (two lines are gone). Each draw took as
 many control lines as data lines. Every row names the test that must catch
 it, a unit testbench, one top-level test with its seed or a project check
@@ -1746,8 +1746,8 @@ The survivors and their disposition are given in the table below.
 |       |          | ``sby -f align_log.sby`` passes                      |
 +-------+----------+------------------------------------------------------+
 
-The results of the last run of every row, ``make mutants`` as ``.ci/run``
-calls it, are given in the table below. Killed rows failed their test, and
+The results of the last run of every row with the flow of ``.ci/run`` are
+given in the table below. Killed rows failed their test, and
 every baseline passed. An earlier run found the line of m03 gone, and the
 row has left the table since.
 
@@ -1807,6 +1807,8 @@ row has left the table since.
 | m27   | regs    | ``reg_reset``, seed 1          | Killed             |
 +-------+---------+--------------------------------+--------------------+
 | m29   | common  | ``cfr_clip``, seed 1           | Killed             |
++-------+---------+--------------------------------+--------------------+
+| m30   | regs    | ``swap``, seed 1               | Killed             |
 +-------+---------+--------------------------------+--------------------+
 | m31   | sched   | ``unit/sched``                 | Killed             |
 +-------+---------+--------------------------------+--------------------+
@@ -1895,6 +1897,15 @@ itself, took 1,527 s at a load average near 20 from other builds. It passed
 with 30 rows killed, m11, m14, m15 and m38 proved and m09 waived. The
 proofs took 36 s (``cfr_stage.sby sums``), 135 s (``product``) and 15 s
 (``align_log.sby``).
+
+That set did not hold row m30, the decode of ``SWAP_REQ`` in
+``hld_path_regs.v``, whose fault moves the swap request from ``SWAP_REQ``
+writes to every other accepted write with bit 0 set. The row ran by itself
+with ``make mutants MUTANT_UNITS=regs MUTANT_ROWS=m30 JOBS=2`` in 116 s at a
+load average near 19. The baseline of ``swap`` passed in 66 s, and the row
+was killed in 50 s. The bound checker of the actuator reported a swap
+request while a swap was armed, table writes were refused, and the DAC
+output, ``SWAP_INDEX`` and ``DPD_BANK`` differed from the model.
 
 11. Gate-level simulation
 =========================
