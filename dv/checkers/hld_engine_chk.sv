@@ -313,14 +313,15 @@ module hld_eng_capture_chk (
 
     assign taken = !abort;
 
+    // Events of one clock rank as capture gap, no signal, feedback loss, saturation
     always_comb begin
         decided      = 1'b1;
         decided_kind = `HLD_OUT_NONE;
         if (hist_tx_gap[SEG_LATENCY]) decided_kind = `HLD_OUT_CAPTURE_GAP;
+        else if (hist_tx_seg[SEG_LATENCY] && tx_low) decided_kind = `HLD_OUT_NO_SIGNAL;
         else if (hist_obs_gap[SEG_LATENCY] || (hist_obs_seg[SEG_LATENCY] && obs_low))
             decided_kind = `HLD_OUT_FEEDBACK;
         else if (hist_obs_seg[SEG_LATENCY] && obs_saturated) decided_kind = `HLD_OUT_SATURATION;
-        else if (hist_tx_seg[SEG_LATENCY] && tx_low) decided_kind = `HLD_OUT_NO_SIGNAL;
         else if (!hist_final[SEG_LATENCY]) decided = 1'b0;
     end
 

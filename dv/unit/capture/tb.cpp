@@ -139,8 +139,15 @@ void add_beat(SegmentSums &sums, uint64_t beat) {
     }
 }
 
-// Events of one clock rank as their codes, no signal last
-int rank(int outcome) { return outcome == kOutNoSignal ? 100 : outcome; }
+// Events of one clock rank as capture gap, no signal, feedback loss, saturation
+int rank(int outcome) {
+    switch (outcome) {
+        case kOutCaptureGap: return 0;
+        case kOutNoSignal: return 1;
+        case kOutFeedback: return 2;
+        default: return 3;
+    }
+}
 
 Expect model(const Stimulus &s, long start_clock, int p, const Config &cfg) {
     Expect e;
@@ -490,8 +497,8 @@ Single single(std::mt19937_64 &rng, long clocks, int p, long start_clock) {
     return one;
 }
 
-void run_single(Book &book, Bench &bench, const std::string &name, Single &one,
-                const Config &cfg) {
+Expect run_single(Book &book, Bench &bench, const std::string &name, Single &one,
+                  const Config &cfg) {
     finish_stimulus(one.s);
     Expect e = model(one.s, one.start_clock, one.path, cfg);
     bench.configure(cfg);
@@ -499,6 +506,7 @@ void run_single(Book &book, Bench &bench, const std::string &name, Single &one,
     book.check(!bench.busy(), name + ".idle", "busy before the start");
     Trace t = bench.run(one.s);
     check_capture(book, name, one.s, t, one.start_clock, one.path, cfg, e);
+    return e;
 }
 
 // First transmit clock of a prepared single scenario
@@ -648,6 +656,29 @@ void test_faults(Book &book, Bench &bench, std::mt19937_64 &rng) {
         one.s.obs_data[from + 17] &= ~uint64_t(0x8000u);
         run_single(book, bench, "tie_segment", one, zero);
     }
+    {
+        // same clock: silent transmit and observed segments, no signal ranks first
+        Config zero = cfg;
+        zero.obs_offset = 0;
+        Single one = single(rng, clocks, 2, 2);
+        one.s.data[2].assign(clocks, 0);
+        one.s.obs_data.assign(clocks, 0);
+        long t0 = first_clock(one, zero);
+        Expect e = run_single(book, bench, "tie_silent", one, zero);
+        book.check(e.outcome == kOutNoSignal && e.event_clock == t0 + kSegBeats - 1, "tie_silent.stimulus",
+                   fmt("model outcome %d at %ld", e.outcome, e.event_clock));
+    }
+    {
+        // same clock: no signal and an observed gap
+        Single one = single(rng, clocks, 3, 2);
+        long t0 = first_clock(one, cfg);
+        long from = t0 + 3 * kSegBeats;
+        for (long c = from; c < from + kSegBeats; ++c) one.s.data[3][c] = random_beat(rng, 2000);
+        one.s.obs_valid[from + kSegBeats - 1] = 0;
+        Expect e = run_single(book, bench, "tie_no_signal_obs_gap", one, cfg);
+        book.check(e.outcome == kOutNoSignal && e.event_clock == from + kSegBeats - 1,
+                   "tie_no_signal_obs_gap.stimulus", fmt("model outcome %d at %ld", e.outcome, e.event_clock));
+    }
 }
 
 void test_abort_and_clear(Book &book, Bench &bench, std::mt19937_64 &rng) {
@@ -760,8 +791,12 @@ void test_boundary(Book &book, Bench &bench, std::mt19937_64 &rng) {
     for (int kind = kGap; kind <= kNoSignal; ++kind) {
         // offset -1 puts the event in clock 0 of the next slot
         for (int offset = -1; offset <= 7; ++offset) {
-            for (int later = 0; later <= 1; ++later) {
+            for (int variant = 0; variant <= 2; ++variant) {
+                // 1 adds a capture gap in the next clock, 2 an observed gap in the same clock
+                const bool later = variant == 1;
+                const bool tie = variant == 2;
                 if (later && (offset < 1 || kind == kGap)) continue;
+                if (tie && kind != kNoSignal) continue;
                 long clocks = 8000;
                 Single one = single(rng, clocks, p, 3);
                 long t0 = first_clock(one, cfg);
@@ -772,6 +807,7 @@ void test_boundary(Book &book, Bench &bench, std::mt19937_64 &rng) {
                 if (kind == kGap || kind == kObsGap) e -= 37;
                 place_event(one.s, rng, kind, p, e);
                 if (later) one.s.adv[p][e + 1] = 0;
+                if (tie) one.s.obs_valid[e] = 0;
                 long last = e + offset;  // last clock of the slot
                 long abort_clock = last + 2;
                 long next_start = last + 6;
@@ -789,7 +825,7 @@ void test_boundary(Book &book, Bench &bench, std::mt19937_64 &rng) {
                 std::string name = std::string("boundary_") + kind_name(kind) + "_" +
                                    (offset < 0 ? std::string("clock0")
                                                : "last" + std::to_string(offset)) +
-                                   (later ? "_later_gap" : "");
+                                   (later ? "_later_gap" : "") + (tie ? "_obs_gap_tie" : "");
                 // stimulus sanity: the placed event is the first of the capture
                 book.check(full.event_clock == e && full.outcome == expected_kind[kind],
                            name + ".stimulus",
