@@ -82,11 +82,21 @@ module hld_builder_chk (
     logic       [BANK_ALL-1:0] bank0_q;
     logic       [BANK_ALL-1:0] bank1_q;
 
+    // A reset of one clock leaves the next clock comparing with the clock
+    // before it, so the reset is taken here as a path reset that left the
+    // builder idle with bank 0 active.
     always_ff @(posedge clk) begin
-        clear_q         <= clear;
-        pending_q       <= commit_pending;
-        switch_q        <= switch_now;
-        cfr_bank_q      <= cfr_bank;
+        if (!rst_n) begin
+            clear_q    <= 1'b1;
+            pending_q  <= 1'b0;
+            switch_q   <= 1'b0;
+            cfr_bank_q <= 1'b0;
+        end else begin
+            clear_q    <= clear;
+            pending_q  <= commit_pending;
+            switch_q   <= switch_now;
+            cfr_bank_q <= cfr_bank;
+        end
         in_use_q        <= bank_in_use;
         commit_switch_q <= commit_switch;
         bank0_q         <= bank0;

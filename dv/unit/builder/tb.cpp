@@ -9,6 +9,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <iterator>
 #include <memory>
 #include <random>
 #include <string>
@@ -613,6 +614,83 @@ void twin_episode(int argc, char** argv, uint64_t seed, int episode, Results& re
     second.top->final();
 }
 
+// ============================================================================
+// Reset of one clock
+// ============================================================================
+
+// A commit is made with bank 1 active and built, and rst_n is then low for
+// exactly one clock at a set distance from it, from the commit clock to
+// past its switch. The reset must cancel the commit and return the banks to
+// their reset state without a bound assertion, and a later commit must
+// switch as usual. These models run with assertions on.
+constexpr int kResetDelays[] = {0, 1, 2, 100, 300, 510, 511, 512, 513};
+constexpr int kSwitchLimit   = 4000;
+
+void short_reset_run(int argc, char** argv, uint64_t seed, Stimulus& stim, Results& results, Check& check,
+                     int& rounds) {
+    Stats stats;
+    Settings shadow;
+    std::string kind;
+    for (int tries = 0; tries < 100; ++tries) {
+        shadow = stim.draw(kind);
+        if (!reference(shadow, stats).null) break;
+    }
+
+    for (const int delay : kResetDelays) {
+        Model model = make_model(argc, argv, static_cast<int>(seed % 100000) + 300001 + delay);
+        model.context->assertOn(true);
+        Vhld_pulse_builder& top = *model.top;
+        reset_model(model);
+
+        uint32_t index = 0;
+        uint64_t clock = 0;
+        const auto step = [&](bool commit, bool rst_n) {
+            drive_settings(top, shadow);
+            top.rst_n = rst_n;
+            top.clear = 0;
+            top.adv = 1;
+            top.commit = commit;
+            top.sample_index = index;
+            top.eval();
+            top.bank_in_use = top.cfr_bank ? 2u : 1u;
+            tick(model);
+            index = rst_n ? index + 1u : 0u;
+            clock++;
+        };
+        const auto switch_to = [&](bool bank) {
+            step(true, true);
+            while (top.cfr_bank != bank && clock < kSwitchLimit) step(false, true);
+            return top.cfr_bank == bank;
+        };
+
+        // bank 1 active, then a second commit cut by the reset
+        bool ok = switch_to(true);
+        std::string detail = ok ? "" : "first commit did not switch";
+        step(true, true);
+        for (int c = 0; c < delay; ++c) step(false, true);
+        step(false, false);
+        top.eval();
+        if (ok && (top.commit_pending || top.cfr_bank || top.cfr_active || !top.null_bank0 || !top.null_bank1)) {
+            ok = false;
+            detail = "state after the reset is not the reset state";
+        }
+
+        for (int c = 0; c < 20; ++c) step(false, true);
+        if (ok && !switch_to(true)) {
+            ok = false;
+            detail = "commit after the reset did not switch";
+        }
+        if (model.context->gotError()) {
+            ok = false;
+            detail = "a bound assertion fired";
+        }
+        results.record(check, ok, detail + " (reset " + std::to_string(delay) + " clocks after the commit)",
+                       clock);
+        rounds++;
+        model.top->final();
+    }
+}
+
 }  // namespace
 
 // ============================================================================
@@ -921,9 +999,12 @@ int main(int argc, char** argv) {
     Check twin_check{"twin_initial_states"};
     EarlyCounts early;
     TwinCounts twin;
+    Check reset_check{"one_clock_reset"};
+    int reset_rounds = 0;
     early_switch_run(argc, argv, seed, stim, results, early_check, early);
     for (int episode = 0; episode < kTwinEpisodes; ++episode)
         twin_episode(argc, argv, seed, episode, results, twin_check, twin);
+    short_reset_run(argc, argv, seed, stim, results, reset_check, reset_rounds);
 
     // ------------------------------------------------------------------------
     // Summary
@@ -943,7 +1024,7 @@ int main(int argc, char** argv) {
     // monitors checked on every clock count once, events count each time
     const Check* monitors[] = {&status_check, &tag_check,      &event_check, &active_check, &waiting_check,
                                &assert_check, &watchdog_check, &early_check, &twin_check};
-    const Check* events[] = {&build_check, &cancel_check};
+    const Check* events[] = {&build_check, &cancel_check, &reset_check};
     long passed = 0;
     long failed = 0;
     for (const Check* check : monitors) {
@@ -983,6 +1064,12 @@ int main(int argc, char** argv) {
                 kTwinEpisodes, twin.clocks, twin.builds, twin.compared);
     if (twin.builds < 50) {
         std::printf("FAIL twin_reach too few banks became non-null under random inputs\n");
+        failed++;
+    }
+    std::printf("builder: one-clock reset %d rounds, %zu distances from the commit\n", reset_rounds,
+                std::size(kResetDelays));
+    if (reset_rounds != static_cast<int>(std::size(kResetDelays))) {
+        std::printf("FAIL one_clock_reset_reach not every distance was run\n");
         failed++;
     }
 #if VM_COVERAGE
