@@ -182,6 +182,7 @@ module hld_align_chk (
     logic [NUM_PATHS*DELAY_W-1:0] delays_last;
     logic [        NUM_PATHS-1:0] held_last;
     logic                         clear_last;
+    logic                         run_last;
     logic [        NUM_PATHS-1:0] change_last;
     logic [        NUM_PATHS-1:0] quarantine_last;
     logic [        NUM_PATHS-1:0] mode_change;
@@ -190,7 +191,10 @@ module hld_align_chk (
     logic                         in_window;
     int                           held_lag;
 
+    // After a reset of one clock the values of the last clock are those
+    // from before the reset, so nothing is compared with them.
     always_ff @(posedge clk) begin
+        run_last    <= rst_n;
         mode_last   <= mode;
         delays_last <= held_delays;
         held_last   <= held;
@@ -208,7 +212,7 @@ module hld_align_chk (
     end
 
     for (genvar p = 0; p < NUM_PATHS; p++) begin : g_change
-        assign mode_change[p] = (mode[p*MODE_W+:MODE_W] != mode_last[p*MODE_W+:MODE_W]);
+        assign mode_change[p] = run_last && (mode[p*MODE_W+:MODE_W] != mode_last[p*MODE_W+:MODE_W]);
     end
 
     assign path_delay = held_delays[path*DELAY_W+:DELAY_W];
@@ -295,7 +299,7 @@ module hld_align_chk (
         delay_set_by_update :
         assert property (@(posedge clk) disable iff (!rst_n)
             (held_delays[p*DELAY_W+:DELAY_W] != delays_last[p*DELAY_W+:DELAY_W]) &&
-                !clear && !clear_last
+                run_last && !clear && !clear_last
                 |-> decided && (decided_path == p))
         else $error("hld_align_chk: held delay changed without a capture of the path");
     end

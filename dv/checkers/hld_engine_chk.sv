@@ -162,9 +162,15 @@ module hld_engine_chk (
     assign opened = cap_window && !window_q;
 
     always_ff @(posedge clk) begin
-        window_q      <= cap_window;
-        opened_q      <= opened;
-        sw_swap_req_q <= sw_swap_req;
+        if (!rst_n || engine_reset) begin
+            window_q      <= 1'b0;
+            opened_q      <= 1'b0;
+            sw_swap_req_q <= '0;
+        end else begin
+            window_q      <= cap_window;
+            opened_q      <= opened;
+            sw_swap_req_q <= sw_swap_req;
+        end
     end
 
     c_swap_req_at_capture_start :
@@ -560,6 +566,8 @@ module hld_eng_config_chk #(
         for (path = 0; path < NUM_PATHS; path++) begin : g_good
             a_good_kept :
             assert property (@(posedge clk) disable iff (!rst_n) $past(
+                rst_n
+            ) && $past(
                 mode[2*path+:2]
             ) != 2'd2 |-> $stable(
                 good_slot[path]

@@ -104,11 +104,11 @@ module hld_regs_chk (
     cover property (@(posedge clk) disable iff (!rst_n) run && !run_q && access);
 
     c_access_after_path_reset :
-    cover property (@(posedge clk) disable iff (!rst_n || !run_q)
+    cover property (@(posedge clk) disable iff (!rst_n || !run || !run_q)
         ((path_reset_q & ~path_reset) != '0) && access);
 
     c_access_after_engine_reset :
-    cover property (@(posedge clk) disable iff (!rst_n || !run_q)
+    cover property (@(posedge clk) disable iff (!rst_n || !run || !run_q)
         engine_reset_q && !engine_reset && access);
 
     // Events
@@ -167,7 +167,8 @@ module hld_path_regs_chk (
     end
 
     always_ff @(posedge clk) begin
-        pending_q <= commit_pending;
+        if (!rst_n) pending_q <= 1'b0;
+        else pending_q <= commit_pending;
     end
 
     // A commit stops pending at the end of its switch clock. Writes in that

@@ -294,12 +294,20 @@ module hld_sched_chk (
     logic [       NUM_PATHS-1:0] armed_before;
     logic [       NUM_PATHS-1:0] held_seen;
 
+    // The swap flags look two clocks back, past the one clock that run
+    // masks after a reset, so they take their reset value on rst_n.
     always_ff @(posedge clk) begin
-        step_seen    <= stage_mode;
-        mode_seen    <= mode;
-        armed_seen   <= swap_armed;
-        armed_before <= armed_seen;
-        held_seen    <= swap_held;
+        step_seen <= stage_mode;
+        mode_seen <= mode;
+        if (!rst_n) begin
+            armed_seen   <= '0;
+            armed_before <= '0;
+            held_seen    <= '0;
+        end else begin
+            armed_seen   <= swap_armed;
+            armed_before <= armed_seen;
+            held_seen    <= swap_held;
+        end
     end
 
     for (genvar p = 0; p < NUM_PATHS; p++) begin : g_mode
