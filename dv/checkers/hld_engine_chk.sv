@@ -162,9 +162,15 @@ module hld_engine_chk (
     assign opened = cap_window && !window_q;
 
     always_ff @(posedge clk) begin
-        window_q      <= cap_window;
-        opened_q      <= opened;
-        sw_swap_req_q <= sw_swap_req;
+        if (!rst_n || engine_reset) begin
+            window_q      <= 1'b0;
+            opened_q      <= 1'b0;
+            sw_swap_req_q <= '0;
+        end else begin
+            window_q      <= cap_window;
+            opened_q      <= opened;
+            sw_swap_req_q <= sw_swap_req;
+        end
     end
 
     c_swap_req_at_capture_start :
@@ -313,14 +319,15 @@ module hld_eng_capture_chk (
 
     assign taken = !abort;
 
+    // Events of one clock rank as capture gap, no signal, feedback loss, saturation
     always_comb begin
         decided      = 1'b1;
         decided_kind = `HLD_OUT_NONE;
         if (hist_tx_gap[SEG_LATENCY]) decided_kind = `HLD_OUT_CAPTURE_GAP;
+        else if (hist_tx_seg[SEG_LATENCY] && tx_low) decided_kind = `HLD_OUT_NO_SIGNAL;
         else if (hist_obs_gap[SEG_LATENCY] || (hist_obs_seg[SEG_LATENCY] && obs_low))
             decided_kind = `HLD_OUT_FEEDBACK;
         else if (hist_obs_seg[SEG_LATENCY] && obs_saturated) decided_kind = `HLD_OUT_SATURATION;
-        else if (hist_tx_seg[SEG_LATENCY] && tx_low) decided_kind = `HLD_OUT_NO_SIGNAL;
         else if (!hist_final[SEG_LATENCY]) decided = 1'b0;
     end
 
@@ -559,6 +566,8 @@ module hld_eng_config_chk #(
         for (path = 0; path < NUM_PATHS; path++) begin : g_good
             a_good_kept :
             assert property (@(posedge clk) disable iff (!rst_n) $past(
+                rst_n
+            ) && $past(
                 mode[2*path+:2]
             ) != 2'd2 |-> $stable(
                 good_slot[path]
