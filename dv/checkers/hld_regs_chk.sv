@@ -145,6 +145,7 @@ module hld_path_regs_chk (
     // ownership and the bank write port
     input logic swap_write,
     input logic swap_busy,
+    input logic swap_hold,
     input logic engine_owns,
     input logic engine_owns_next,
     input logic dpd_term_wr,
@@ -203,6 +204,12 @@ module hld_path_regs_chk (
         (swap_write || bank_write) && engine_owns && !engine_owns_next && !dpd_write_blocked &&
         !swap_busy |-> !wr_error)
     else $error("hld_path_regs_chk: write refused in the clock the path leaves ADAPT");
+
+    // A request that a capture holds is not armed, so a second one merges
+    a_held_swap_accepts :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        swap_write && swap_hold && !swap_armed && !engine_owns_next |-> !wr_error)
+    else $error("hld_path_regs_chk: SWAP_REQ refused while the capture holds the path and no swap is armed");
 
     // An accepted bank write reaches the port in its clock or the next, and
     // only while software holds the bank select.
@@ -279,6 +286,7 @@ bind hld_path_regs hld_path_regs_chk u_hld_path_regs_chk (
                        (wr_kind != KIND_COMMIT)),
     .swap_write       (wr_en && (wr_kind == KIND_SWAP_REQ) && wr_data[0]),
     .swap_busy        (swap_busy),
+    .swap_hold        (swap_hold),
     .engine_owns      (engine_owns),
     .engine_owns_next (engine_owns_next),
     .dpd_term_wr      (dpd_term_wr),

@@ -21,6 +21,7 @@ module hld_engine (
 
     // software swap requests in, swap requests to the paths out
     input  wire [`HLD_NUM_PATHS-1:0] sw_swap_req,
+    output wire [`HLD_NUM_PATHS-1:0] swap_hold,
     output wire [`HLD_NUM_PATHS-1:0] path_swap_req,
 
     // engine load ports, used by a path while engine_owns is set
@@ -345,6 +346,7 @@ module hld_engine (
         end
     end
 
+    assign swap_hold        = holding;
     assign path_swap_req    = arm_req | (sw_swap_req & ~holding) | swap_release;
 
     // ------------------------------------------------------------------------

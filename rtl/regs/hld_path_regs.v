@@ -46,6 +46,7 @@ module hld_path_regs (
     input wire                    dpd_bank,
     input wire                    dpd_valid,
     input wire                    swap_armed,
+    input wire                    swap_hold,
     input wire                    dpd_write_blocked,
     input wire                    engine_owns,
     input wire                    engine_owns_next,
@@ -215,7 +216,9 @@ module hld_path_regs (
     // The path status arrives a clock or two after a command, so every issued
     // command is kept busy here until the path reports it or FLIGHT_LAST
     // clocks have passed. Without this a second commit, or a bank write after
-    // a swap request, could slip through before the status rises.
+    // a swap request, could slip through before the status rises. A swap
+    // request that a capture holds is not armed until the handover, so it
+    // starts no flight and a second request merges with it.
     reg                 commit_flight_reg;
     reg                 commit_flight_next;
     reg  [FLIGHT_W-1:0] commit_age_reg;
@@ -292,7 +295,7 @@ module hld_path_regs (
         swap_flight_next = swap_flight_reg;
         swap_age_next    = swap_age_reg + 1'b1;
         if (swap_req) begin
-            swap_flight_next = 1'b1;
+            swap_flight_next = !swap_hold;
             swap_age_next    = {FLIGHT_W{1'b0}};
         end else if (swap_armed || (swap_age_reg == FLIGHT_LAST)) begin
             swap_flight_next = 1'b0;

@@ -137,6 +137,7 @@ module hld_dfe_top (
     wire [                 NUM_PATHS-1:0] tap_real;
     wire [          NUM_PATHS*BEAT_W-1:0] tap_data;
     wire [         NUM_PATHS*INDEX_W-1:0] tap_index;
+    wire [                 NUM_PATHS-1:0] swap_hold;
     wire [                 NUM_PATHS-1:0] path_swap_req;
 
     wire [                 NUM_PATHS-1:0] eng_term_wr;
@@ -200,6 +201,7 @@ module hld_dfe_top (
         .dpd_bank         (dpd_bank),
         .dpd_valid        (dpd_valid),
         .swap_armed       (swap_armed),
+        .swap_hold        (swap_hold),
         .dpd_write_blocked(dpd_write_blocked),
         .sample_index     (sample_index),
         .swap_index       (swap_index),
@@ -328,6 +330,7 @@ module hld_dfe_top (
         .dpd_bank         (dpd_bank),
         .ev_swap_done     (ev_swap_done),
         .sw_swap_req      (swap_req),
+        .swap_hold        (swap_hold),
         .path_swap_req    (path_swap_req),
         .engine_owns      (engine_owns),
         .engine_owns_next (engine_owns_next),
