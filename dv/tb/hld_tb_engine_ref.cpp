@@ -14,13 +14,11 @@ namespace {
 
 uint32_t sign_extend(uint32_t value, int bits) { return uint32_t(int32_t(value << (32 - bits)) >> (32 - bits)); }
 
-// signed fields may read back sign-extended or as the bare field
+// signed fields read back sign-extended
 HldEngineRead signed_field(uint32_t value, int bits) {
   HldEngineRead r;
   r.ok = true;
   r.data = sign_extend(value, bits);
-  r.have_alternative = true;
-  r.alternative = value & ((1u << bits) - 1);
   return r;
 }
 

@@ -273,19 +273,6 @@ bool HldEnv::path_read(int path, uint32_t offset, uint32_t* data, const std::str
   return ok;
 }
 
-// width of the signed engine fields, 0 for every other address
-int engine_signed_bits(uint32_t addr) {
-  if (addr == HLD_ENG_NMSE_CEILING) return 16;
-  for (uint32_t p = 0; p < 4; p++) {
-    if (addr == HLD_LAST_NMSE(p)) return 16;
-    if (addr == HLD_MIN_SLACK(p)) return 8;
-  }
-  bool store = addr >= HLD_COEF_STORE(0, 0) && addr < HLD_COEF_STORE(3, 31) + 8;
-  bool solve = addr >= HLD_SOLVE_WINDOW(0) && addr < HLD_SOLVE_WINDOW(31) + 8;
-  bool good = addr >= HLD_GOOD_WINDOW(0, 0) && addr < HLD_GOOD_WINDOW(3, 31) + 8;
-  return store || solve || good ? 24 : 0;
-}
-
 // ============================================================================
 // Engine register names
 // ============================================================================
@@ -352,15 +339,6 @@ int slot_final_index(uint32_t addr) {
   return -1;
 }
 
-// model value and, for a signed field, its other read-back form
-void add_forms(std::vector<uint32_t>* list, uint32_t addr, uint32_t value) {
-  list->push_back(value);
-  int bits = engine_signed_bits(addr);
-  if (!bits) return;
-  uint32_t field = value & ((1u << bits) - 1);
-  list->push_back(field);
-  list->push_back(uint32_t(int32_t(field << (32 - bits)) >> (32 - bits)));
-}
 
 }  // namespace
 
@@ -381,17 +359,17 @@ void HldEnv::slot_check_start(const HldAxiOpPtr& op, uint32_t addr) {
   check.sampled = clock_;
   check.mask = op->exp_mask;
   check.at_read = model->reg_read(addr).data;
-  add_forms(&check.accepted, addr, check.at_read);
+  check.accepted.push_back(check.at_read);
   check.slot = slot_serial_;
   int index = slot_final_index(addr);
-  if (!slot_end_values_.empty()) add_forms(&check.accepted, addr, slot_end_values_[size_t(index)]);
+  if (!slot_end_values_.empty()) check.accepted.push_back(slot_end_values_[size_t(index)]);
 
   // the first clocks of a slot still belong to the slot that just ended
   if (model->clock_in_slot() < kBoundaryClocks && slot_serial_ > 0 && !slot_end_values_.empty()) {
     check.slot = slot_serial_ - 1;
-    add_forms(&check.accepted, addr, slot_last_values_[size_t(index)]);
+    check.accepted.push_back(slot_last_values_[size_t(index)]);
     check.at_end = slot_end_values_[size_t(index)];
-    add_forms(&check.accepted, addr, check.at_end);
+    check.accepted.push_back(check.at_end);
     check.end_known = true;
   }
   op->deferred = true;
@@ -406,7 +384,7 @@ void HldEnv::slot_checks_close(const std::vector<uint32_t>& before) {
   for (auto& check : slot_checks_) {
     if (check.end_known || check.slot != slot_serial_) continue;
     check.at_end = slot_end_values_[size_t(slot_final_index(check.addr))];
-    add_forms(&check.accepted, check.addr, check.at_end);
+    check.accepted.push_back(check.at_end);
     check.end_known = true;
   }
   slot_serial_++;
@@ -477,13 +455,6 @@ bool HldEnv::engine_read(uint32_t addr, HldAxiOp* op) {
   op->have_old = first.have_old;
   op->exp_old = first.old;
   if (first.have_alternative) op->exp_alt = first.alternative;
-  // a signed field may read sign-extended or bare, the specification does not say which
-  int bits = engine_signed_bits(addr);
-  if (bits && first.ok && !first.any && !two_forms.have_alternative) {
-    uint32_t field = first.data & ((1u << bits) - 1);
-    uint32_t extended = uint32_t(int32_t(field << (32 - bits)) >> (32 - bits));
-    op->exp_alt = first.data == field ? extended : field;
-  }
   if (two_forms.have_alternative && first.ok && !first.any) {
     if (first.data == two_forms.data) op->exp_alt = two_forms.alternative;
     else if (first.data == two_forms.alternative) op->exp_alt = two_forms.data;
@@ -1027,11 +998,8 @@ void HldEnv::tick() {
   }
   if (rdone) {
     auto same = [&](uint32_t expected) { return ((rdone->rdata ^ expected) & rdone->exp_mask) == 0; };
-    // an old window word, sign-extended or bare
-    auto same_old = [&](uint32_t word) {
-      uint32_t field = word & 0xFFFFFFu;
-      return rdone->rdata == field || rdone->rdata == uint32_t(int32_t(field << 8) >> 8);
-    };
+    // an old window word, sign-extended
+    auto same_old = [&](uint32_t word) { return rdone->rdata == uint32_t(int32_t(word << 8) >> 8); };
     bool data_ok = rdone->resp != HLD_RESP_OKAY || rdone->deferred || rdone->exp_any || same(rdone->exp_data) ||
                    same(rdone->exp_alt) || (rdone->have_late && same(rdone->exp_late)) ||
                    (rdone->have_old && same_old(rdone->exp_old)) ||

@@ -232,7 +232,7 @@ std::vector<EngineReg> engine_reset_values() {
   std::vector<EngineReg> v = {
       {HLD_ENG_SLOT_LEN, 180000, 0xFFFFFFFFu}, {HLD_ENG_SETTLE, 256, 0xFFFFFFFFu},     {HLD_ENG_OBS_OFFSET, 64, 0xFFFFFFFFu},
       {HLD_ENG_NUM_BASIS, 0, 0xFFFFFFFFu},     {HLD_ENG_MU, 0x8000, 0xFFFFFFFFu},     {HLD_ENG_LAMBDA, 0, 0xFFFFFFFFu},
-      {HLD_ENG_FAULT_LIMIT, 4, 0xFFFFFFFFu},   {HLD_ENG_NMSE_MARGIN, 0x300, 0xFFFFFFFFu}, {HLD_ENG_NMSE_CEILING, 0xF600, 0xFFFF},
+      {HLD_ENG_FAULT_LIMIT, 4, 0xFFFFFFFFu},   {HLD_ENG_NMSE_MARGIN, 0x300, 0xFFFFFFFFu}, {HLD_ENG_NMSE_CEILING, 0xFFFFF600u, 0xFFFFFFFFu},
       {HLD_ENG_OBS_POWER_MIN, 0x100, 0xFFFFFFFFu}, {HLD_ENG_SAT_LIMIT, 8, 0xFFFFFFFFu}, {HLD_ENG_CORR_MIN, 0x4000, 0xFFFFFFFFu},
       {HLD_ENG_TX_POWER_MIN, 0x40, 0xFFFFFFFFu}, {HLD_ENG_STATUS, 0, 0xFFFFFFFFu}};
   for (uint32_t j = 0; j < HLD_MAX_BASIS; j++) v.push_back({HLD_ENG_BASIS(j), 0, 0xFFFFFFFFu});
@@ -241,7 +241,7 @@ std::vector<EngineReg> engine_reset_values() {
     for (auto r : std::vector<EngineReg>{{HLD_MODE(p), 0, 0xFFFFFFFFu},         {HLD_JOB_PERIOD(p), 4, 0xFFFFFFFFu},
                                          {HLD_JOB_DEADLINE(p), 4, 0xFFFFFFFFu}, {HLD_JOB_PHASE(p), p, 0xFFFFFFFFu},
                                          {HLD_JOB_STATUS(p), 0, 0xFFFFFFFFu},   {HLD_FAULT_COUNT(p), 0, 0xFFFFFFFFu},
-                                         {HLD_MISS_COUNT(p), 0, 0xFFFFFFFFu},   {HLD_MIN_SLACK(p), 0x7F, 0xFF},
+                                         {HLD_MISS_COUNT(p), 0, 0xFFFFFFFFu},   {HLD_MIN_SLACK(p), 0x7F, 0xFFFFFFFFu},
                                          {HLD_LAST_NMSE(p), 0, 0xFFFFFFFFu},    {HLD_CAPTURE_INDEX(p), 0, 0xFFFFFFFFu},
                                          {HLD_QUARANTINE_CLEAR(p), 0, 0xFFFFFFFFu}, {HLD_GAIN_REF(p), 0x8000, 0xFFFFFFFFu},
                                          {HLD_COMPLETE_COUNT(p), 0, 0xFFFFFFFFu}})
@@ -974,9 +974,10 @@ void test_eng_regs(HldEnv& env) {
       checked++;
     }
   }
-  // the signed ceiling may read back sign-extended
-  env.wr_ok(HLD_ENG_NMSE_CEILING, 0xFFFF8123u);
-  env.check((env.rd(HLD_ENG_NMSE_CEILING) & 0xFFFF) == 0x8123, "ENG_NMSE_CEILING field lost");
+  // the signed ceiling reads back sign-extended
+  env.wr_ok(HLD_ENG_NMSE_CEILING, 0x00008123u);
+  uint32_t ceiling = env.rd(HLD_ENG_NMSE_CEILING);
+  env.check(ceiling == 0xFFFF8123u, "ENG_NMSE_CEILING written 0x00008123 reads " + hld_hex(ceiling) + ", expected 0xFFFF8123");
   env.wr_ok(HLD_ENG_NMSE_CEILING, 0xF600);
   env.wr_ok(HLD_ENG_SLOT_LEN, 180000);
   for (int p = 0; p < kPaths; p++) {
@@ -986,7 +987,7 @@ void test_eng_regs(HldEnv& env) {
       uint32_t data = env.rng.u32();
       env.wr_ok(HLD_COEF_STORE(p, j), data);
       uint32_t v = env.rd(HLD_COEF_STORE(p, j));
-      env.check((v & 0xFFFFFF) == (data & 0xFFFFFF), "coefficient store " + hld_hex(HLD_COEF_STORE(p, j)) + " reads " + hld_hex(v));
+      env.check(v == uint32_t(int32_t(data << 8) >> 8), "coefficient store " + hld_hex(HLD_COEF_STORE(p, j)) + " reads " + hld_hex(v));
     }
   }
 
@@ -1015,10 +1016,10 @@ void test_eng_regs(HldEnv& env) {
         uint32_t a = HLD_COEF_STORE(p, j) + 4 * part;
         uint32_t clean = uint32_t(int32_t(env.rng.u32() << 8) >> 8);
         if (env.write(a, clean) != HLD_RESP_OKAY) refused_clean++;
-        else if ((env.rd(a) & 0xFFFFFF) != (clean & 0xFFFFFF)) wrong++;
+        else if (env.rd(a) != clean) wrong++;
         uint32_t wide = (clean & 0xFFFFFF) | (env.rng.u32() & 0xFF000000u);
         if (env.write(a, wide) != HLD_RESP_OKAY) refused_wide++;
-        else if ((env.rd(a) & 0xFFFFFF) != (clean & 0xFFFFFF)) wrong++;
+        else if (env.rd(a) != clean) wrong++;
         checked += 4;
       }
   // store writes do not depend on the basis count
@@ -1538,6 +1539,7 @@ const std::vector<HldTestInfo>& hld_tests() {
     hld_add_meeting_tests(&list);
     hld_add_coverage_tests(&list);
     hld_add_time_tests(&list);
+    hld_add_register_tests(&list);
     return list;
   }();
   return tests;
