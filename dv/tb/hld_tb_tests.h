@@ -38,5 +38,7 @@ void hld_add_coverage_tests(std::vector<HldTestInfo>* list);
 void hld_add_meeting_tests(std::vector<HldTestInfo>* list);
 // engine job timing tests, appended to the list
 void hld_add_time_tests(std::vector<HldTestInfo>* list);
+// signed read-back, held swap requests and short resets, appended to the list
+void hld_add_register_tests(std::vector<HldTestInfo>* list);
 
 #endif
