@@ -405,6 +405,64 @@ void test_reset_one_clock_commit(HldEnv& env) {
   stop_traffic(env);
 }
 
+// rst_n of one clock in mid-job, with a swap armed, a path held in reset and
+// then the engine held in reset
+void one_clock_rstn(HldEnv& env, const std::string& when) {
+  env.check(env.axi_idle(), when + ": access in flight at the reset");
+  env.reset_rstn(1);
+  int64_t first = env.now();
+  auto read = env.post_read(HLD_MODE(0), first, true);
+  auto write = env.post_write(HLD_ENG_SETTLE, 300, first, true);
+  env.wait(read);
+  env.wait(write);
+  if (env.check(read->ar_hs == first && write->aw_hs == first && write->w_hs == first && write->resp == HLD_RESP_OKAY,
+                when + ": access in the first clock after rst_n not accepted in that clock"))
+    env.cover("access in the first clock after rst_n in mid-job");
+  expect_read(env, HLD_ENG_SETTLE, 300, when + ": write in the first clock after rst_n");
+  env.wr_ok(HLD_ENG_SETTLE, 256);
+  expect_read(env, HLD_CTRL, 0, when + ": CTRL");
+  for (int p = 0; p < kPaths; p++) {
+    std::string path = "[" + num(p) + "]";
+    expect_read(env, HLD_PATH_CTRL(p), 0, when + ": PATH_CTRL" + path);
+    expect_read(env, HLD_BOUNDARY_PERIOD(p), 1, when + ": BOUNDARY_PERIOD" + path);
+    expect_read(env, HLD_MODE(p), 0, when + ": MODE" + path);
+    expect_read(env, HLD_JOB_STATUS(p), 0, when + ": JOB_STATUS" + path);
+    expect_read(env, HLD_GAIN_REF(p), 0x8000, when + ": GAIN_REF" + path);
+    expect_read(env, HLD_ENG_DELAY(p), 0, when + ": ENG_DELAY" + path);
+    expect_read(env, HLD_GOOD_WINDOW(p, 0), 0, when + ": last good vector" + path);
+    uint32_t status = env.rd(HLD_PATH_STATUS(p));
+    env.check((status & 0xFFF) == 0, when + ": PATH_STATUS" + path + " reads " + hld_hex(status) + " after rst_n");
+  }
+  expect_read(env, HLD_ENG_SLOT_LEN, 180000, when + ": ENG_SLOT_LEN");
+  env.run(3000);
+}
+
+void test_reset_one_clock_states(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  Engine m(env);
+  m.num_basis = 2;
+  m.mode[0] = HLD_MODE_ADAPT;
+  m.mode[1] = HLD_MODE_MONITOR;
+  env.obs.setup(false, 120.0);
+  env.mark_unhealthy(0);
+  start(m);
+
+  // slot 5: capture of path 1, solve and load of path 0
+  run_to(m, 4, 20000);
+  load_bank(env, 2, 60000);
+  env.wr_ok(HLD_BOUNDARY_PERIOD(2), 100000);
+  env.wr_ok(HLD_SWAP_REQ(2), 1);
+  env.wr_ok(HLD_PATH_CTRL(3), HLD_PATH_CTRL_RESET);
+  env.check((env.rd(HLD_PATH_STATUS(2)) & HLD_PATH_STATUS_SWAP_ARMED) != 0, "swap of path 2 not armed");
+  run_to(m, 5, 1500);
+  one_clock_rstn(env, "rst_n of one clock in mid-capture");
+
+  env.wr_ok(HLD_CTRL, HLD_CTRL_ENGINE_RESET);
+  env.run(200);
+  one_clock_rstn(env, "rst_n of one clock in the engine reset");
+  stop_traffic(env);
+}
+
 // The shortest resets that PATH_CTRL and CTRL can give: the write of 0 is
 // performed three clocks after the write of 1, because the slave has one
 // write outstanding.
@@ -471,6 +529,7 @@ void hld_add_register_tests(std::vector<HldTestInfo>* list) {
       {"swap_req_held_merge",      test_swap_req_held_merge,    true,  false, {1}, 400000},
       {"reset_one_clock_commit",   test_reset_one_clock_commit, false, true,  {1}, 100000},
       {"reset_short_ctrl",         test_reset_short_ctrl,       false, true,  {1}, 100000},
+      {"reset_one_clock_states",   test_reset_one_clock_states, true,  false, {1}, 300000},
   };
   list->insert(list->end(), tests.begin(), tests.end());
 }
