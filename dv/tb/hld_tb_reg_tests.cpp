@@ -161,6 +161,10 @@ void test_signed_readback(HldEnv& env) {
   for (int p = 0; p < kPaths; p++) {
     expect_read(env, HLD_MIN_SLACK(p), 0x0000007Fu, "MIN_SLACK[" + num(p) + "] after rst_n");
     expect_read(env, HLD_LAST_NMSE(p), 0, "LAST_NMSE[" + num(p) + "] after rst_n");
+    for (uint32_t c = 0; c < HLD_NUM_CARRIERS; c++) {
+      expect_read(env, HLD_CAR_FREQ(p, c), 0, "CAR_FREQ[" + num(p) + "][" + num(c) + "] after rst_n");
+      expect_read(env, HLD_CAR_PROTO(p, c, 0), 0, "CAR_PROTO[" + num(p) + "][" + num(c) + "][0] after rst_n");
+    }
   }
 
   // writable signed fields
