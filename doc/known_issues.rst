@@ -342,12 +342,3 @@ them without failing.
 |                                    |                | ``a_cfr_active`` of ``hld_builder_chk``  |
 |                                    |                | would report                             |
 +------------------------------------+----------------+------------------------------------------+
-| ``reset_one_clock_states``         | Failing test   | A ``rst_n`` of one clock during a        |
-|                                    |                | MONITOR capture stops the run on         |
-|                                    |                | ``hld_align_chk``, which reports a held  |
-|                                    |                | delay that changed without a capture.    |
-|                                    |                | Section 3.1 allows the reset, and        |
-|                                    |                | ``ENG_DELAY`` reads its reset value 0    |
-|                                    |                | after it. A reset of two clocks in the   |
-|                                    |                | same state passes                        |
-+------------------------------------+----------------+------------------------------------------+
