@@ -140,7 +140,6 @@ module hld_eng_sched (
     localparam [COUNT_W-1:0] SLOT_LEN_MIN = `HLD_SLOT_LEN_MIN;
     localparam [COUNT_W-1:0] SLOT_LAST_MIN = SLOT_LEN_MIN - 1'b1;
 
-    localparam [KIND_W-1:0] KIND_MONITOR = 2'd0;
     localparam [KIND_W-1:0] KIND_ADAPT = 2'd1;
     localparam [KIND_W-1:0] KIND_CONVERT = 2'd2;
 
@@ -496,16 +495,23 @@ module hld_eng_sched (
     wire              acc_ready;
     wire              sol_ready;
     wire              load_start;
+    wire              copy_start;
     wire              save_start;
     wire              sol_take;
 
     assign front_kind = job_kind[KIND_W*front_path_reg+:KIND_W];
-    assign load_start = (front_reg == FRONT_DISPATCHED) && (front_kind != KIND_MONITOR);
+    assign load_start = (front_reg == FRONT_DISPATCHED) && (front_kind == KIND_ADAPT);
     assign save_start = sol_event && !back_convert_reg;
 
-    // The job's vector, the last good set of its path or its starting vector,
-    // goes to the solver as the job enters the go state.
-    assign sol_take   = !clear && (back_next == BACK_GO) && (back_reg != BACK_GO);
+    // A starting-vector job reads its vector in its solve slot. The engine
+    // owns the store of a path in ADAPT and the mode holds through the job,
+    // so these are the words of its clock 5.
+    assign copy_start = stage_end && (front_reg == FRONT_READY) && (front_kind == KIND_CONVERT);
+
+    // The applied set of a solving job goes to the solver as the job enters
+    // the go state. A starting vector is already in place.
+    assign sol_take   = !clear && (back_next == BACK_GO) && (back_reg != BACK_GO) &&
+        !back_convert_next;
 
     hld_eng_sched_store u_store (
         .clk(clk),
@@ -519,16 +525,19 @@ module hld_eng_sched (
         .store_rdata(store_rdata),
         .good_slot(good_slot),
         .good_valid(good_valid),
+        .slot_end(stage_end),
         .load_start(load_start),
-        .load_start_vec(front_kind == KIND_CONVERT),
         .load_path(front_path_reg),
-        .load_slot     ((front_kind == KIND_CONVERT) ?
-                        !good_slot[front_path_reg] : applied_slot[front_path_reg]),
+        .load_slot(applied_slot[front_path_reg]),
         .acc_ready(acc_ready),
-        .sol_ready(sol_ready),
         .acc_vec(acc_vec),
-        .sol_vec(sol_vec),
+        .copy_start(copy_start),
+        .copy_path(front_path_reg),
+        .copy_slot(!good_slot[front_path_reg]),
+        .copy_converted(sol_event && back_convert_reg),
+        .sol_ready(sol_ready),
         .sol_take(sol_take),
+        .sol_vec(sol_vec),
         .capture_clear(sol_start && !back_convert_reg),
         .vector_valid(sol_vector_valid && (back_reg == BACK_SOLVE)),
         .vector_index(sol_vector_index),

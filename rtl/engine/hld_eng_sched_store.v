@@ -25,16 +25,26 @@ module hld_eng_sched_store (
     input wire [`HLD_NUM_PATHS-1:0] good_slot,
     input wire [`HLD_NUM_PATHS-1:0] good_valid,
 
-    // vector loads, a start load also copies into a slot
+    // slot boundary, work of ended jobs stops
+    input wire slot_end,
+
+    // applied set of a dispatched job
     input  wire                       load_start,
-    input  wire                       load_start_vec,
     input  wire [`HLD_PATH_SEL_W-1:0] load_path,
     input  wire                       load_slot,
     output wire                       acc_ready,
-    output wire                       sol_ready,
     output wire [     `HLD_VEC_W-1:0] acc_vec,
-    output wire [     `HLD_VEC_W-1:0] sol_vec,
-    input  wire                       sol_take,
+
+    // starting vector of a job in its solve slot
+    input  wire                       copy_start,
+    input  wire [`HLD_PATH_SEL_W-1:0] copy_path,
+    input  wire                       copy_slot,
+    input  wire                       copy_converted,
+    output wire                       sol_ready,
+
+    // vector of the solver
+    input  wire                  sol_take,
+    output wire [`HLD_VEC_W-1:0] sol_vec,
 
     // solved vector capture and save
     input wire                          capture_clear,
@@ -51,7 +61,7 @@ module hld_eng_sched_store (
     localparam VEC_W = `HLD_VEC_W;
     localparam ADDR_W = `HLD_STORE_ADDR_W;
     localparam DATA_W = `HLD_REG_DATA_W;
-    localparam TASK_W = 2;
+    localparam TASK_W = 3;
     localparam RET_DEPTH = 2;
     localparam WORD_W = 8;
     localparam REGION_W = ADDR_W - WORD_W;
@@ -64,9 +74,11 @@ module hld_eng_sched_store (
     localparam [REGION_W-1:0] REGION_SOLVE = 3'd3;
     localparam [REGION_W-1:0] REGION_GOOD = 3'd4;
 
-    localparam [TASK_W-1:0] TASK_IDLE = 2'd0;
-    localparam [TASK_W-1:0] TASK_READ = 2'd1;
-    localparam [TASK_W-1:0] TASK_WRITE = 2'd2;
+    localparam [TASK_W-1:0] TASK_IDLE = 3'd0;
+    localparam [TASK_W-1:0] TASK_LOAD = 3'd1;
+    localparam [TASK_W-1:0] TASK_COPY_READ = 3'd2;
+    localparam [TASK_W-1:0] TASK_COPY_WRITE = 3'd3;
+    localparam [TASK_W-1:0] TASK_SAVE = 3'd4;
 
     function [REGION_W-1:0] slot_region;
         input slot;
@@ -117,32 +129,63 @@ module hld_eng_sched_store (
     end
 
     // ------------------------------------------------------------------------
+    // Requests
+    // ------------------------------------------------------------------------
+    // Each requester keeps its own request, and the task in progress works
+    // from its own copy of path and slot, so a new request never redirects
+    // words of an earlier one.
+    reg                load_req_reg;
+    reg                load_req_next;
+    reg [PATH_W-1:0]   load_path_reg;
+    reg                load_slot_reg;
+    reg                copy_req_reg;
+    reg                copy_req_next;
+    reg [PATH_W-1:0]   copy_path_reg;
+    reg                copy_slot_reg;
+    reg                save_req_reg;
+    reg                save_req_next;
+    reg [PATH_W-1:0]   save_path_reg;
+    reg                save_slot_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n || clear) begin
+            load_path_reg <= {PATH_W{1'b0}};
+            load_slot_reg <= 1'b0;
+            copy_path_reg <= {PATH_W{1'b0}};
+            copy_slot_reg <= 1'b0;
+            save_path_reg <= {PATH_W{1'b0}};
+            save_slot_reg <= 1'b0;
+        end else begin
+            if (load_start) begin
+                load_path_reg <= load_path;
+                load_slot_reg <= load_slot;
+            end
+            if (copy_start) begin
+                copy_path_reg <= copy_path;
+                copy_slot_reg <= copy_slot;
+            end
+            if (save_start) begin
+                save_path_reg <= save_path;
+                save_slot_reg <= save_slot;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
     // Task control
     // ------------------------------------------------------------------------
     reg                  sw_busy_reg;
     reg                  sw_busy_next;
     reg  [   TASK_W-1:0] task_reg;
     reg  [   TASK_W-1:0] task_next;
+    reg  [   PATH_W-1:0] task_path_reg;
+    reg  [   PATH_W-1:0] task_path_next;
+    reg                  task_slot_reg;
+    reg                  task_slot_next;
     reg  [      K_W-1:0] issue_reg;
     reg  [      K_W-1:0] issue_next;
     reg                  issue_last_reg;
     reg                  issue_last_next;
-    reg                  load_req_reg;
-    reg                  load_req_next;
-    reg                  load_vec_reg;
-    reg                  load_vec_next;
-    reg  [   PATH_W-1:0] load_path_reg;
-    reg  [   PATH_W-1:0] load_path_next;
-    reg                  load_slot_reg;
-    reg                  load_slot_next;
-    reg                  save_req_reg;
-    reg                  save_req_next;
-    reg  [   PATH_W-1:0] save_path_reg;
-    reg  [   PATH_W-1:0] save_path_next;
-    reg                  save_slot_reg;
-    reg                  save_slot_next;
-    reg                  doing_save_reg;
-    reg                  doing_save_next;
     reg                  acc_ready_reg;
     reg                  acc_ready_next;
     reg                  sol_ready_reg;
@@ -153,6 +196,7 @@ module hld_eng_sched_store (
 
     // read returns, two clocks behind the access
     reg  [RET_DEPTH-1:0] ret_task_reg;
+    reg  [RET_DEPTH-1:0] ret_sol_reg;
     reg  [RET_DEPTH-1:0] ret_sw_reg;
     reg  [RET_DEPTH-1:0] ret_mask_reg;
     reg  [    2*K_W-1:0] ret_index_reg;
@@ -168,22 +212,27 @@ module hld_eng_sched_store (
     reg  [    VEC_W-1:0] sol_vec_reg;
     reg  [    VEC_W-1:0] solved_reg;
     wire [    VEC_W-1:0] write_source;
+    wire                 task_read;
+    wire                 task_write;
+    wire                 task_stops;
     wire                 reads_back;
     wire                 task_port;
-    wire [   WORD_W-1:0] start_word;
+    wire [   WORD_W-1:0] task_word;
+    wire [ REGION_W-1:0] task_slot_region;
 
     // Software has the port whenever it asks, tasks use the other clocks
-    assign sw_go        = store_req && !sw_busy_reg;
-    assign task_port    = !sw_go;
-    assign write_source = doing_save_reg ? solved_reg : acc_vec_reg;
-    assign reads_back   = (ret_task_reg != {RET_DEPTH{1'b0}});
-    assign start_word   = {load_path_reg, issue_reg};
+    assign sw_go            = store_req && !sw_busy_reg;
+    assign task_port        = !sw_go;
+    assign task_read        = (task_reg == TASK_LOAD) || (task_reg == TASK_COPY_READ);
+    assign task_write       = (task_reg == TASK_COPY_WRITE) || (task_reg == TASK_SAVE);
+    assign write_source     = (task_reg == TASK_SAVE) ? solved_reg : sol_vec_reg;
+    assign reads_back       = (ret_task_reg != {RET_DEPTH{1'b0}});
+    assign task_word        = {task_path_reg, issue_reg};
+    assign task_slot_region = slot_region(task_slot_reg);
 
-    wire [REGION_W-1:0] load_slot_region;
-    wire [REGION_W-1:0] save_slot_region;
-
-    assign load_slot_region = slot_region(load_slot_reg);
-    assign save_slot_region = slot_region(save_slot_reg);
+    // The boundary ends the job of a load or a copy, and a save has no job
+    // left to wait for, so only a save outlives it.
+    assign task_stops       = slot_end && (task_reg != TASK_SAVE);
 
     always @* begin
         ram_en    = 1'b0;
@@ -193,14 +242,13 @@ module hld_eng_sched_store (
         if (sw_go) begin
             ram_en = 1'b1;
             ram_wr = store_wr;
-        end else if ((task_reg == TASK_READ) && !issue_last_reg) begin
+        end else if (task_read && !issue_last_reg) begin
             ram_en   = 1'b1;
-            ram_addr = {load_vec_reg ? REGION_START : load_slot_region, start_word};
-        end else if ((task_reg == TASK_WRITE) && !issue_last_reg) begin
-            ram_en = 1'b1;
-            ram_wr = 1'b1;
-            ram_addr = doing_save_reg ? {save_slot_region, save_path_reg, issue_reg} :
-                {load_slot_region, start_word};
+            ram_addr = {(task_reg == TASK_LOAD) ? task_slot_region : REGION_START, task_word};
+        end else if (task_write && !issue_last_reg) begin
+            ram_en    = 1'b1;
+            ram_wr    = 1'b1;
+            ram_addr  = {task_slot_region, task_word};
             ram_wdata = write_source[issue_reg*COEF_W+:COEF_W];
         end
     end
@@ -208,16 +256,13 @@ module hld_eng_sched_store (
     always @* begin
         sw_busy_next    = sw_busy_reg;
         task_next       = task_reg;
+        task_path_next  = task_path_reg;
+        task_slot_next  = task_slot_reg;
         issue_next      = issue_reg;
         issue_last_next = issue_last_reg;
         load_req_next   = load_req_reg;
-        load_vec_next   = load_vec_reg;
-        load_path_next  = load_path_reg;
-        load_slot_next  = load_slot_reg;
+        copy_req_next   = copy_req_reg;
         save_req_next   = save_req_reg;
-        save_path_next  = save_path_reg;
-        save_slot_next  = save_slot_reg;
-        doing_save_next = doing_save_reg;
         acc_ready_next  = acc_ready_reg;
         sol_ready_next  = sol_ready_reg;
         last_valid_next = last_valid_reg;
@@ -231,106 +276,125 @@ module hld_eng_sched_store (
             sw_busy_next = 1'b0;
         end
 
-        if (load_start) begin
-            load_req_next  = 1'b1;
-            load_vec_next  = load_start_vec;
-            load_path_next = load_path;
-            load_slot_next = load_slot;
-            if (load_start_vec) begin
-                sol_ready_next = 1'b0;
-            end else begin
-                acc_ready_next = 1'b0;
-            end
-        end
-        if (save_start) begin
-            save_req_next  = 1'b1;
-            save_path_next = save_path;
-            save_slot_next = save_slot;
+        if (task_port && !issue_last_reg && (task_read || task_write)) begin
+            issue_next      = issue_reg + 1'b1;
+            issue_last_next = (issue_reg == K_LAST);
         end
 
         case (task_reg)
             TASK_IDLE: begin
                 issue_next      = {K_W{1'b0}};
                 issue_last_next = 1'b0;
-                if (save_req_reg) begin
-                    save_req_next   = 1'b0;
-                    doing_save_next = 1'b1;
-                    task_next       = TASK_WRITE;
-                end else if (load_req_reg && !load_start) begin
-                    load_req_next   = 1'b0;
-                    doing_save_next = 1'b0;
-                    task_next       = TASK_READ;
+                if (save_req_reg && !save_start) begin
+                    save_req_next  = 1'b0;
+                    task_next      = TASK_SAVE;
+                    task_path_next = save_path_reg;
+                    task_slot_next = save_slot_reg;
+                end else if (copy_req_reg && !slot_end) begin
+                    copy_req_next  = 1'b0;
+                    task_next      = TASK_COPY_READ;
+                    task_path_next = copy_path_reg;
+                    task_slot_next = copy_slot_reg;
+                end else if (load_req_reg && !slot_end && !load_start) begin
+                    load_req_next  = 1'b0;
+                    task_next      = TASK_LOAD;
+                    task_path_next = load_path_reg;
+                    task_slot_next = load_slot_reg;
                 end
             end
-            TASK_READ: begin
-                if (task_port && !issue_last_reg) begin
-                    issue_next      = issue_reg + 1'b1;
-                    issue_last_next = (issue_reg == K_LAST);
+            TASK_LOAD: begin
+                if (issue_last_reg && !reads_back) begin
+                    task_next      = TASK_IDLE;
+                    acc_ready_next = 1'b1;
                 end
+            end
+            TASK_COPY_READ: begin
                 if (issue_last_reg && !reads_back) begin
                     issue_next      = {K_W{1'b0}};
                     issue_last_next = 1'b0;
-                    if (load_vec_reg) begin
-                        task_next = TASK_WRITE;
-                    end else begin
-                        task_next      = TASK_IDLE;
-                        acc_ready_next = 1'b1;
-                    end
+                    task_next       = TASK_COPY_WRITE;
                 end
             end
-            TASK_WRITE: begin
-                if (task_port && !issue_last_reg) begin
-                    issue_next      = issue_reg + 1'b1;
-                    issue_last_next = (issue_reg == K_LAST);
+            TASK_COPY_WRITE: begin
+                if (issue_last_reg) begin
+                    task_next      = TASK_IDLE;
+                    sol_ready_next = 1'b1;
                 end
+            end
+            TASK_SAVE: begin
                 if (issue_last_reg) begin
                     task_next       = TASK_IDLE;
                     last_valid_next = 1'b1;
-                    if (doing_save_reg) begin
-                        last_path_next = save_path_reg;
-                        last_slot_next = save_slot_reg;
-                    end else begin
-                        last_path_next = load_path_reg;
-                        last_slot_next = load_slot_reg;
-                        sol_ready_next = 1'b1;
-                    end
+                    last_path_next  = task_path_reg;
+                    last_slot_next  = task_slot_reg;
                 end
             end
             default: task_next = TASK_IDLE;
         endcase
+
+        // Work of ended jobs stops at the boundary. A conversion needs far
+        // more than a slot of the minimum length, so a copy still running
+        // here belongs to a job that overran.
+        if (slot_end) begin
+            load_req_next = 1'b0;
+            copy_req_next = 1'b0;
+        end
+        if (task_stops) begin
+            task_next       = TASK_IDLE;
+            issue_next      = {K_W{1'b0}};
+            issue_last_next = 1'b0;
+        end
+
+        if (load_start) begin
+            load_req_next  = 1'b1;
+            acc_ready_next = 1'b0;
+        end
+        if (copy_start) begin
+            copy_req_next  = 1'b1;
+            sol_ready_next = 1'b0;
+        end
+        if (save_start) begin
+            save_req_next = 1'b1;
+        end
+
+        // The solve window moves to a starting vector with its conversion,
+        // as it moves to a solved vector with its save.
+        if (copy_converted) begin
+            last_valid_next = 1'b1;
+            last_path_next  = copy_path_reg;
+            last_slot_next  = copy_slot_reg;
+        end
     end
 
     always @(posedge clk) begin
         if (!rst_n || clear) begin
             task_reg       <= TASK_IDLE;
+            task_path_reg  <= {PATH_W{1'b0}};
+            task_slot_reg  <= 1'b0;
             issue_reg      <= {K_W{1'b0}};
             issue_last_reg <= 1'b0;
             load_req_reg   <= 1'b0;
-            load_vec_reg   <= 1'b0;
-            load_path_reg  <= {PATH_W{1'b0}};
-            load_slot_reg  <= 1'b0;
+            copy_req_reg   <= 1'b0;
             save_req_reg   <= 1'b0;
-            save_path_reg  <= {PATH_W{1'b0}};
-            save_slot_reg  <= 1'b0;
-            doing_save_reg <= 1'b0;
             acc_ready_reg  <= 1'b0;
             sol_ready_reg  <= 1'b0;
             ret_task_reg   <= {RET_DEPTH{1'b0}};
+            ret_sol_reg    <= {RET_DEPTH{1'b0}};
         end else begin
             task_reg       <= task_next;
+            task_path_reg  <= task_path_next;
+            task_slot_reg  <= task_slot_next;
             issue_reg      <= issue_next;
             issue_last_reg <= issue_last_next;
             load_req_reg   <= load_req_next;
-            load_vec_reg   <= load_vec_next;
-            load_path_reg  <= load_path_next;
-            load_slot_reg  <= load_slot_next;
+            copy_req_reg   <= copy_req_next;
             save_req_reg   <= save_req_next;
-            save_path_reg  <= save_path_next;
-            save_slot_reg  <= save_slot_next;
-            doing_save_reg <= doing_save_next;
             acc_ready_reg  <= acc_ready_next;
             sol_ready_reg  <= sol_ready_next;
-            ret_task_reg   <= {ret_task_reg[0], ram_en && !ram_wr && !sw_go};
+            ret_task_reg   <= {
+                ret_task_reg[0] && !task_stops, ram_en && !ram_wr && !sw_go && !task_stops
+            };
+            ret_sol_reg    <= {ret_sol_reg[0], task_reg == TASK_COPY_READ};
         end
     end
 
@@ -351,7 +415,8 @@ module hld_eng_sched_store (
             last_slot_reg <= clear ? last_slot_reg : last_slot_next;
             ret_sw_reg <= {ret_sw_reg[0], sw_go && !store_wr};
             ret_mask_reg <= {
-                ret_mask_reg[0], sw_go ? sw_valid : (!load_vec_reg || written_reg[start_word])
+                ret_mask_reg[0],
+                sw_go ? sw_valid : ((task_reg == TASK_LOAD) || written_reg[task_word])
             };
             ret_index_reg <= {ret_index_reg[K_W-1:0], issue_reg};
         end
@@ -403,20 +468,29 @@ module hld_eng_sched_store (
     // ------------------------------------------------------------------------
     // Vector registers
     // ------------------------------------------------------------------------
-    // Every load lands in the accumulator vector, a starting vector too, since
-    // a conversion job has no accumulation. The solve vector is copied from it
-    // when the job reaches the solver and then holds through the solve.
+    // The applied set of a job lands in the accumulator vector and moves to
+    // the solve vector when the job reaches the solver. A starting vector is
+    // read straight into the solve vector in its solve slot, then written
+    // from there into the set slot, and holds through the conversion.
+    wire [K_W-1:0] ret_index;
+    wire           ret_task;
+
+    assign ret_index = ret_index_reg[2*K_W-1-:K_W];
+    assign ret_task  = ret_task_reg[1] && !clear && !task_stops;
+
     always @(posedge clk) begin
         if (!rst_n) begin
             acc_vec_reg <= {VEC_W{1'b0}};
             sol_vec_reg <= {VEC_W{1'b0}};
             solved_reg  <= {VEC_W{1'b0}};
         end else begin
-            if (ret_task_reg[1] && !clear) begin
-                acc_vec_reg[ret_index_reg[2*K_W-1-:K_W]*COEF_W+:COEF_W] <= ret_word;
+            if (ret_task && !ret_sol_reg[1]) begin
+                acc_vec_reg[ret_index*COEF_W+:COEF_W] <= ret_word;
             end
             if (sol_take) begin
                 sol_vec_reg <= acc_vec_reg;
+            end else if (ret_task && ret_sol_reg[1]) begin
+                sol_vec_reg[ret_index*COEF_W+:COEF_W] <= ret_word;
             end
             if (capture_clear) begin
                 solved_reg <= {VEC_W{1'b0}};
