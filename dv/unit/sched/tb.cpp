@@ -1408,6 +1408,149 @@ class Bench {
     }
 
     // ------------------------------------------------------------------------
+    // Starting vectors of two paths dispatched in consecutive short slots
+    // ------------------------------------------------------------------------
+    bool words_are(uint32_t base, const Vec& v, const std::vector<int>& words) {
+        bool same = true;
+        int clocks = 0;
+        for (int k : words) {
+            uint32_t got = 0;
+            reg_read(base + 4u * k, got, clocks);
+            const uint32_t w = v[k] & 0xFFFFFFu;
+            same = same && got == ((w & 0x800000u) ? (w | 0xFF000000u) : w);
+        }
+        return same;
+    }
+
+    uint32_t last_solve_path() {
+        uint32_t status = 0;
+        reg_peek(0x134, status);
+        return (status >> 6) & 3u;
+    }
+
+    // Path 1 (period 3, phase 1) and path 2 (period 3, phase 2) enter ADAPT
+    // together, so their starting-vector jobs are dispatched in slots 1 and 2
+    // of 64 clocks. Each vector must reach its own path, and the solve window
+    // and ENG_STATUS[7:6] move only with each conversion.
+    void test_start_back_to_back() {
+        constexpr int kFirst = 1, kSecond = 2;
+        constexpr long kLong = 3000;
+        const Vec zero{};
+        std::vector<int> all(2 * kBasis);
+        for (int k = 0; k < 2 * kBasis; ++k) all[k] = k;
+        const std::vector<int> ends = {0, 1, 62, 63};
+        auto good_base = [](int path) { return 0xA800u + 0x100u * path; };
+        enum Variant { LONG_SOLVE, SHORT_SOLVE, RESET_BEFORE };
+        const char* names[] = {"solve slot of 3000 clocks", "solve slot of 64 clocks",
+                               "engine reset before the second conversion"};
+
+        for (int variant : {LONG_SOLVE, SHORT_SOLVE, RESET_BEFORE}) {
+            const std::string tag = std::string("back-to-back starting vectors, ") + names[variant] + ": ";
+            start_directed();
+            Vec first = random_vector(), second = random_vector();
+            first[0] = 50000;
+            for (int path : {kFirst, kSecond}) {
+                const uint32_t base = 0x200u + 0x40u * path;
+                Script& s = model.p[path].script;
+                s.cap_delay = 100; s.align_delay = 60; s.acc_delay = 60; s.sol_delay = 600;
+                s.sol_bin = 63; s.swap_delay = 10; s.nmse = -0x2000; s.expect_gain_ref = 0x8000;
+                const Vec& v = path == kFirst ? first : second;
+                write_start(path, v);
+                model.p[path].start = v;
+                s.expect_acc = v;
+                reg_write(base + 0x04, 3);
+                reg_write(base + 0x0C, path);
+                reg_write(base, M_ADAPT);
+            }
+            reg_write(0x100, kSlotMin);
+            dut->clear = 1;
+            tick();
+            dut->clear = 0;
+
+            // slot lengths as taken in clock 0, the long ones from slot 2 or 3
+            const long start = cycle;
+            const int long_from = variant == SHORT_SOLVE ? 3 : 2;
+            auto slot_begin = [&](int slot) {
+                long at = start;
+                for (int t = 0; t < slot; ++t) at += t < long_from ? kSlotMin : kLong;
+                return at;
+            };
+            auto run_to = [&](int slot, long clock) {
+                while (cycle < slot_begin(slot) + clock) tick();
+            };
+            auto run_past_load = [&](int slot) {
+                sol_done_at = -1;
+                while (sol_done_at < 0 && cycle < slot_begin(slot + 1)) tick();
+                tick();
+            };
+            uint32_t status = 0;
+
+            run_to(long_from - 1, 10);
+            reg_write(0x100, kLong);
+
+            if (variant == SHORT_SOLVE) {
+                // the first job overruns in its solve slot, the second loads
+                run_past_load(3);
+                reg_peek(0x200 + 0x40 * kFirst + 0x10, status);
+                check((status & 0xFu) == O_OVERRUN, tag + "first job ends as an overrun");
+                reg_peek(0x200 + 0x40 * kSecond + 0x10, status);
+                check((status & 0xFu) == O_COMMITTED, tag + "second load ended committed");
+                check(words_are(good_base(kFirst), zero, ends), tag + "first path keeps an empty window");
+                check(words_are(good_base(kSecond), second, all), tag + "second path holds its own vector");
+                check(words_are(0xA400, second, all), tag + "solve window holds the second vector");
+                check(last_solve_path() == kSecond, tag + "ENG_STATUS names the second path");
+
+                // slot 4 dispatches the first path again, slot 5 loads it
+                run_past_load(5);
+                reg_peek(0x200 + 0x40 * kFirst + 0x10, status);
+                check((status & 0xFu) == O_COMMITTED, tag + "first path loads in slot 5");
+                check(words_are(good_base(kFirst), first, all), tag + "first path holds its own vector");
+                check(words_are(good_base(kSecond), second, ends), tag + "second path keeps its vector");
+                reset();
+                cap = align = acc = sol = Unit();
+                continue;
+            }
+
+            // the first conversion, the solve window still empty until it ends
+            run_to(2, 200);
+            check(sol.busy && words_are(0xA400, zero, ends) && last_solve_path() == 0,
+                  tag + "solve window unchanged during the first conversion");
+            run_past_load(2);
+            reg_peek(0x200 + 0x40 * kFirst + 0x10, status);
+            check((status & 0xFu) == O_COMMITTED, tag + "first load ended committed");
+            check(words_are(good_base(kFirst), first, all), tag + "first path holds its own vector");
+            check(words_are(0xA400, first, ends) && last_solve_path() == kFirst,
+                  tag + "solve window moves with the first conversion");
+
+            // the second job copies its vector before converting it
+            run_to(3, 100);
+            if (variant == RESET_BEFORE) {
+                dut->clear = 1;
+                tick();
+                dut->clear = 0;
+                check(words_are(0xA400, first, all), tag + "solve window keeps the first vector");
+                check(words_are(good_base(kFirst), first, all), tag + "first path keeps its vector");
+                check(words_are(good_base(kSecond), zero, all), tag + "second path has no vector yet");
+                reset();
+                cap = align = acc = sol = Unit();
+                continue;
+            }
+            run_to(3, 200);
+            check(sol.busy && words_are(0xA400, first, ends) && last_solve_path() == kFirst,
+                  tag + "solve window keeps the first vector during the second conversion");
+            run_past_load(3);
+            reg_peek(0x200 + 0x40 * kSecond + 0x10, status);
+            check((status & 0xFu) == O_COMMITTED, tag + "second load ended committed");
+            check(words_are(good_base(kSecond), second, all), tag + "second path holds its own vector");
+            check(words_are(good_base(kFirst), first, all), tag + "first path keeps its own vector");
+            check(words_are(0xA400, second, all) && last_solve_path() == kSecond,
+                  tag + "solve window moves with the second conversion");
+            reset();
+            cap = align = acc = sol = Unit();
+        }
+    }
+
+    // ------------------------------------------------------------------------
     // Schedules against the model
     // ------------------------------------------------------------------------
     int pick(int lo, int hi) { return lo + static_cast<int>(rng() % (hi - lo + 1)); }
@@ -2145,6 +2288,8 @@ int main(int argc, char** argv) {
     section("ENG_FAULT_LIMIT taken at the capture start", &Bench::test_fault_limit_take);
     section("last good window through MONITOR and starting-vector loads",
             &Bench::test_start_window);
+    section("starting vectors of two paths in consecutive slots of the smallest length",
+            &Bench::test_start_back_to_back);
     section("schedule, " + std::to_string(kSlots) + " slots of " + std::to_string(kSlotLen) +
                 " clocks against the model",
             &Bench::test_schedule);
