@@ -6,8 +6,9 @@
 
 // Word address {region[2:0], path[1:0], basis[4:0], part}, part 0 re and 1
 // im. Regions 0 to 2 are the starting vectors and the two set slots of every
-// path. Software also names region 3 (last solve) and 4 (last good), which
-// are mapped onto a slot here.
+// path, and region 5 keeps the last solve while its own slot is reloaded.
+// Software also names region 3 (last solve) and 4 (last good), which are
+// mapped onto a slot here.
 module hld_eng_sched_store (
     input wire clk,
     input wire rst_n,
@@ -73,12 +74,15 @@ module hld_eng_sched_store (
     localparam [REGION_W-1:0] REGION_START = 3'd0;
     localparam [REGION_W-1:0] REGION_SOLVE = 3'd3;
     localparam [REGION_W-1:0] REGION_GOOD = 3'd4;
+    localparam [REGION_W-1:0] REGION_KEEP = 3'd5;
 
     localparam [TASK_W-1:0] TASK_IDLE = 3'd0;
     localparam [TASK_W-1:0] TASK_LOAD = 3'd1;
     localparam [TASK_W-1:0] TASK_COPY_READ = 3'd2;
     localparam [TASK_W-1:0] TASK_COPY_WRITE = 3'd3;
     localparam [TASK_W-1:0] TASK_SAVE = 3'd4;
+    localparam [TASK_W-1:0] TASK_KEEP_READ = 3'd5;
+    localparam [TASK_W-1:0] TASK_KEEP_WRITE = 3'd6;
 
     function [REGION_W-1:0] slot_region;
         input slot;
@@ -93,6 +97,7 @@ module hld_eng_sched_store (
     reg                  last_valid_reg;
     reg  [   PATH_W-1:0] last_path_reg;
     reg                  last_slot_reg;
+    reg                  last_kept_reg;
     reg  [NUM_START-1:0] written_reg;
 
     reg  [   ADDR_W-1:0] sw_phys;
@@ -102,7 +107,7 @@ module hld_eng_sched_store (
     wire [ REGION_W-1:0] good_slot_region;
 
     assign sw_path           = store_addr[WORD_W-1-:PATH_W];
-    assign solve_slot_region = slot_region(last_slot_reg);
+    assign solve_slot_region = last_kept_reg ? REGION_KEEP : slot_region(last_slot_reg);
     assign good_slot_region  = slot_region(good_slot[sw_path]);
 
     // Store words are 24 bits wide, the upper write bits are dropped
@@ -117,7 +122,8 @@ module hld_eng_sched_store (
         case (store_addr[ADDR_W-1:WORD_W])
             REGION_START: sw_valid = written_reg[store_addr[WORD_W-1:0]];
             REGION_SOLVE: begin
-                sw_phys  = {solve_slot_region, last_path_reg, store_addr[K_W-1:0]};
+                sw_phys  = {solve_slot_region, last_kept_reg ? {PATH_W{1'b0}} : last_path_reg,
+                            store_addr[K_W-1:0]};
                 sw_valid = last_valid_reg;
             end
             REGION_GOOD: begin
@@ -193,6 +199,8 @@ module hld_eng_sched_store (
     reg                  last_valid_next;
     reg  [   PATH_W-1:0] last_path_next;
     reg                  last_slot_next;
+    reg                  last_kept_next;
+    wire                 copy_over_last;
 
     // read returns, two clocks behind the access
     reg  [RET_DEPTH-1:0] ret_task_reg;
@@ -223,8 +231,10 @@ module hld_eng_sched_store (
     // Software has the port whenever it asks, tasks use the other clocks
     assign sw_go            = store_req && !sw_busy_reg;
     assign task_port        = !sw_go;
-    assign task_read        = (task_reg == TASK_LOAD) || (task_reg == TASK_COPY_READ);
-    assign task_write       = (task_reg == TASK_COPY_WRITE) || (task_reg == TASK_SAVE);
+    assign task_read        = (task_reg == TASK_LOAD) || (task_reg == TASK_COPY_READ) ||
+        (task_reg == TASK_KEEP_READ);
+    assign task_write       = (task_reg == TASK_COPY_WRITE) || (task_reg == TASK_SAVE) ||
+        (task_reg == TASK_KEEP_WRITE);
     assign write_source     = (task_reg == TASK_SAVE) ? solved_reg : sol_vec_reg;
     assign reads_back       = (ret_task_reg != {RET_DEPTH{1'b0}});
     assign task_word        = {task_path_reg, issue_reg};
@@ -233,6 +243,11 @@ module hld_eng_sched_store (
     // The boundary ends the job of a load or a copy, and a save has no job
     // left to wait for, so only a save outlives it.
     assign task_stops       = slot_end && (task_reg != TASK_SAVE);
+
+    // A copy into the slot that the solve window shows would change the
+    // window before the conversion, so that vector first moves to region 5.
+    assign copy_over_last   = last_valid_reg && !last_kept_reg && (last_path_reg == copy_path_reg) &&
+        (last_slot_reg == copy_slot_reg);
 
     always @* begin
         ram_en    = 1'b0;
@@ -244,11 +259,12 @@ module hld_eng_sched_store (
             ram_wr = store_wr;
         end else if (task_read && !issue_last_reg) begin
             ram_en   = 1'b1;
-            ram_addr = {(task_reg == TASK_LOAD) ? task_slot_region : REGION_START, task_word};
+            ram_addr = {(task_reg == TASK_COPY_READ) ? REGION_START : task_slot_region, task_word};
         end else if (task_write && !issue_last_reg) begin
             ram_en    = 1'b1;
             ram_wr    = 1'b1;
-            ram_addr  = {task_slot_region, task_word};
+            ram_addr  = (task_reg == TASK_KEEP_WRITE) ? {REGION_KEEP, {PATH_W{1'b0}}, issue_reg} :
+                {task_slot_region, task_word};
             ram_wdata = write_source[issue_reg*COEF_W+:COEF_W];
         end
     end
@@ -268,6 +284,7 @@ module hld_eng_sched_store (
         last_valid_next = last_valid_reg;
         last_path_next  = last_path_reg;
         last_slot_next  = last_slot_reg;
+        last_kept_next  = last_kept_reg;
 
         // software access in flight until its ack
         if (sw_go) begin
@@ -292,7 +309,7 @@ module hld_eng_sched_store (
                     task_slot_next = save_slot_reg;
                 end else if (copy_req_reg && !slot_end) begin
                     copy_req_next  = 1'b0;
-                    task_next      = TASK_COPY_READ;
+                    task_next      = copy_over_last ? TASK_KEEP_READ : TASK_COPY_READ;
                     task_path_next = copy_path_reg;
                     task_slot_next = copy_slot_reg;
                 end else if (load_req_reg && !slot_end && !load_start) begin
@@ -306,6 +323,21 @@ module hld_eng_sched_store (
                 if (issue_last_reg && !reads_back) begin
                     task_next      = TASK_IDLE;
                     acc_ready_next = 1'b1;
+                end
+            end
+            TASK_KEEP_READ: begin
+                if (issue_last_reg && !reads_back) begin
+                    issue_next      = {K_W{1'b0}};
+                    issue_last_next = 1'b0;
+                    task_next       = TASK_KEEP_WRITE;
+                end
+            end
+            TASK_KEEP_WRITE: begin
+                if (issue_last_reg) begin
+                    issue_next      = {K_W{1'b0}};
+                    issue_last_next = 1'b0;
+                    task_next       = TASK_COPY_READ;
+                    last_kept_next  = 1'b1;
                 end
             end
             TASK_COPY_READ: begin
@@ -327,6 +359,7 @@ module hld_eng_sched_store (
                     last_valid_next = 1'b1;
                     last_path_next  = task_path_reg;
                     last_slot_next  = task_slot_reg;
+                    last_kept_next  = 1'b0;
                 end
             end
             default: task_next = TASK_IDLE;
@@ -363,6 +396,7 @@ module hld_eng_sched_store (
             last_valid_next = 1'b1;
             last_path_next  = copy_path_reg;
             last_slot_next  = copy_slot_reg;
+            last_kept_next  = 1'b0;
         end
     end
 
@@ -394,7 +428,7 @@ module hld_eng_sched_store (
             ret_task_reg   <= {
                 ret_task_reg[0] && !task_stops, ram_en && !ram_wr && !sw_go && !task_stops
             };
-            ret_sol_reg    <= {ret_sol_reg[0], task_reg == TASK_COPY_READ};
+            ret_sol_reg    <= {ret_sol_reg[0], task_reg != TASK_LOAD};
         end
     end
 
@@ -405,6 +439,7 @@ module hld_eng_sched_store (
             last_valid_reg <= 1'b0;
             last_path_reg  <= {PATH_W{1'b0}};
             last_slot_reg  <= 1'b0;
+            last_kept_reg  <= 1'b0;
             ret_sw_reg     <= {RET_DEPTH{1'b0}};
             ret_mask_reg   <= {RET_DEPTH{1'b0}};
             ret_index_reg  <= {(2 * K_W) {1'b0}};
@@ -413,10 +448,11 @@ module hld_eng_sched_store (
             last_valid_reg <= clear ? last_valid_reg : last_valid_next;
             last_path_reg <= clear ? last_path_reg : last_path_next;
             last_slot_reg <= clear ? last_slot_reg : last_slot_next;
+            last_kept_reg <= clear ? last_kept_reg : last_kept_next;
             ret_sw_reg <= {ret_sw_reg[0], sw_go && !store_wr};
             ret_mask_reg <= {
                 ret_mask_reg[0],
-                sw_go ? sw_valid : ((task_reg == TASK_LOAD) || written_reg[task_word])
+                sw_go ? sw_valid : ((task_reg != TASK_COPY_READ) || written_reg[task_word])
             };
             ret_index_reg <= {ret_index_reg[K_W-1:0], issue_reg};
         end
@@ -471,7 +507,8 @@ module hld_eng_sched_store (
     // The applied set of a job lands in the accumulator vector and moves to
     // the solve vector when the job reaches the solver. A starting vector is
     // read straight into the solve vector in its solve slot, then written
-    // from there into the set slot, and holds through the conversion.
+    // from there into the set slot, and holds through the conversion. The
+    // vector kept for the solve window passes through it before that.
     wire [K_W-1:0] ret_index;
     wire           ret_task;
 
