@@ -1550,6 +1550,76 @@ class Bench {
         }
     }
 
+    // A path's own candidate is in the solve window and in the set slot that
+    // its next starting-vector load fills, after an engine reset. The window
+    // must keep the candidate until the conversion, and through a reset
+    // before it.
+    void test_start_over_window() {
+        constexpr int kPath = 0;
+        const uint32_t base = 0x200u + 0x40u * kPath;
+        std::vector<int> all(2 * kBasis);
+        for (int k = 0; k < 2 * kBasis; ++k) all[k] = k;
+        const std::vector<int> ends = {0, 1, 62, 63};
+
+        for (bool cut : {false, true}) {
+            const std::string tag = std::string("starting vector over the solve window") +
+                                    (cut ? ", engine reset in the copy: " : ": ");
+            start_directed();
+            const Vec start_vec = random_vector(), candidate = random_vector();
+            Script& s = model.p[kPath].script;
+            s.cap_delay = 100; s.align_delay = 60; s.acc_delay = 60; s.sol_delay = 300;
+            s.sol_bin = 63; s.swap_delay = 10; s.nmse = -0x2000; s.expect_gain_ref = 0x8000;
+            s.solved = candidate;
+            s.expect_acc = start_vec;
+            write_start(kPath, start_vec);
+            model.p[kPath].start = start_vec;
+            reg_write(base, M_ADAPT);
+            reg_write(0x100, kSlotLen);
+            long start = 0;
+            auto restart = [&]() {
+                dut->clear = 1;
+                tick();
+                dut->clear = 0;
+                start = cycle;
+            };
+            auto run_to = [&](int slot, long clock) {
+                while (cycle < start + slot * kSlotLen + clock) tick();
+            };
+            auto run_past_solve = [&](int slot) {
+                sol_done_at = -1;
+                while (sol_done_at < 0 && cycle < start + (slot + 1L) * kSlotLen) tick();
+                tick();
+            };
+
+            // slot 1 loads the starting vector, slot 4 captures, slot 5 solves
+            restart();
+            run_past_solve(1);
+            run_past_solve(5);
+            run_to(5, sol_done_at - start - 5 * kSlotLen + 100);
+            check(words_are(0xA400, candidate, all), tag + "solve window holds the candidate");
+
+            // after the reset the load of slot 1 fills the candidate's slot
+            restart();
+            run_to(1, cut ? 200 : 320);
+            if (cut) {
+                restart();
+                check(words_are(0xA400, candidate, all), tag + "solve window keeps the candidate");
+                check(words_are(0xA800u + 0x100u * kPath, start_vec, all),
+                      tag + "last good window keeps the starting vector");
+            } else {
+                check(sol.busy && words_are(0xA400, candidate, ends),
+                      tag + "solve window keeps the candidate during the conversion");
+                run_past_solve(1);
+                uint32_t status = 0;
+                reg_peek(base + 0x10, status);
+                check((status & 0xFu) == O_COMMITTED, tag + "load ended committed");
+                check(words_are(0xA400, start_vec, all), tag + "solve window moves with the conversion");
+            }
+            reset();
+            cap = align = acc = sol = Unit();
+        }
+    }
+
     // ------------------------------------------------------------------------
     // Schedules against the model
     // ------------------------------------------------------------------------
@@ -2290,6 +2360,8 @@ int main(int argc, char** argv) {
             &Bench::test_start_window);
     section("starting vectors of two paths in consecutive slots of the smallest length",
             &Bench::test_start_back_to_back);
+    section("starting vector loaded into the slot of the solve window",
+            &Bench::test_start_over_window);
     section("schedule, " + std::to_string(kSlots) + " slots of " + std::to_string(kSlotLen) +
                 " clocks against the model",
             &Bench::test_schedule);
