@@ -122,8 +122,7 @@ module hld_eng_sched_store (
         case (store_addr[ADDR_W-1:WORD_W])
             REGION_START: sw_valid = written_reg[store_addr[WORD_W-1:0]];
             REGION_SOLVE: begin
-                sw_phys  = {solve_slot_region, last_kept_reg ? {PATH_W{1'b0}} : last_path_reg,
-                            store_addr[K_W-1:0]};
+                sw_phys  = {solve_slot_region, last_path_reg, store_addr[K_W-1:0]};
                 sw_valid = last_valid_reg;
             end
             REGION_GOOD: begin
@@ -140,18 +139,18 @@ module hld_eng_sched_store (
     // Each requester keeps its own request, and the task in progress works
     // from its own copy of path and slot, so a new request never redirects
     // words of an earlier one.
-    reg                load_req_reg;
-    reg                load_req_next;
-    reg [PATH_W-1:0]   load_path_reg;
-    reg                load_slot_reg;
-    reg                copy_req_reg;
-    reg                copy_req_next;
-    reg [PATH_W-1:0]   copy_path_reg;
-    reg                copy_slot_reg;
-    reg                save_req_reg;
-    reg                save_req_next;
-    reg [PATH_W-1:0]   save_path_reg;
-    reg                save_slot_reg;
+    reg              load_req_reg;
+    reg              load_req_next;
+    reg [PATH_W-1:0] load_path_reg;
+    reg              load_slot_reg;
+    reg              copy_req_reg;
+    reg              copy_req_next;
+    reg [PATH_W-1:0] copy_path_reg;
+    reg              copy_slot_reg;
+    reg              save_req_reg;
+    reg              save_req_next;
+    reg [PATH_W-1:0] save_path_reg;
+    reg              save_slot_reg;
 
     always @(posedge clk) begin
         if (!rst_n || clear) begin
@@ -200,6 +199,7 @@ module hld_eng_sched_store (
     reg  [   PATH_W-1:0] last_path_next;
     reg                  last_slot_next;
     reg                  last_kept_next;
+    wire                 copy_on_last;
     wire                 copy_over_last;
 
     // read returns, two clocks behind the access
@@ -220,34 +220,48 @@ module hld_eng_sched_store (
     reg  [    VEC_W-1:0] sol_vec_reg;
     reg  [    VEC_W-1:0] solved_reg;
     wire [    VEC_W-1:0] write_source;
-    wire                 task_read;
-    wire                 task_write;
+    reg                  task_read;
+    reg                  task_write;
     wire                 task_stops;
+    wire                 task_issued;
     wire                 reads_back;
     wire                 task_port;
     wire [   WORD_W-1:0] task_word;
-    wire [ REGION_W-1:0] task_slot_region;
+    reg  [ REGION_W-1:0] task_region;
 
     // Software has the port whenever it asks, tasks use the other clocks
-    assign sw_go            = store_req && !sw_busy_reg;
-    assign task_port        = !sw_go;
-    assign task_read        = (task_reg == TASK_LOAD) || (task_reg == TASK_COPY_READ) ||
-        (task_reg == TASK_KEEP_READ);
-    assign task_write       = (task_reg == TASK_COPY_WRITE) || (task_reg == TASK_SAVE) ||
-        (task_reg == TASK_KEEP_WRITE);
-    assign write_source     = (task_reg == TASK_SAVE) ? solved_reg : sol_vec_reg;
-    assign reads_back       = (ret_task_reg != {RET_DEPTH{1'b0}});
-    assign task_word        = {task_path_reg, issue_reg};
-    assign task_slot_region = slot_region(task_slot_reg);
-
-    // The boundary ends the job of a load or a copy, and a save has no job
-    // left to wait for, so only a save outlives it.
-    assign task_stops       = slot_end && (task_reg != TASK_SAVE);
+    assign sw_go          = store_req && !sw_busy_reg;
+    assign task_port      = !sw_go;
+    assign write_source   = (task_reg == TASK_SAVE) ? solved_reg : sol_vec_reg;
+    assign reads_back     = (ret_task_reg != {RET_DEPTH{1'b0}});
+    assign task_word      = {task_path_reg, issue_reg};
+    assign task_stops     = slot_end && (task_reg != TASK_SAVE);
+    assign task_issued    = ram_en && !ram_wr && !sw_go && !task_stops;
 
     // A copy into the slot that the solve window shows would change the
     // window before the conversion, so that vector first moves to region 5.
-    assign copy_over_last   = last_valid_reg && !last_kept_reg && (last_path_reg == copy_path_reg) &&
-        (last_slot_reg == copy_slot_reg);
+    assign copy_on_last   = (last_path_reg == copy_path_reg) && (last_slot_reg == copy_slot_reg);
+    assign copy_over_last = last_valid_reg && !last_kept_reg && copy_on_last;
+
+    // tasks on the port
+    always @* begin
+        task_read   = 1'b0;
+        task_write  = 1'b0;
+        task_region = slot_region(task_slot_reg);
+        case (task_reg)
+            TASK_LOAD, TASK_KEEP_READ:  task_read = 1'b1;
+            TASK_COPY_READ: begin
+                task_read   = 1'b1;
+                task_region = REGION_START;
+            end
+            TASK_COPY_WRITE, TASK_SAVE: task_write = 1'b1;
+            TASK_KEEP_WRITE: begin
+                task_write  = 1'b1;
+                task_region = REGION_KEEP;
+            end
+            default:                    ;
+        endcase
+    end
 
     always @* begin
         ram_en    = 1'b0;
@@ -257,14 +271,10 @@ module hld_eng_sched_store (
         if (sw_go) begin
             ram_en = 1'b1;
             ram_wr = store_wr;
-        end else if (task_read && !issue_last_reg) begin
-            ram_en   = 1'b1;
-            ram_addr = {(task_reg == TASK_COPY_READ) ? REGION_START : task_slot_region, task_word};
-        end else if (task_write && !issue_last_reg) begin
+        end else if ((task_read || task_write) && !issue_last_reg) begin
             ram_en    = 1'b1;
-            ram_wr    = 1'b1;
-            ram_addr  = (task_reg == TASK_KEEP_WRITE) ? {REGION_KEEP, {PATH_W{1'b0}}, issue_reg} :
-                {task_slot_region, task_word};
+            ram_wr    = task_write;
+            ram_addr  = {task_region, task_word};
             ram_wdata = write_source[issue_reg*COEF_W+:COEF_W];
         end
     end
@@ -365,9 +375,10 @@ module hld_eng_sched_store (
             default: task_next = TASK_IDLE;
         endcase
 
-        // Work of ended jobs stops at the boundary. A conversion needs far
-        // more than a slot of the minimum length, so a copy still running
-        // here belongs to a job that overran.
+        // Loads and copies stop at the boundary, and only a save runs on. The
+        // conversion starts only after the copy, so a copy still running here
+        // belongs to a job that overran, and a load to a job that never
+        // reached its accumulation.
         if (slot_end) begin
             load_req_next = 1'b0;
             copy_req_next = 1'b0;
@@ -425,9 +436,7 @@ module hld_eng_sched_store (
             save_req_reg   <= save_req_next;
             acc_ready_reg  <= acc_ready_next;
             sol_ready_reg  <= sol_ready_next;
-            ret_task_reg   <= {
-                ret_task_reg[0] && !task_stops, ram_en && !ram_wr && !sw_go && !task_stops
-            };
+            ret_task_reg   <= {ret_task_reg[0] && !task_stops, task_issued};
             ret_sol_reg    <= {ret_sol_reg[0], task_reg != TASK_LOAD};
         end
     end
