@@ -6,7 +6,7 @@
 
 // Word address {region[2:0], path[1:0], basis[4:0], part}, part 0 re and 1
 // im. Regions 0 to 2 are the starting vectors and the two set slots of every
-// path, and region 5 keeps the last solve while its own slot is reloaded.
+// path, and region 5 keeps the last solve of each path while a copy runs.
 // Software also names region 3 (last solve) and 4 (last good), which are
 // mapped onto a slot here.
 module hld_eng_sched_store (
@@ -199,8 +199,6 @@ module hld_eng_sched_store (
     reg  [   PATH_W-1:0] last_path_next;
     reg                  last_slot_next;
     reg                  last_kept_next;
-    wire                 copy_on_last;
-    wire                 copy_over_last;
 
     // read returns, two clocks behind the access
     reg  [RET_DEPTH-1:0] ret_task_reg;
@@ -228,28 +226,30 @@ module hld_eng_sched_store (
     wire                 task_port;
     wire [   WORD_W-1:0] task_word;
     reg  [ REGION_W-1:0] task_region;
+    reg  [   PATH_W-1:0] task_path;
 
     // Software has the port whenever it asks, tasks use the other clocks
-    assign sw_go          = store_req && !sw_busy_reg;
-    assign task_port      = !sw_go;
-    assign write_source   = (task_reg == TASK_SAVE) ? solved_reg : sol_vec_reg;
-    assign reads_back     = (ret_task_reg != {RET_DEPTH{1'b0}});
-    assign task_word      = {task_path_reg, issue_reg};
-    assign task_stops     = slot_end && (task_reg != TASK_SAVE);
-    assign task_issued    = ram_en && !ram_wr && !sw_go && !task_stops;
-
-    // A copy into the slot that the solve window shows would change the
-    // window before the conversion, so that vector first moves to region 5.
-    assign copy_on_last   = (last_path_reg == copy_path_reg) && (last_slot_reg == copy_slot_reg);
-    assign copy_over_last = last_valid_reg && !last_kept_reg && copy_on_last;
+    assign sw_go        = store_req && !sw_busy_reg;
+    assign task_port    = !sw_go;
+    assign write_source = (task_reg == TASK_SAVE) ? solved_reg : sol_vec_reg;
+    assign reads_back   = (ret_task_reg != {RET_DEPTH{1'b0}});
+    assign task_word    = {task_path, issue_reg};
+    assign task_stops   = slot_end && (task_reg != TASK_SAVE);
+    assign task_issued  = ram_en && !ram_wr && !sw_go && !task_stops;
 
     // tasks on the port
     always @* begin
         task_read   = 1'b0;
         task_write  = 1'b0;
         task_region = slot_region(task_slot_reg);
+        task_path   = task_path_reg;
         case (task_reg)
-            TASK_LOAD, TASK_KEEP_READ:  task_read = 1'b1;
+            TASK_LOAD:                  task_read = 1'b1;
+            TASK_KEEP_READ: begin
+                task_read   = 1'b1;
+                task_region = solve_slot_region;
+                task_path   = last_path_reg;
+            end
             TASK_COPY_READ: begin
                 task_read   = 1'b1;
                 task_region = REGION_START;
@@ -258,6 +258,7 @@ module hld_eng_sched_store (
             TASK_KEEP_WRITE: begin
                 task_write  = 1'b1;
                 task_region = REGION_KEEP;
+                task_path   = last_path_reg;
             end
             default:                    ;
         endcase
@@ -318,8 +319,12 @@ module hld_eng_sched_store (
                     task_path_next = save_path_reg;
                     task_slot_next = save_slot_reg;
                 end else if (copy_req_reg && !slot_end) begin
+                    // The copy can fill the slot that the solve window shows,
+                    // which must hold until the conversion, so the window's
+                    // vector moves to region 5 first. Doing so for every copy
+                    // keeps the load of a starting vector at fixed clocks.
                     copy_req_next  = 1'b0;
-                    task_next      = copy_over_last ? TASK_KEEP_READ : TASK_COPY_READ;
+                    task_next      = TASK_KEEP_READ;
                     task_path_next = copy_path_reg;
                     task_slot_next = copy_slot_reg;
                 end else if (load_req_reg && !slot_end && !load_start) begin
