@@ -1512,7 +1512,7 @@ class Bench {
             }
 
             // the first conversion, the solve window still empty until it ends
-            run_to(2, 200);
+            run_to(2, 320);
             check(sol.busy && words_are(0xA400, zero, ends) && last_solve_path() == 0,
                   tag + "solve window unchanged during the first conversion");
             run_past_load(2);
@@ -1523,7 +1523,7 @@ class Bench {
                   tag + "solve window moves with the first conversion");
 
             // the second job copies its vector before converting it
-            run_to(3, 100);
+            run_to(3, 240);
             if (variant == RESET_BEFORE) {
                 dut->clear = 1;
                 tick();
@@ -1535,7 +1535,7 @@ class Bench {
                 cap = align = acc = sol = Unit();
                 continue;
             }
-            run_to(3, 200);
+            run_to(3, 320);
             check(sol.busy && words_are(0xA400, first, ends) && last_solve_path() == kFirst,
                   tag + "solve window keeps the first vector during the second conversion");
             run_past_load(3);
@@ -1600,7 +1600,7 @@ class Bench {
 
             // after the reset the load of slot 1 fills the candidate's slot
             restart();
-            run_to(1, cut ? 200 : 320);
+            run_to(1, cut ? 240 : 320);
             if (cut) {
                 restart();
                 check(words_are(0xA400, candidate, all), tag + "solve window keeps the candidate");
