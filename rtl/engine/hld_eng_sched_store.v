@@ -6,7 +6,7 @@
 
 // Word address {region[2:0], path[1:0], basis[4:0], part}, part 0 re and 1
 // im. Regions 0 to 2 are the starting vectors and the two set slots of every
-// path, and region 5 keeps the last solve of each path while a copy runs.
+// path, and region 5 keeps the last solve while a copy fills its slot.
 // Software also names region 3 (last solve) and 4 (last good), which are
 // mapped onto a slot here.
 module hld_eng_sched_store (
@@ -199,6 +199,8 @@ module hld_eng_sched_store (
     reg  [   PATH_W-1:0] last_path_next;
     reg                  last_slot_next;
     reg                  last_kept_next;
+    wire                 copy_on_last;
+    wire                 copy_over_last;
 
     // read returns, two clocks behind the access
     reg  [RET_DEPTH-1:0] ret_task_reg;
@@ -217,7 +219,7 @@ module hld_eng_sched_store (
     reg  [    VEC_W-1:0] acc_vec_reg;
     reg  [    VEC_W-1:0] sol_vec_reg;
     reg  [    VEC_W-1:0] solved_reg;
-    wire [    VEC_W-1:0] write_source;
+    reg  [    VEC_W-1:0] write_source;
     reg                  task_read;
     reg                  task_write;
     wire                 task_stops;
@@ -229,22 +231,25 @@ module hld_eng_sched_store (
     reg  [   PATH_W-1:0] task_path;
 
     // Software has the port whenever it asks, tasks use the other clocks
-    assign sw_go        = store_req && !sw_busy_reg;
-    assign task_port    = !sw_go;
-    assign write_source = (task_reg == TASK_SAVE) ? solved_reg : sol_vec_reg;
-    assign reads_back   = (ret_task_reg != {RET_DEPTH{1'b0}});
-    assign task_word    = {task_path, issue_reg};
-    assign task_stops   = slot_end && (task_reg != TASK_SAVE);
-    assign task_issued  = ram_en && !ram_wr && !sw_go && !task_stops;
+    assign sw_go          = store_req && !sw_busy_reg;
+    assign task_port      = !sw_go;
+    assign reads_back     = (ret_task_reg != {RET_DEPTH{1'b0}});
+    assign task_word      = {task_path, issue_reg};
+    assign task_stops     = slot_end && (task_reg != TASK_SAVE);
+    assign task_issued    = ram_en && !ram_wr && !sw_go && !task_stops;
+
+    assign copy_on_last   = (last_path_reg == task_path_reg) && (last_slot_reg == task_slot_reg);
+    assign copy_over_last = last_valid_reg && !last_kept_reg && copy_on_last;
 
     // tasks on the port
     always @* begin
-        task_read   = 1'b0;
-        task_write  = 1'b0;
-        task_region = slot_region(task_slot_reg);
-        task_path   = task_path_reg;
+        task_read    = 1'b0;
+        task_write   = 1'b0;
+        task_region  = slot_region(task_slot_reg);
+        task_path    = task_path_reg;
+        write_source = sol_vec_reg;
         case (task_reg)
-            TASK_LOAD:                  task_read = 1'b1;
+            TASK_LOAD:       task_read = 1'b1;
             TASK_KEEP_READ: begin
                 task_read   = 1'b1;
                 task_region = solve_slot_region;
@@ -254,13 +259,18 @@ module hld_eng_sched_store (
                 task_read   = 1'b1;
                 task_region = REGION_START;
             end
-            TASK_COPY_WRITE, TASK_SAVE: task_write = 1'b1;
-            TASK_KEEP_WRITE: begin
-                task_write  = 1'b1;
-                task_region = REGION_KEEP;
-                task_path   = last_path_reg;
+            TASK_COPY_WRITE: task_write = 1'b1;
+            TASK_SAVE: begin
+                task_write   = 1'b1;
+                write_source = solved_reg;
             end
-            default:                    ;
+            TASK_KEEP_WRITE: begin
+                task_write   = 1'b1;
+                task_region  = REGION_KEEP;
+                task_path    = last_path_reg;
+                write_source = acc_vec_reg;
+            end
+            default:         ;
         endcase
     end
 
@@ -319,12 +329,8 @@ module hld_eng_sched_store (
                     task_path_next = save_path_reg;
                     task_slot_next = save_slot_reg;
                 end else if (copy_req_reg && !slot_end) begin
-                    // The copy can fill the slot that the solve window shows,
-                    // which must hold until the conversion, so the window's
-                    // vector moves to region 5 first. Doing so for every copy
-                    // keeps the load of a starting vector at fixed clocks.
                     copy_req_next  = 1'b0;
-                    task_next      = TASK_KEEP_READ;
+                    task_next      = TASK_COPY_READ;
                     task_path_next = copy_path_reg;
                     task_slot_next = copy_slot_reg;
                 end else if (load_req_reg && !slot_end && !load_start) begin
@@ -340,6 +346,20 @@ module hld_eng_sched_store (
                     acc_ready_next = 1'b1;
                 end
             end
+            // The conversion starts once the starting vector is read. The
+            // writes that follow end long before it, which forms and loads
+            // 512 table entries, so the set slot is whole when the conversion
+            // makes it the last good one. A copy into the slot that the solve
+            // window shows first moves the window's vector to region 5, so the
+            // window holds until the conversion.
+            TASK_COPY_READ: begin
+                if (issue_last_reg && !reads_back) begin
+                    issue_next      = {K_W{1'b0}};
+                    issue_last_next = 1'b0;
+                    task_next       = copy_over_last ? TASK_KEEP_READ : TASK_COPY_WRITE;
+                    sol_ready_next  = 1'b1;
+                end
+            end
             TASK_KEEP_READ: begin
                 if (issue_last_reg && !reads_back) begin
                     issue_next      = {K_W{1'b0}};
@@ -351,21 +371,13 @@ module hld_eng_sched_store (
                 if (issue_last_reg) begin
                     issue_next      = {K_W{1'b0}};
                     issue_last_next = 1'b0;
-                    task_next       = TASK_COPY_READ;
-                    last_kept_next  = 1'b1;
-                end
-            end
-            TASK_COPY_READ: begin
-                if (issue_last_reg && !reads_back) begin
-                    issue_next      = {K_W{1'b0}};
-                    issue_last_next = 1'b0;
                     task_next       = TASK_COPY_WRITE;
+                    last_kept_next  = 1'b1;
                 end
             end
             TASK_COPY_WRITE: begin
                 if (issue_last_reg) begin
-                    task_next      = TASK_IDLE;
-                    sol_ready_next = 1'b1;
+                    task_next = TASK_IDLE;
                 end
             end
             TASK_SAVE: begin
@@ -380,10 +392,9 @@ module hld_eng_sched_store (
             default: task_next = TASK_IDLE;
         endcase
 
-        // Loads and copies stop at the boundary, and only a save runs on. The
-        // conversion starts only after the copy, so a copy still running here
-        // belongs to a job that overran, and a load to a job that never
-        // reached its accumulation.
+        // Loads and copies stop at the boundary, and only a save runs on. A
+        // copy still running here belongs to a job whose conversion has not
+        // ended, and a load to a job that never reached its accumulation.
         if (slot_end) begin
             load_req_next = 1'b0;
             copy_req_next = 1'b0;
@@ -442,7 +453,7 @@ module hld_eng_sched_store (
             acc_ready_reg  <= acc_ready_next;
             sol_ready_reg  <= sol_ready_next;
             ret_task_reg   <= {ret_task_reg[0] && !task_stops, task_issued};
-            ret_sol_reg    <= {ret_sol_reg[0], task_reg != TASK_LOAD};
+            ret_sol_reg    <= {ret_sol_reg[0], task_reg == TASK_COPY_READ};
         end
     end
 
@@ -522,7 +533,8 @@ module hld_eng_sched_store (
     // the solve vector when the job reaches the solver. A starting vector is
     // read straight into the solve vector in its solve slot, then written
     // from there into the set slot, and holds through the conversion. The
-    // vector kept for the solve window passes through it before that.
+    // vector kept for the solve window passes through the accumulator
+    // vector, which no job needs before the copy has ended.
     wire [K_W-1:0] ret_index;
     wire           ret_task;
 
