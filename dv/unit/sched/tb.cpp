@@ -1523,7 +1523,7 @@ class Bench {
                   tag + "solve window moves with the first conversion");
 
             // the second job copies its vector before converting it
-            run_to(3, 240);
+            run_to(3, 100);
             if (variant == RESET_BEFORE) {
                 dut->clear = 1;
                 tick();
