@@ -602,6 +602,26 @@ module hld_sched_load_chk (
 
 endmodule
 
+// The store checker shares the file of the scheduler checker
+/* verilator lint_off DECLFILENAME */
+module hld_sched_store_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    input logic copy_converted,
+    input logic copy_writing
+);
+    /* verilator lint_on DECLFILENAME */
+
+    // The set slot of a starting vector must be whole when its conversion
+    // makes it the last good one.
+    a_copy_before_conversion :
+    assert property (@(posedge clk) disable iff (!rst_n || clear) copy_converted |-> !copy_writing)
+    else $error("hld_sched_store_chk: starting vector converted before its copy ended");
+
+endmodule
+
 // ----------------------------------------------------------------------------
 // Binds
 // ----------------------------------------------------------------------------
@@ -671,4 +691,13 @@ bind hld_engine hld_sched_load_chk u_hld_sched_load_chk (
     .in_back     (u_sched.in_back),
     .eng_term_wr (eng_term_wr),
     .eng_lut_wr  (eng_lut_wr)
+);
+
+bind hld_eng_sched_store hld_sched_store_chk u_hld_sched_store_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .clear         (clear),
+    .copy_converted(copy_converted),
+    .copy_writing  ((task_reg == TASK_KEEP_READ) || (task_reg == TASK_KEEP_WRITE) ||
+                    (task_reg == TASK_COPY_WRITE))
 );
