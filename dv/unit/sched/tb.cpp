@@ -24,6 +24,8 @@ constexpr int kSlotMin = 64;
 constexpr int kSlots = 420;
 constexpr int kDropRuns = 8;
 constexpr int kDropSlots = 50;
+// A conversion forms and then loads 512 table entries
+constexpr int kConvertMin = 1024;
 
 enum Outcome {
     O_NONE = 0, O_COMMITTED = 1, O_ROLLED = 2, O_GAP = 3, O_FEEDBACK = 4, O_SAT = 5,
@@ -281,7 +283,7 @@ struct Model {
         if (back < 0) return;
         PathModel& m = p[back];
         Script& s = m.script;
-        int used = 1 + s.sol_delay + (m.kind == J_CONVERT ? 150 : 0);
+        int used = 1 + (m.kind == J_CONVERT ? std::max(s.sol_delay, kConvertMin) + 150 : s.sol_delay);
         if (used > budget) return;
         m.cand_bin = s.sol_bin;
         if (m.kind != J_CONVERT) m.slot[!m.good_slot] = s.solved;
@@ -462,6 +464,7 @@ class Bench {
         if (dut->sol_start) {
             back_script = &model.p[dut->sol_path].script;
             sol.busy = true; sol.left = back_script->sol_delay; sol_vector_next = 0;
+            if (dut->sol_mode) sol.left = std::max(sol.left, kConvertMin);
             if (dut->sol_mode) {
                 seen_convert_path = dut->sol_path;
                 check(vec_equal(dut->sol_vec, model.p[dut->sol_path].start), "sol_vec is the start");
