@@ -579,6 +579,7 @@ void HldEngineModel::rst() {
   take_release_rule();
   for (HldEngEntry& e : ne_window_) e = HldEngEntry();
   for (HldEngCoef& c : cn_window_) c = HldEngCoef();
+  solve_open_ = false;
   last_solve_path_ = 0;
   last_capture_bin_ = 0;
   obs_sel_ = 0;
@@ -778,6 +779,15 @@ bool HldEngineModel::reg_read(uint32_t addr, uint32_t* data) const {
 
 bool HldEngineModel::good_word_before(uint32_t addr, uint32_t* value) const {
   addr &= 0xFFFC;
+  if (addr >= 0xA400 && addr < 0xA400 + 8 * kHldEngMaxBasis) {
+    const std::vector<HldEngCoef>* vector = solve_open_ ? &solve_open_vector_ : nullptr;
+    for (int p = 0; p < kHldEngPaths && !vector; p++)
+      if (start_moving_[p]) vector = &start_vector_[p];
+    if (!vector) return false;
+    const HldEngCoef& c = (*vector)[(addr - 0xA400) >> 3];
+    *value = (uint32_t)((addr & 4) ? c.im : c.re);
+    return true;
+  }
   if (addr < 0xA800 || addr >= 0xAC00) return false;
   int p = (int)((addr - 0xA800) >> 8);
   if (start_moving_[p]) {
@@ -1208,8 +1218,12 @@ void HldEngineModel::end_capture_slot(int path) {
 
   if (job.kind == kStart) {
     job.state = kSolve;
+    if (job.start.empty()) {
+      model_fail("starting-vector job of path " + std::to_string(path) + " took no vector in clock 5");
+      job.start.assign(store_[path], store_[path] + kHldEngMaxBasis);
+    }
     start_moving_[path] = true;
-    start_vector_[path].assign(store_[path], store_[path] + kHldEngMaxBasis);
+    start_vector_[path] = job.start;
     return;
   }
 
@@ -1303,7 +1317,7 @@ HldEngineModel::SolveResult HldEngineModel::solve_result(int path) {
   SolveResult result;
 
   if (job.kind == kStart) {
-    for (int j = 0; j < kHldEngMaxBasis; j++) result.vector[j] = store_[path][j];
+    result.vector = job.start;
     if (basis.count == 0) {
       result.outcome = kHldOutSolver;
       return result;
@@ -1337,6 +1351,13 @@ void HldEngineModel::load_tables(int path, const HldEngTables& tables) {
   }
 }
 
+// The conversion of a starting vector counts as a solve, so the solve window shows the vector it converted
+void HldEngineModel::show_start_vector(int path, const std::vector<HldEngCoef>& vector) {
+  for (int j = 0; j < kHldEngMaxBasis; j++) cn_window_[j] = vector[j];
+  solve_open_ = false;
+  if (job_[path].record >= 0) jobs_[job_[path].record].converted = true;
+}
+
 void HldEngineModel::end_solve_slot(int path) {
   Job& job = job_[path];
   Health& h = health_[path];
@@ -1350,7 +1371,9 @@ void HldEngineModel::end_solve_slot(int path) {
     for (HldEngCoef& c : cn_window_) c = HldEngCoef();
     for (int j = 0; j < (int)result.cn.size(); j++) cn_window_[j] = result.cn[j];
     if (job.record >= 0) jobs_[job.record].cn = result.cn;
+    solve_open_ = false;
   }
+  if (job.kind == kStart && result.outcome != kHldOutSolver) show_start_vector(path, result.vector);
   if (result.outcome != kHldOutCommitted) {
     finish_job(path, result.outcome, last);
     return;
@@ -1404,6 +1427,7 @@ void HldEngineModel::cut_solve_slot(int path) {
       model_fail("engine reset in clock " + std::to_string(reset) + " of the solve slot of path " +
                  std::to_string(path) + " may fall before or after its fault, which the model cannot place");
     if (!ended) return;
+    if (job.kind == kStart && result.outcome == kHldOutConversion) show_start_vector(path, result.vector);
     const Health& h = health_[path];
     if (h.consecutive + 1 >= job_config(path).fault_limit && !h.quarantined) irq_events_ |= 1u << (20 + path);
     count_up(&fault_count_[path]);
@@ -1415,11 +1439,14 @@ void HldEngineModel::cut_solve_slot(int path) {
   if (job.kind == kStart && open) {
     cut_open_[path] = true;
     cut_vector_[path] = result.vector;
+    solve_open_ = true;
+    solve_open_vector_ = result.vector;
   }
   if (!ended) return;
   if (job.kind != kStart) {
     for (HldEngCoef& c : cn_window_) c = HldEngCoef();
     for (int j = 0; j < (int)result.cn.size(); j++) cn_window_[j] = result.cn[j];
+    solve_open_ = false;
     if (job.record >= 0) {
       jobs_[job.record].solved = true;
       jobs_[job.record].cn = result.cn;
@@ -1427,6 +1454,7 @@ void HldEngineModel::cut_solve_slot(int path) {
   }
   load_tables(path, result.tables);
   if (job.kind == kStart) {
+    show_start_vector(path, result.vector);
     kept_good_[path] = result.vector;
     cut_open_[path] = false;
   }
@@ -1727,6 +1755,7 @@ void HldEngineModel::take_job_config() {
     job.config = register_config();
     job.config.gain_ref = gain_ref_[p];
     job.have_config = true;
+    if (job.kind == kStart) job.start.assign(store_[p], store_[p] + kHldEngMaxBasis);
   }
 }
 

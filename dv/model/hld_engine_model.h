@@ -169,6 +169,8 @@ class HldEngineModel {
     bool missed = false;
     bool captured = false;
     bool solved = false;
+    // a starting vector converted in the solve slot, which the solve window shows
+    bool converted = false;
     int lag = 0;
     int delay = 0;
     int estimate = 0;
@@ -208,7 +210,8 @@ class HldEngineModel {
   int effective_mode(int path) const { return mode_[path & 3]; }
   const HldEngHeldDelay& held_delay(int path) const { return held_[path & 3]; }
   // Last good window word while the health monitor may still be writing it: the word of the vector before
-  // this slot's change, from the capture end to the slot end
+  // this slot's change, from the capture end to the slot end. For the solve window, the word of the
+  // starting vector that a conversion in this slot may already have written.
   bool good_word_before(uint32_t addr, uint32_t* value) const;
 
   // Slot clocks, first and last possible, in which the solve-slot work of a starting-vector job reaches
@@ -318,6 +321,8 @@ class HldEngineModel {
     HldEngNormal normal;
     bool have_config = false;
     JobConfig config;
+    // starting vector of a kStart job, taken with the configuration
+    std::vector<HldEngCoef> start;
     // clock of the beat that ended the capture, and checks in flight past the slot end
     int64_t capture_end = -1;
     bool draining = false;
@@ -394,6 +399,7 @@ class HldEngineModel {
   };
   SolveResult solve_result(int path);
   void load_tables(int path, const HldEngTables& tables);
+  void show_start_vector(int path, const std::vector<HldEngCoef>& vector);
   void end_solve_slot(int path);
   void cut_solve_slot(int path);
   void end_drained_job(int path);
@@ -514,6 +520,9 @@ class HldEngineModel {
   SolveEndClocks solve_end_;
   bool cut_open_[kHldEngPaths] = {};
   std::vector<HldEngCoef> cut_vector_[kHldEngPaths];
+  // Solve window after a starting-vector conversion cut by an engine reset, until the window next changes
+  bool solve_open_ = false;
+  std::vector<HldEngCoef> solve_open_vector_;
   // Held delay: state at the start of this clock, clears of this clock, the decision of each capture
   HldEngHeldDelay held_start_[kHldEngPaths];
   bool held_cleared_[kHldEngPaths] = {};

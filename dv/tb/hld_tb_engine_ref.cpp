@@ -270,7 +270,7 @@ class HldEngineModelRef : public HldEngineRef {
     if (!ne && !solve) return true;
     for (const auto& job : model_.jobs()) {
       if (ne && job.captured) return true;
-      if (solve && job.solved) return true;
+      if (solve && (job.solved || job.converted)) return true;
     }
     return false;
   }
