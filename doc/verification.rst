@@ -987,6 +987,73 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                             | 32, because all 33 would take several     |                  |        |
 |                             | times the run time of the others          |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_silent_path``         | Path 3 fed with zero samples,             | 6.2, 6.6         | 1      |
+|                             | ``ENG_OBS_OFFSET`` and ``ENG_SETTLE`` 0,  |                  |        |
+|                             | a fault limit of 2 and a period of one    |                  |        |
+|                             | slot, so the first transmit and observed  |                  |        |
+|                             | segments end in the same clock. Eight     |                  |        |
+|                             | slots in MONITOR, then ten in ADAPT after |                  |        |
+|                             | the starting vector. Every capture ends   |                  |        |
+|                             | with the no-signal outcome, with no       |                  |        |
+|                             | fault, no consecutive fault and no        |                  |        |
+|                             | quarantine                                |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_silent_path_healthy`` | Two silent paths, one in MONITOR and one  | 6.1, 6.2, 6.6    | 1      |
+|                             | in ADAPT, beside two healthy paths in     |                  |        |
+|                             | ADAPT, one release per slot. The silent   |                  |        |
+|                             | captures run with ``ENG_OBS_OFFSET`` 0    |                  |        |
+|                             | and settle past the cable delay.          |                  |        |
+|                             | No-signal outcomes without a fault on the |                  |        |
+|                             | silent paths, and at least four commits   |                  |        |
+|                             | with no fault and no miss on the healthy  |                  |        |
+|                             | ones                                      |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_silent_same_clock``   | Path 0 in MONITOR with traffic and        | 6.2              | 1      |
+|                             | ``ENG_OBS_OFFSET`` 0. A first observed    |                  |        |
+|                             | segment that saturates or carries no      |                  |        |
+|                             | power ends in the clock of a transmit     |                  |        |
+|                             | segment below ``ENG_TX_POWER_MIN``        |                  |        |
+|                             | 0xFFFF, and the outcome is no signal.     |                  |        |
+|                             | With the reset value of                   |                  |        |
+|                             | ``ENG_TX_POWER_MIN`` the same segments    |                  |        |
+|                             | end with the saturation and feedback-loss |                  |        |
+|                             | faults                                    |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_silent_slot_end``     | Two silent paths, one in ADAPT and one in | 6.2, 6.7         | 1      |
+|                             | MONITOR, in slots of 264 clocks, so every |                  |        |
+|                             | first segment ends in clock ``L - 3`` and |                  |        |
+|                             | the job ends in clock 7 of the next slot. |                  |        |
+|                             | No-signal outcome, no fault, and at least |                  |        |
+|                             | ten jobs each in 40 slots                 |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_start_vector_window`` | Path 1 converts its starting vector, then | 5.6, 5.7, 6.8    | 1      |
+|                             | path 0 enters ADAPT and its               |                  |        |
+|                             | starting-vector job is dispatched in slot |                  |        |
+|                             | ``t``. Through slot ``t`` from clock 140  |                  |        |
+|                             | the solve window reads the vector of path |                  |        |
+|                             | 1 and ``ENG_STATUS[7:6]`` names path 1.   |                  |        |
+|                             | In slot ``t + 1`` every word is of one of |                  |        |
+|                             | the two vectors, and afterwards the solve |                  |        |
+|                             | window and the last good window of path 0 |                  |        |
+|                             | read its starting vector                  |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_start_vector_reset``  | As ``eng_start_vector_window`` with an    | 3.1, 5.7         | 1      |
+|                             | engine reset in clock 2,000 of slot ``t`` |                  |        |
+|                             | that also sets both paths to OFF. The     |                  |        |
+|                             | solve window keeps the vector of path 1   |                  |        |
+|                             | through the three slots after the reset   |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
+| ``eng_start_pair_64``,      | Paths 1 and 2 enter ADAPT together with   | 5.6, 5.7, 6.1,   | 1      |
+| ``eng_start_pair_96``,      | their own starting vectors, periods of    | 6.8              |        |
+| ``eng_start_pair_128``      | three slots and phases 1 and 2, with      |                  |        |
+|                             | slots 0 and 1 of 64, 96 or 128 clocks.    |                  |        |
+|                             | The job of path 1 converts in slot 2, in  |                  |        |
+|                             | which the job of path 2 is dispatched.    |                  |        |
+|                             | Both last good windows read their own     |                  |        |
+|                             | starting vectors, and path 1 commits its  |                  |        |
+|                             | first candidate without a fault, its      |                  |        |
+|                             | tables compared at the DAC with the model |                  |        |
++-----------------------------+-------------------------------------------+------------------+--------+
 
 Every test also compares all four paths with the model in every clock, as
 section 1 describes. Every engine test also checks that ``obs_path_sel``

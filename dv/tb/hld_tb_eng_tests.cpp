@@ -7,6 +7,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <functional>
 #include <memory>
 #include <string>
 
@@ -48,6 +49,7 @@ struct EngConfig {
   uint32_t ceiling = 0xF600;
   uint32_t fault_limit = 4;
   uint32_t settle = 256;
+  uint32_t obs_offset = 64;
   uint32_t mode[kPaths] = {0, 0, 0, 0};
   uint32_t period[kPaths] = {4, 4, 4, 4};
   uint32_t deadline[kPaths] = {4, 4, 4, 4};
@@ -56,6 +58,8 @@ struct EngConfig {
   bool gmp = true;
   double rms = 8000.0;
   double transient = 120.0;
+  // further writes in the engine reset, such as starting vectors
+  std::function<void(HldEnv&)> in_reset;
 };
 
 struct Eng {
@@ -123,6 +127,7 @@ void start(Eng& e) {
   env.wr_ok(HLD_ENG_FAULT_LIMIT, c.fault_limit);
   env.wr_ok(HLD_ENG_NMSE_CEILING, c.ceiling);
   env.wr_ok(HLD_ENG_OBS_POWER_MIN, c.obs_power_min);
+  if (c.obs_offset != 64) env.wr_ok(HLD_ENG_OBS_OFFSET, c.obs_offset);
   for (int j = 0; j < c.num_basis; j++)
     env.wr_ok(HLD_ENG_BASIS(j), basis_word(j));
   for (int t = 0; t < 8; t++) env.wr_ok(HLD_ENG_TERM_CFG(t), term_word(t));
@@ -137,6 +142,7 @@ void start(Eng& e) {
     }
     env.wr_ok(HLD_MODE(p), c.mode[p]);
   }
+  if (c.in_reset) c.in_reset(env);
   env.wr_ok(HLD_IRQ_ENABLE, HLD_IRQ_ALL_MASK);
   auto release = env.post_write(HLD_CTRL, 0);
   env.wait(release);
@@ -2756,6 +2762,443 @@ void test_eng_work_slot_every_n(HldEnv& env) {
   stop_traffic(env);
 }
 
+// ============================================================================
+// Silent path
+// ============================================================================
+// With ENG_OBS_OFFSET 0 the first transmit and observed segments both end in
+// clock a + 255. A path fed with zero samples fails the transmit and the
+// observed power checks in that clock, and the no-signal outcome ranks first.
+bool has_fault(const std::vector<int>& list) {
+  for (int x : list)
+    if (hld_eng_outcome_is_fault(x)) return true;
+  return false;
+}
+
+void check_silent(HldEnv& env, const Trace& trace, int p, const std::string& tag, int least) {
+  auto list = outcomes(trace, p);
+  const JobView& last = trace.back()[size_t(p)];
+  bool quarantined = false;
+  for (const auto& row : trace) quarantined = quarantined || row[size_t(p)].quarantined();
+  env.check(count_of(list, kHldOutNoSignal) >= least,
+            tag + ": fewer than " + num(least) + " no-signal outcomes, " + list_text(list));
+  env.check(!has_fault(list), tag + ": fault outcome among " + list_text(list));
+  env.check(last.outcome() == kHldOutNoSignal, tag + ": JOB_STATUS " + hld_hex(last.status) + ", no signal expected");
+  env.check(last.faults == 0 && last.consecutive() == 0,
+            tag + ": FAULT_COUNT " + num(last.faults) + ", consecutive faults " + num(last.consecutive()));
+  env.check(!quarantined, tag + ": path quarantined");
+  env.note(tag + ": outcomes " + list_text(list) + ", COMPLETE_COUNT " + num(last.complete));
+}
+
+void test_eng_silent_path(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  Eng e(env);
+  const int p = 3;
+  e.cfg.settle = 0;
+  e.cfg.obs_offset = 0;
+  e.cfg.fault_limit = 2;
+  e.cfg.mode[p] = HLD_MODE_MONITOR;
+  e.cfg.period[p] = 1;
+  e.cfg.phase[p] = 0;
+  *e.level[p] = 0.0;
+  env.mark_unhealthy(p);
+  start(e);
+
+  Trace monitor;
+  trace_slots(e, 1, 8, &monitor, 1u << p);
+  check_silent(env, monitor, p, "MONITOR", 6);
+
+  // the first ADAPT job loads the starting vector, the later ones capture
+  env.wr_ok(HLD_MODE(p), HLD_MODE_ADAPT);
+  Trace adapt;
+  trace_slots(e, 9, 18, &adapt, 1u << p);
+  check_silent(env, adapt, p, "ADAPT", 4);
+  auto list = outcomes(adapt, p);
+  env.check(count_of(list, kHldOutCommitted) == 1, "ADAPT: starting vector not loaded once, " + list_text(list));
+  check_switch_times(e);
+  stop_traffic(env);
+}
+
+// Two silent paths among two healthy ones, one release in every slot. The
+// silent captures run with the observed window on the transmit window and
+// settle past the cable delay, so their observed segments carry no power.
+void test_eng_silent_path_healthy(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  Eng e(env);
+  e.cfg.fault_limit = 2;
+  const uint32_t modes[kPaths] = {HLD_MODE_ADAPT, HLD_MODE_ADAPT, HLD_MODE_MONITOR, HLD_MODE_ADAPT};
+  const uint32_t phases[kPaths] = {1, 3, 2, 0};
+  for (int p = 0; p < kPaths; p++) {
+    e.cfg.mode[p] = modes[p];
+    e.cfg.phase[p] = phases[p];
+  }
+  for (int p : {2, 3}) {
+    *e.level[p] = 0.0;
+    env.mark_unhealthy(p);
+  }
+  start(e);
+
+  Trace trace;
+  for (int slot = 1; slot <= 20; slot++) {
+    bool silent = slot % 2 == 0;
+    run_to(e, slot - 1, e.cfg.slot_len - 3000);
+    env.wr_ok(HLD_ENG_OBS_OFFSET, silent ? 0 : 64);
+    env.wr_ok(HLD_ENG_SETTLE, silent ? 64 : 256);
+    run_to(e, slot, e.cfg.slot_len / 2);
+    std::array<JobView, kPaths> row;
+    for (int p = 0; p < kPaths; p++) row[size_t(p)] = view(e, p);
+    trace.push_back(row);
+  }
+
+  check_silent(env, trace, 2, "path 2, MONITOR", 4);
+  check_silent(env, trace, 3, "path 3, ADAPT", 4);
+  for (int p : {0, 1}) {
+    auto list = outcomes(trace, p);
+    const JobView& last = trace.back()[size_t(p)];
+    env.check(count_of(list, kHldOutCommitted) >= 4, path_name(p) + ": fewer than four commits, " + list_text(list));
+    env.check(last.faults == 0 && last.misses == 0 && !last.quarantined(),
+              path_name(p) + ": FAULT_COUNT " + num(last.faults) + ", MISS_COUNT " + num(last.misses) +
+                  ", JOB_STATUS " + hld_hex(last.status));
+    env.note(path_name(p) + ": outcomes " + list_text(list) + ", " + num(int64_t(swaps(trace, p).size())) + " swaps");
+  }
+  check_switch_times(e);
+  stop_traffic(env);
+}
+
+// Traffic on path 0 with ENG_TX_POWER_MIN at its maximum, so that every
+// transmit segment has no signal, and an observed segment that saturates or
+// carries no power ending in the same clock. With the limit at its reset
+// value the same observed segments fault.
+struct SameClockCase {
+  int slot;
+  uint32_t tx_power_min;
+  bool overdrive;
+  int outcome;
+  const char* name;
+};
+
+void test_eng_silent_same_clock(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  Eng e(env);
+  e.cfg.settle = 0;
+  e.cfg.obs_offset = 0;
+  e.cfg.mode[0] = HLD_MODE_MONITOR;
+  e.cfg.period[0] = 3;
+  e.cfg.deadline[0] = 3;
+  e.cfg.phase[0] = 3;
+  e.cfg.gain_ref[0] = 0x8000;
+  env.mark_unhealthy(0);
+  start(e);
+
+  const SameClockCase cases[] = {{3, 0xFFFF, true, kHldOutNoSignal, "saturated observed segment, no signal"},
+                                 {6, 0xFFFF, false, kHldOutNoSignal, "observed segment without power, no signal"},
+                                 {9, 0x40, true, kHldOutSaturation, "saturated observed segment, traffic"},
+                                 {12, 0x40, false, kHldOutFeedback, "observed segment without power, traffic"}};
+
+  // the feedback fault starts a quarter slot early, so the cable holds none of the normal feedback
+  Eng* ep = &e;
+  const SameClockCase* list = cases;
+  env.obs.on_clock = [ep, list, &env](int64_t clock, uint32_t, int64_t) {
+    env.obs.overdrive[0] = 1.0;
+    env.obs.vanish[0] = false;
+    for (int k = 0; k < 4; k++) {
+      const SameClockCase& c = list[k];
+      if (clock < ep->slot_start(c.slot) - ep->cfg.slot_len / 4 || clock >= ep->slot_start(c.slot + 1)) continue;
+      if (c.overdrive) env.obs.overdrive[0] = 4.0;
+      else env.obs.vanish[0] = true;
+    }
+  };
+
+  uint32_t faults = 0;
+  for (const SameClockCase& c : cases) {
+    run_to(e, c.slot - 1, e.cfg.slot_len / 2);
+    env.wr_ok(HLD_ENG_TX_POWER_MIN, c.tx_power_min);
+    run_to(e, c.slot + 1, 200);
+    const JobView v = view(e, 0);
+    faults += hld_eng_outcome_is_fault(c.outcome) ? 1 : 0;
+    env.check(v.outcome() == c.outcome, std::string(c.name) + ": outcome " + num(v.outcome()) + ", " + num(c.outcome) +
+                                            " expected");
+    env.check(v.faults == faults && !v.quarantined(), std::string(c.name) + ": FAULT_COUNT " + num(v.faults) + ", " +
+                                                          num(faults) + " expected, JOB_STATUS " + hld_hex(v.status));
+    int64_t slot = -1, clock = -1;
+    bool known = env.engine_ref()->capture_end(&slot, &clock);
+    env.check(known && slot == c.slot && clock == kSelectClock + 255,
+              std::string(c.name) + ": the model ends the capture in slot " + num(slot) + " clock " + num(clock) +
+                  ", clock " + num(kSelectClock + 255) + " of slot " + num(c.slot) + " intended");
+    env.note(std::string(c.name) + ": JOB_STATUS " + hld_hex(v.status));
+  }
+  env.obs.on_clock = nullptr;
+  check_switch_times(e);
+  stop_traffic(env);
+}
+
+// Slots of 264 clocks put the first segment end a + 255 in clock L - 3, so
+// the checks of the silent captures drain and the jobs end in clock 7.
+const uint32_t kDrainSlot = 264;
+
+void test_eng_silent_slot_end(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  Eng e(env);
+  e.cfg.settle = 0;
+  e.cfg.obs_offset = 0;
+  e.cfg.fault_limit = 2;
+  e.cfg.mode[0] = HLD_MODE_ADAPT;
+  e.cfg.mode[1] = HLD_MODE_MONITOR;
+  for (int p : {0, 1}) {
+    e.cfg.period[p] = 2;
+    e.cfg.deadline[p] = 2;
+    e.cfg.phase[p] = uint32_t(p);
+    *e.level[p] = 0.0;
+    env.mark_unhealthy(p);
+  }
+  start(e);
+
+  // starting vector of path 0 loaded in slot 1, short slots from slot 4 on
+  run_to(e, 3, 100);
+  env.wr_ok(HLD_ENG_SLOT_LEN, kDrainSlot);
+  uint32_t complete[2], misses[2];
+  for (int p : {0, 1}) {
+    complete[p] = env.rd(HLD_COMPLETE_COUNT(p));
+    misses[p] = env.rd(HLD_MISS_COUNT(p));
+    env.check(env.rd(HLD_FAULT_COUNT(p)) == 0, path_name(p) + ": a fault before the short slots");
+  }
+  const int64_t short_start = e.slot_start(4);
+  const int short_slots = 40;
+  env.run(short_start + int64_t(short_slots) * kDrainSlot + 100 - env.now());
+
+  int64_t slot = -1, clock = -1;
+  bool known = env.engine_ref()->capture_end(&slot, &clock);
+  env.check(known && slot >= 4 + short_slots - 3 && clock == kSelectClock + 255,
+            "the model ends the last capture in slot " + num(slot) + " clock " + num(clock) + ", clock " +
+                num(kSelectClock + 255) + " of a short slot intended");
+  for (int p : {0, 1}) {
+    const std::string tag = path_name(p) + (p == 0 ? ", ADAPT" : ", MONITOR");
+    uint32_t status = env.rd(HLD_JOB_STATUS(p));
+    uint32_t faults = env.rd(HLD_FAULT_COUNT(p));
+    uint32_t done = env.rd(HLD_COMPLETE_COUNT(p)) - complete[p];
+    uint32_t missed = env.rd(HLD_MISS_COUNT(p)) - misses[p];
+    env.check(status == kHldOutNoSignal, tag + ": JOB_STATUS " + hld_hex(status) + ", no signal expected");
+    env.check(faults == 0, tag + ": FAULT_COUNT " + num(faults));
+    env.check(done >= uint32_t(short_slots / 4), tag + ": " + num(done) + " jobs completed in " + num(short_slots) +
+                                                     " short slots");
+    env.note(tag + ": " + num(done) + " jobs and " + num(missed) + " misses in " + num(short_slots) + " slots of " +
+             num(kDrainSlot) + " clocks, JOB_STATUS " + hld_hex(status));
+  }
+  env.wr_ok(HLD_MODE(0), HLD_MODE_OFF);
+  env.wr_ok(HLD_MODE(1), HLD_MODE_OFF);
+  env.run(8 * kDrainSlot);
+  stop_traffic(env);
+}
+
+// ============================================================================
+// Starting vector and the engine windows
+// ============================================================================
+struct StartVector {
+  int32_t re[4];
+  int32_t im[4];
+};
+
+void write_store(HldEnv& env, int p, const StartVector& v) {
+  for (int j = 0; j < 4; j++) {
+    env.wr_ok(HLD_COEF_STORE(p, j), uint32_t(v.re[j]) & 0xFFFFFFu);
+    env.wr_ok(HLD_COEF_STORE(p, j) + 4, uint32_t(v.im[j]) & 0xFFFFFFu);
+  }
+}
+
+// first word of a window that differs from v, -1 when all agree
+int window_differs(HldEnv& env, uint32_t base, const StartVector& v, std::string* seen = nullptr) {
+  int first = -1;
+  for (int k = 0; k < 8; k++) {
+    int32_t value = int32_t(env.rd(base + 4 * uint32_t(k)) << 8) >> 8;
+    int32_t want = k & 1 ? v.im[k / 2] : v.re[k / 2];
+    if (seen) *seen += (k ? " " : "") + num(value);
+    if (value != want && first < 0) first = k;
+  }
+  return first;
+}
+
+// each word of the window from one of the two vectors
+bool window_of_either(HldEnv& env, uint32_t base, const StartVector& a, const StartVector& b) {
+  bool ok = true;
+  for (int k = 0; k < 8; k++) {
+    int32_t value = int32_t(env.rd(base + 4 * uint32_t(k)) << 8) >> 8;
+    int32_t from_a = k & 1 ? a.im[k / 2] : a.re[k / 2];
+    int32_t from_b = k & 1 ? b.im[k / 2] : b.re[k / 2];
+    ok = ok && (value == from_a || value == from_b);
+  }
+  return ok;
+}
+
+uint32_t last_solve_path(HldEnv& env) { return (env.rd(HLD_ENG_STATUS) >> 6) & 3; }
+
+const StartVector kVectorP = {{60000, -1200, 2500, -600}, {-400, 600, -800, 200}};
+const StartVector kVectorQ = {{65536, 2000, -1500, 800}, {300, -700, 900, 100}};
+
+// Path q converts its starting vector in slot 2. Path p enters ADAPT in
+// slot t = 4, where its starting-vector job is dispatched, and converts in
+// slot t + 1. Through slot t the solve window and ENG_STATUS[7:6] still show
+// q. With reset, an engine reset in clock 2,000 of slot t abandons the job,
+// and the window keeps q's vector.
+void start_vector_window(HldEnv& env, bool reset) {
+  if (!engine_ready(env)) return;
+  Eng e(env);
+  const int p = 0, q = 1, t = 4;
+  e.cfg.mode[q] = HLD_MODE_ADAPT;
+  e.cfg.period[q] = 8;
+  e.cfg.deadline[q] = 8;
+  e.cfg.in_reset = [](HldEnv& env) {
+    write_store(env, p, kVectorP);
+    write_store(env, q, kVectorQ);
+  };
+  start(e);
+
+  run_to(e, 3, 100);
+  std::string seen;
+  bool same = window_differs(env, HLD_SOLVE_WINDOW(0), kVectorQ, &seen) < 0;
+  env.check(same, "solve window after the conversion of path 1 reads " + seen);
+  env.check(last_solve_path(env) == uint32_t(q), "ENG_STATUS[7:6] after the conversion of path 1");
+  env.wr_ok(HLD_MODE(p), HLD_MODE_ADAPT);
+
+  run_to(e, t, 140);
+  const int64_t stop = reset ? e.slot_start(t) + 2000 : e.slot_start(t + 1) - 300;
+  const int64_t step = reset ? 100 : 1000;
+  int passes = 0, wrong = 0, wrong_status = 0, first_wrong = -1;
+  while (env.now() < stop) {
+    int64_t at = env.now() - e.slot_start(t);
+    if (window_differs(env, HLD_SOLVE_WINDOW(0), kVectorQ) >= 0) {
+      wrong++;
+      if (first_wrong < 0) first_wrong = int(at);
+    }
+    if (last_solve_path(env) != uint32_t(q)) wrong_status++;
+    passes++;
+    env.run(step);
+  }
+  env.check(wrong == 0, "slot t: " + num(wrong) + " of " + num(passes) +
+                            " reads of the solve window differ from the vector of path 1, the first in clock " +
+                            num(first_wrong));
+  env.check(wrong_status == 0, "slot t: " + num(wrong_status) + " of " + num(passes) + " reads of ENG_STATUS name a path other than 1");
+  env.note("slot t: " + num(passes) + " reads of the solve window and ENG_STATUS, " + num(wrong) + " and " +
+           num(wrong_status) + " wrong");
+
+  if (reset) {
+    // nothing converts after the reset
+    reset_and_write(e, {{HLD_MODE(p), HLD_MODE_OFF}, {HLD_MODE(q), HLD_MODE_OFF}});
+    int stale = 0;
+    passes = 0;
+    for (int slot = 0; slot < 3; slot++) {
+      for (int64_t at : {int64_t(200), int64_t(e.cfg.slot_len / 2), int64_t(e.cfg.slot_len - 1000)}) {
+        run_to(e, slot, at);
+        if (window_differs(env, HLD_SOLVE_WINDOW(0), kVectorQ) >= 0) stale++;
+        passes++;
+      }
+    }
+    env.check(stale == 0, "after the engine reset in slot t: " + num(stale) + " of " + num(passes) +
+                              " reads of the solve window differ from the vector of path 1");
+    env.check(env.rd(HLD_COMPLETE_COUNT(p)) == 0, "the abandoned job of path 0 completed");
+    env.note("after the engine reset: " + num(passes) + " reads of the solve window, " + num(stale) + " wrong");
+    check_switch_times(e);
+    stop_traffic(env);
+    return;
+  }
+
+  // slot t + 1 converts: every word is of one vector or the other
+  int mixed = 0;
+  passes = 0;
+  while (env.now() < e.slot_start(t + 2) - 300) {
+    if (!window_of_either(env, HLD_SOLVE_WINDOW(0), kVectorQ, kVectorP)) mixed++;
+    passes++;
+    env.run(1000);
+  }
+  env.check(mixed == 0, "slot t + 1: " + num(mixed) + " of " + num(passes) + " reads hold words of neither vector");
+
+  run_to(e, t + 2, 200);
+  seen.clear();
+  same = window_differs(env, HLD_SOLVE_WINDOW(0), kVectorP, &seen) < 0;
+  env.check(same, "solve window after the conversion of path 0 reads " + seen);
+  env.check(last_solve_path(env) == uint32_t(p), "ENG_STATUS[7:6] after the conversion of path 0");
+  seen.clear();
+  same = window_differs(env, HLD_GOOD_WINDOW(p, 0), kVectorP, &seen) < 0;
+  env.check(same, "last good window of path 0 reads " + seen);
+  uint32_t status = env.rd(HLD_JOB_STATUS(p));
+  env.check(status == kHldOutCommitted, "path 0: JOB_STATUS " + hld_hex(status) + " after its starting vector");
+  check_switch_times(e);
+  stop_traffic(env);
+}
+
+void test_eng_start_vector_window(HldEnv& env) { start_vector_window(env, false); }
+void test_eng_start_vector_reset(HldEnv& env) { start_vector_window(env, true); }
+
+// Paths 1 and 2 enter ADAPT together, with periods of three slots and
+// phases 1 and 2. Slots 0 and 1 last 64, 96 or 128 clocks, so the
+// starting-vector job of path 1 is dispatched in a short slot 1 and
+// converts in slot 2, in which the starting-vector job of path 2 is
+// dispatched. Each last good window must hold its own path's vector, and
+// the candidate that path 1 solves in slot 5 around it reaches the DAC.
+void start_pair(HldEnv& env, uint32_t first) {
+  if (!engine_ready(env)) return;
+  const int a = 1, b = 2;
+  const StartVector va = {{50000, 1500, -1000, 500}, {200, -300, 400, -100}};
+  const StartVector vb = {{45000, -2500, 1200, -700}, {-600, 500, -300, 250}};
+  Eng e(env);
+  const uint32_t work = hld_work_slot(e.cfg.num_basis, e.cfg.settle);
+  e.cfg.slot_len = first;
+  for (int p : {a, b}) {
+    e.cfg.mode[p] = HLD_MODE_ADAPT;
+    e.cfg.period[p] = 3;
+    e.cfg.deadline[p] = 3;
+  }
+  e.cfg.in_reset = [va, vb](HldEnv& env) {
+    write_store(env, a, va);
+    write_store(env, b, vb);
+  };
+  start(e);
+  const int64_t base = e.slot0;
+  auto slot_start = [&](int slot) {
+    return slot < 2 ? base + int64_t(slot) * first : base + 2 * int64_t(first) + int64_t(slot - 2) * work;
+  };
+
+  // slot 2 on takes the work length
+  const int64_t aim = slot_start(1) + 10;
+  if (aim - 20 > env.now()) env.run(aim - 20 - env.now());
+  auto write = env.post_write(HLD_ENG_SLOT_LEN, work, aim - 1, true);
+  env.wait(write);
+  env.check(write->perform == aim, "ENG_SLOT_LEN written in clock " + num(write->perform - slot_start(1)) +
+                                       " of slot 1, clock 10 intended");
+
+  // both starting vectors loaded by slot 4
+  env.run(slot_start(4) + 200 - env.now());
+  std::string seen;
+  bool same = window_differs(env, HLD_GOOD_WINDOW(a, 0), va, &seen) < 0;
+  env.check(same, "last good window of path 1 reads " + seen + ", its starting vector expected");
+  seen.clear();
+  same = window_differs(env, HLD_GOOD_WINDOW(b, 0), vb, &seen) < 0;
+  env.check(same, "last good window of path 2 reads " + seen + ", its starting vector expected");
+  for (int p : {a, b}) {
+    uint32_t status = env.rd(HLD_JOB_STATUS(p)), faults = env.rd(HLD_FAULT_COUNT(p));
+    env.check(status == kHldOutCommitted && faults == 0, path_name(p) + ": JOB_STATUS " + hld_hex(status) +
+                                                            ", FAULT_COUNT " + num(faults) + " after the starting vector");
+  }
+
+  // the candidate of path 1, solved in slot 5 around its last good vector, applied in slot 6
+  int64_t compared = env.compared_beats();
+  env.run(slot_start(7) + 200 - env.now());
+  uint32_t status = env.rd(HLD_JOB_STATUS(a)), faults = env.rd(HLD_FAULT_COUNT(a));
+  uint32_t done = env.rd(HLD_COMPLETE_COUNT(a));
+  env.check(status == kHldOutCommitted && faults == 0 && done == 2,
+            "path 1: JOB_STATUS " + hld_hex(status) + ", FAULT_COUNT " + num(faults) + ", COMPLETE_COUNT " + num(done) +
+                " after its first candidate, committed, 0 and 2 expected");
+  seen.clear();
+  same = window_differs(env, HLD_GOOD_WINDOW(a, 0), va, &seen) < 0;
+  env.check(same, "last good window of path 1 before the candidate is judged reads " + seen);
+  env.check(env.compared_beats() > compared, "no DAC beat compared with the model");
+  env.note("slots 0 and 1 of " + num(first) + " clocks, then " + num(work) + ": path 1 JOB_STATUS " + hld_hex(status) +
+           ", COMPLETE_COUNT " + num(done));
+  stop_traffic(env);
+}
+
+void test_eng_start_pair_64(HldEnv& env) { start_pair(env, 64); }
+void test_eng_start_pair_96(HldEnv& env) { start_pair(env, 96); }
+void test_eng_start_pair_128(HldEnv& env) { start_pair(env, 128); }
+
 }  // namespace
 
 // ============================================================================
@@ -2795,6 +3238,15 @@ void hld_add_engine_tests(std::vector<HldTestInfo>* list) {
       {"eng_reset_rstn",          test_eng_reset_rstn,          true, false, {1},       450000},
       {"eng_random",              test_eng_random,              true, false, {1, 2, 3, 4, 5, 6, 7, 8}, 1200000},
       {"eng_work_slot_every_n",   test_eng_work_slot_every_n,   true, false, {1},       5000000},
+      {"eng_silent_path",         test_eng_silent_path,         true, false, {1},       1000000},
+      {"eng_silent_path_healthy", test_eng_silent_path_healthy, true, false, {1},       1100000},
+      {"eng_silent_same_clock",   test_eng_silent_same_clock,   true, false, {1},       800000},
+      {"eng_silent_slot_end",     test_eng_silent_slot_end,     true, false, {1},       400000},
+      {"eng_start_vector_window", test_eng_start_vector_window, true, false, {1},       500000},
+      {"eng_start_vector_reset",  test_eng_start_vector_reset,  true, false, {1},       500000},
+      {"eng_start_pair_64",       test_eng_start_pair_64,       true, false, {1},       400000},
+      {"eng_start_pair_96",       test_eng_start_pair_96,       true, false, {1},       400000},
+      {"eng_start_pair_128",      test_eng_start_pair_128,      true, false, {1},       400000},
   };
   list->insert(list->end(), tests.begin(), tests.end());
 }
