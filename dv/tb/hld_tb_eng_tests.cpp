@@ -2932,7 +2932,9 @@ void test_eng_silent_same_clock(HldEnv& env) {
 }
 
 // Slots of 264 clocks put the first segment end a + 255 in clock L - 3, so
-// the checks of the silent captures drain and the jobs end in clock 7.
+// the checks of the silent captures drain and the jobs end in clock 7. The
+// starting vector of path 0 is loaded in long slots before them, and no
+// silent capture runs there.
 const uint32_t kDrainSlot = 264;
 
 void test_eng_silent_slot_end(HldEnv& env) {
@@ -2942,7 +2944,6 @@ void test_eng_silent_slot_end(HldEnv& env) {
   e.cfg.obs_offset = 0;
   e.cfg.fault_limit = 2;
   e.cfg.mode[0] = HLD_MODE_ADAPT;
-  e.cfg.mode[1] = HLD_MODE_MONITOR;
   for (int p : {0, 1}) {
     e.cfg.period[p] = 2;
     e.cfg.deadline[p] = 2;
@@ -2952,9 +2953,11 @@ void test_eng_silent_slot_end(HldEnv& env) {
   }
   start(e);
 
-  // starting vector of path 0 loaded in slot 1, short slots from slot 4 on
+  // starting vector of path 0 loaded in slot 1, its release of slot 2 dropped for the swap, short slots and
+  // MONITOR on path 1 from slot 4 on
   run_to(e, 3, 100);
   env.wr_ok(HLD_ENG_SLOT_LEN, kDrainSlot);
+  env.wr_ok(HLD_MODE(1), HLD_MODE_MONITOR);
   uint32_t complete[2], misses[2];
   for (int p : {0, 1}) {
     complete[p] = env.rd(HLD_COMPLETE_COUNT(p));
@@ -2992,26 +2995,28 @@ void test_eng_silent_slot_end(HldEnv& env) {
 // ============================================================================
 // Starting vector and the engine windows
 // ============================================================================
+// entries from 4 on are 0
 struct StartVector {
-  int32_t re[4];
-  int32_t im[4];
+  int32_t re[kHldEngMaxBasis];
+  int32_t im[kHldEngMaxBasis];
 };
 
 void write_store(HldEnv& env, int p, const StartVector& v) {
-  for (int j = 0; j < 4; j++) {
+  for (int j = 0; j < kHldEngMaxBasis; j++) {
     env.wr_ok(HLD_COEF_STORE(p, j), uint32_t(v.re[j]) & 0xFFFFFFu);
     env.wr_ok(HLD_COEF_STORE(p, j) + 4, uint32_t(v.im[j]) & 0xFFFFFFu);
   }
 }
 
-// first word of a window that differs from v, -1 when all agree
+// first word of a window that differs from v, -1 when all 64 agree, with the words that differ
 int window_differs(HldEnv& env, uint32_t base, const StartVector& v, std::string* seen = nullptr) {
   int first = -1;
-  for (int k = 0; k < 8; k++) {
+  for (int k = 0; k < 2 * kHldEngMaxBasis; k++) {
     int32_t value = int32_t(env.rd(base + 4 * uint32_t(k)) << 8) >> 8;
     int32_t want = k & 1 ? v.im[k / 2] : v.re[k / 2];
-    if (seen) *seen += (k ? " " : "") + num(value);
-    if (value != want && first < 0) first = k;
+    if (value == want) continue;
+    if (seen) *seen += " word " + num(k) + " " + num(value);
+    if (first < 0) first = k;
   }
   return first;
 }
@@ -3019,7 +3024,7 @@ int window_differs(HldEnv& env, uint32_t base, const StartVector& v, std::string
 // each word of the window from one of the two vectors
 bool window_of_either(HldEnv& env, uint32_t base, const StartVector& a, const StartVector& b) {
   bool ok = true;
-  for (int k = 0; k < 8; k++) {
+  for (int k = 0; k < 2 * kHldEngMaxBasis; k++) {
     int32_t value = int32_t(env.rd(base + 4 * uint32_t(k)) << 8) >> 8;
     int32_t from_a = k & 1 ? a.im[k / 2] : a.re[k / 2];
     int32_t from_b = k & 1 ? b.im[k / 2] : b.re[k / 2];
@@ -3054,7 +3059,7 @@ void start_vector_window(HldEnv& env, bool reset) {
   run_to(e, 3, 100);
   std::string seen;
   bool same = window_differs(env, HLD_SOLVE_WINDOW(0), kVectorQ, &seen) < 0;
-  env.check(same, "solve window after the conversion of path 1 reads " + seen);
+  env.check(same, "solve window after the conversion of path 1 differs in" + seen);
   env.check(last_solve_path(env) == uint32_t(q), "ENG_STATUS[7:6] after the conversion of path 1");
   env.wr_ok(HLD_MODE(p), HLD_MODE_ADAPT);
 
@@ -3113,11 +3118,11 @@ void start_vector_window(HldEnv& env, bool reset) {
   run_to(e, t + 2, 200);
   seen.clear();
   same = window_differs(env, HLD_SOLVE_WINDOW(0), kVectorP, &seen) < 0;
-  env.check(same, "solve window after the conversion of path 0 reads " + seen);
+  env.check(same, "solve window after the conversion of path 0 differs in" + seen);
   env.check(last_solve_path(env) == uint32_t(p), "ENG_STATUS[7:6] after the conversion of path 0");
   seen.clear();
   same = window_differs(env, HLD_GOOD_WINDOW(p, 0), kVectorP, &seen) < 0;
-  env.check(same, "last good window of path 0 reads " + seen);
+  env.check(same, "last good window of path 0 differs in" + seen);
   uint32_t status = env.rd(HLD_JOB_STATUS(p));
   env.check(status == kHldOutCommitted, "path 0: JOB_STATUS " + hld_hex(status) + " after its starting vector");
   check_switch_times(e);
@@ -3168,10 +3173,10 @@ void start_pair(HldEnv& env, uint32_t first) {
   env.run(slot_start(4) + 200 - env.now());
   std::string seen;
   bool same = window_differs(env, HLD_GOOD_WINDOW(a, 0), va, &seen) < 0;
-  env.check(same, "last good window of path 1 reads " + seen + ", its starting vector expected");
+  env.check(same, "last good window of path 1 differs from its starting vector in" + seen);
   seen.clear();
   same = window_differs(env, HLD_GOOD_WINDOW(b, 0), vb, &seen) < 0;
-  env.check(same, "last good window of path 2 reads " + seen + ", its starting vector expected");
+  env.check(same, "last good window of path 2 differs from its starting vector in" + seen);
   for (int p : {a, b}) {
     uint32_t status = env.rd(HLD_JOB_STATUS(p)), faults = env.rd(HLD_FAULT_COUNT(p));
     env.check(status == kHldOutCommitted && faults == 0, path_name(p) + ": JOB_STATUS " + hld_hex(status) +
@@ -3188,7 +3193,7 @@ void start_pair(HldEnv& env, uint32_t first) {
                 " after its first candidate, committed, 0 and 2 expected");
   seen.clear();
   same = window_differs(env, HLD_GOOD_WINDOW(a, 0), va, &seen) < 0;
-  env.check(same, "last good window of path 1 before the candidate is judged reads " + seen);
+  env.check(same, "last good window of path 1 before the candidate is judged differs in" + seen);
   env.check(env.compared_beats() > compared, "no DAC beat compared with the model");
   env.note("slots 0 and 1 of " + num(first) + " clocks, then " + num(work) + ": path 1 JOB_STATUS " + hld_hex(status) +
            ", COMPLETE_COUNT " + num(done));
