@@ -2314,7 +2314,8 @@ void check_fault_then_reset(Eng& e, int64_t fault_first, int64_t fault_last) {
 //   which comes before the end of the conversion and so before the load;
 // * the end of the solve busy bit of ENG_STATUS in slot 5, which lies as
 //   far after the end of the starting-vector load in slot 1 as the solve
-//   of the refresh takes.
+//   of the refresh takes beyond the copy of the starting vector. The copy
+//   can take longer, so the difference can be negative.
 //
 // The placement assumes that the conversion and the load take the same
 // clocks in every pass and for both kinds of job, which the last pass
@@ -2334,7 +2335,7 @@ void test_eng_reset_solve_slot(HldEnv& env) {
   SolveWatch refresh = watch_solve(e, 5, false);
   env.note("starting vector in slot 1: " + watch_text(load));
   env.note("refresh in slot 5: " + watch_text(refresh));
-  if (!env.check(load.busy_first >= 0 && load.status_new >= 0 && refresh.busy_last > load.busy_last,
+  if (!env.check(load.busy_first >= 0 && load.status_new >= 0 && refresh.busy_first >= 0 && refresh.busy_last >= 0,
                  "no starting-vector load or refresh solve of path 0 seen"))
     return;
 
@@ -2369,7 +2370,7 @@ void test_eng_reset_solve_slot(HldEnv& env) {
     points.push_back({{"the end of the starting-vector load", 1, clock}, -1});
   points.push_back({{"the starting-vector slot after the load", 1, (load_end_last + len) / 2}, 0});
   points.push_back({{"the last clock of the starting-vector slot", 1, len - 1}, 0});
-  points.push_back({{"the solve of the refresh", 5, std::max<int64_t>(solve / 2, refresh.busy_first)}, 1});
+  points.push_back({{"the solve of the refresh", 5, std::max<int64_t>(solve / 2, refresh.busy_first + 1)}, 1});
   points.push_back({{"the conversion of the refresh", 5, convert + solve}, 1});
   points.push_back({{"the load of the refresh", 5, load_end_first - 16 + solve}, 1});
   points.push_back({{"the first clocks after the refresh load", 5, load_end_last + 1 + solve}, 0});
