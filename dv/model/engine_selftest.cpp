@@ -630,6 +630,44 @@ uint32_t step_to_capture_end(Bench& bench) {
   return bench.path[0].tap().index;
 }
 
+// Checks that fire in one clock rank as capture gap, no signal, feedback loss, saturation. With settling
+// and ENG_OBS_OFFSET at 0 the first transmit and observed segments both end in clock 6 + 255, inside a
+// long slot and in clock L - 3 of a slot of 264 clocks, where the job ends in clock 7 of the next slot. The
+// one job of path 0 is dispatched in slot 3.
+void test_same_clock_rank() {
+  struct Rank {
+    const char* name;
+    bool quiet;
+    bool low;
+    bool hot;
+    int outcome;
+  };
+  const Rank ranks[3] = {{"no signal and feedback loss", true, true, false, kHldOutNoSignal},
+                         {"no signal and saturation", true, false, true, kHldOutNoSignal},
+                         {"feedback loss and saturation", false, true, true, kHldOutFeedback}};
+  const uint32_t segment_end = HldEngineModel::kSelectClock + 255;
+  for (uint32_t slot_len : {monitor_slot(), segment_end + 3}) {
+    for (const Rank& rank : ranks) {
+      Bench bench(0.25);
+      setup_swap(bench);
+      bench.write(kSlotLen, slot_len);
+      bench.write(kSettle, 0);
+      bench.write(kObsOffset, 0);
+      if (rank.quiet) bench.write(kTxPowerMin, 0xFFFF);
+      if (rank.low) bench.write(kObsPowerMin, 0xFFFF);
+      if (rank.hot) bench.receiver.feedback *= 20.0;
+      bench.run_to_slot(5);
+      const std::string tag = std::string(rank.name) + fmt(", slot of %.0f clocks", slot_len);
+      check(job_outcome(bench) == rank.outcome,
+            tag + fmt(": outcome %.0f, %.0f expected", job_outcome(bench), rank.outcome));
+      check(bench.engine->capture_end_clock() == segment_end,
+            tag + fmt(": capture ends in clock %.0f, %.0f expected", bench.engine->capture_end_clock(), segment_end));
+      const uint32_t faults = bench.read(path_reg(0, kFaultCount));
+      check(faults == (hld_eng_outcome_is_fault(rank.outcome) ? 1u : 0u), tag + fmt(": FAULT_COUNT %.0f", faults));
+    }
+  }
+}
+
 void test_swap_hold() {
   // A request held through a good capture is handed over kHandOverDelay clocks after the last observed
   // beat, ENG_OBS_OFFSET + 2047 clocks after the first transmit beat, and is armed from the clock after the
@@ -1952,6 +1990,7 @@ int main(int argc, char** argv) {
   test_starting_vector_select();
   test_engine_reset_schedule();
   test_swap_hold();
+  test_same_clock_rank();
   test_mode_change();
   test_closed_loop(iterations);
   test_recommended(kHldPaMild, "recommended_mild");
