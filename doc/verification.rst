@@ -1011,13 +1011,13 @@ covers. Tests marked "linear" also run the specification-only reference.
 | ``eng_silent_same_clock``   | Path 0 in MONITOR with traffic and        | 6.2              | 1      |
 |                             | ``ENG_OBS_OFFSET`` 0. A first observed    |                  |        |
 |                             | segment that saturates or carries no      |                  |        |
-|                             | power ends in the clock of a transmit     |                  |        |
-|                             | segment below ``ENG_TX_POWER_MIN``        |                  |        |
-|                             | 0xFFFF, and the outcome is no signal.     |                  |        |
-|                             | With the reset value of                   |                  |        |
-|                             | ``ENG_TX_POWER_MIN`` the same segments    |                  |        |
-|                             | end with the saturation and feedback-loss |                  |        |
-|                             | faults                                    |                  |        |
+|                             | power, or an observed beat missing, ends  |                  |        |
+|                             | in the clock of a transmit segment below  |                  |        |
+|                             | ``ENG_TX_POWER_MIN`` 0xFFFF, and the      |                  |        |
+|                             | outcome is no signal. With the reset      |                  |        |
+|                             | value of ``ENG_TX_POWER_MIN`` the same    |                  |        |
+|                             | segments and beat end with the saturation |                  |        |
+|                             | and feedback-loss faults                  |                  |        |
 +-----------------------------+-------------------------------------------+------------------+--------+
 | ``eng_silent_slot_end``     | Two silent paths, one in ADAPT and one in | 6.2, 6.7         | 1      |
 |                             | MONITOR, in slots of 264 clocks, so every |                  |        |

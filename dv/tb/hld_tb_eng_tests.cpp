@@ -2867,12 +2867,15 @@ void test_eng_silent_path_healthy(HldEnv& env) {
 
 // Traffic on path 0 with ENG_TX_POWER_MIN at its maximum, so that every
 // transmit segment has no signal, and an observed segment that saturates or
-// carries no power ending in the same clock. With the limit at its reset
-// value the same observed segments fault.
+// carries no power ending in the same clock, or an observed beat missing in
+// that clock. With the limit at its reset value the same observed segments
+// and beat fault.
+enum SameClockFeedback { kHotFeedback = 0, kNoFeedback, kMissingBeat };
+
 struct SameClockCase {
   int slot;
   uint32_t tx_power_min;
-  bool overdrive;
+  int feedback;
   int outcome;
   const char* name;
 };
@@ -2882,6 +2885,7 @@ void test_eng_silent_same_clock(HldEnv& env) {
   Eng e(env);
   e.cfg.settle = 0;
   e.cfg.obs_offset = 0;
+  e.cfg.fault_limit = 8;
   e.cfg.mode[0] = HLD_MODE_MONITOR;
   e.cfg.period[0] = 3;
   e.cfg.deadline[0] = 3;
@@ -2890,21 +2894,30 @@ void test_eng_silent_same_clock(HldEnv& env) {
   env.mark_unhealthy(0);
   start(e);
 
-  const SameClockCase cases[] = {{3, 0xFFFF, true, kHldOutNoSignal, "saturated observed segment, no signal"},
-                                 {6, 0xFFFF, false, kHldOutNoSignal, "observed segment without power, no signal"},
-                                 {9, 0x40, true, kHldOutSaturation, "saturated observed segment, traffic"},
-                                 {12, 0x40, false, kHldOutFeedback, "observed segment without power, traffic"}};
+  const SameClockCase cases[] = {{3, 0xFFFF, kHotFeedback, kHldOutNoSignal, "saturated observed segment, no signal"},
+                                 {6, 0xFFFF, kNoFeedback, kHldOutNoSignal, "observed segment without power, no signal"},
+                                 {9, 0x40, kHotFeedback, kHldOutSaturation, "saturated observed segment, traffic"},
+                                 {12, 0x40, kNoFeedback, kHldOutFeedback, "observed segment without power, traffic"},
+                                 {15, 0x40, kMissingBeat, kHldOutFeedback, "observed beat missing, traffic"},
+                                 {18, 0xFFFF, kMissingBeat, kHldOutNoSignal, "observed beat missing, no signal"}};
+  const int count = int(sizeof(cases) / sizeof(cases[0]));
 
-  // the feedback fault starts a quarter slot early, so the cable holds none of the normal feedback
+  // A saturating or vanishing feedback starts a quarter slot early, so the cable holds none of the normal
+  // feedback. The missing beat leaves the receiver the cable delay before the segment end reaches the port.
   Eng* ep = &e;
   const SameClockCase* list = cases;
-  env.obs.on_clock = [ep, list, &env](int64_t clock, uint32_t, int64_t) {
+  env.obs.on_clock = [ep, list, count, &env](int64_t clock, uint32_t, int64_t) {
     env.obs.overdrive[0] = 1.0;
     env.obs.vanish[0] = false;
-    for (int k = 0; k < 4; k++) {
+    env.obs.valid = 1.0;
+    for (int k = 0; k < count; k++) {
       const SameClockCase& c = list[k];
+      if (c.feedback == kMissingBeat) {
+        if (clock == ep->slot_start(c.slot) + kSelectClock + 255 - env.obs.cable_delay) env.obs.valid = 0.0;
+        continue;
+      }
       if (clock < ep->slot_start(c.slot) - ep->cfg.slot_len / 4 || clock >= ep->slot_start(c.slot + 1)) continue;
-      if (c.overdrive) env.obs.overdrive[0] = 4.0;
+      if (c.feedback == kHotFeedback) env.obs.overdrive[0] = 4.0;
       else env.obs.vanish[0] = true;
     }
   };
@@ -3246,7 +3259,7 @@ void hld_add_engine_tests(std::vector<HldTestInfo>* list) {
       {"eng_work_slot_every_n",   test_eng_work_slot_every_n,   true, false, {1},       5000000},
       {"eng_silent_path",         test_eng_silent_path,         true, false, {1},       1000000},
       {"eng_silent_path_healthy", test_eng_silent_path_healthy, true, false, {1},       1100000},
-      {"eng_silent_same_clock",   test_eng_silent_same_clock,   true, false, {1},       800000},
+      {"eng_silent_same_clock",   test_eng_silent_same_clock,   true, false, {1},       1000000},
       {"eng_silent_slot_end",     test_eng_silent_slot_end,     true, false, {1},       400000},
       {"eng_start_vector_window", test_eng_start_vector_window, true, false, {1},       500000},
       {"eng_start_vector_reset",  test_eng_start_vector_reset,  true, false, {1},       500000},
