@@ -3022,10 +3022,12 @@ void write_store(HldEnv& env, int p, const StartVector& v) {
   }
 }
 
-// first word of a window that differs from v, -1 when all 64 agree, with the words that differ
-int window_differs(HldEnv& env, uint32_t base, const StartVector& v, std::string* seen = nullptr) {
+// first word of a window that differs from v in its first entries, -1 when all agree, with the words
+// that differ. The solve window defines only the job's ENG_NUM_BASIS entries, the last good window all.
+int window_differs(HldEnv& env, uint32_t base, const StartVector& v, std::string* seen = nullptr,
+                   int entries = kHldEngMaxBasis) {
   int first = -1;
-  for (int k = 0; k < 2 * kHldEngMaxBasis; k++) {
+  for (int k = 0; k < 2 * entries; k++) {
     int32_t value = int32_t(env.rd(base + 4 * uint32_t(k)) << 8) >> 8;
     int32_t want = k & 1 ? v.im[k / 2] : v.re[k / 2];
     if (value == want) continue;
@@ -3036,9 +3038,9 @@ int window_differs(HldEnv& env, uint32_t base, const StartVector& v, std::string
 }
 
 // each word of the window from one of the two vectors
-bool window_of_either(HldEnv& env, uint32_t base, const StartVector& a, const StartVector& b) {
+bool window_of_either(HldEnv& env, uint32_t base, const StartVector& a, const StartVector& b, int entries) {
   bool ok = true;
-  for (int k = 0; k < 2 * kHldEngMaxBasis; k++) {
+  for (int k = 0; k < 2 * entries; k++) {
     int32_t value = int32_t(env.rd(base + 4 * uint32_t(k)) << 8) >> 8;
     int32_t from_a = k & 1 ? a.im[k / 2] : a.re[k / 2];
     int32_t from_b = k & 1 ? b.im[k / 2] : b.re[k / 2];
@@ -3072,7 +3074,7 @@ void start_vector_window(HldEnv& env, bool reset) {
 
   run_to(e, 3, 100);
   std::string seen;
-  bool same = window_differs(env, HLD_SOLVE_WINDOW(0), kVectorQ, &seen) < 0;
+  bool same = window_differs(env, HLD_SOLVE_WINDOW(0), kVectorQ, &seen, e.cfg.num_basis) < 0;
   env.check(same, "solve window after the conversion of path 1 differs in" + seen);
   env.check(last_solve_path(env) == uint32_t(q), "ENG_STATUS[7:6] after the conversion of path 1");
   env.wr_ok(HLD_MODE(p), HLD_MODE_ADAPT);
@@ -3083,7 +3085,7 @@ void start_vector_window(HldEnv& env, bool reset) {
   int passes = 0, wrong = 0, wrong_status = 0, first_wrong = -1;
   while (env.now() < stop) {
     int64_t at = env.now() - e.slot_start(t);
-    if (window_differs(env, HLD_SOLVE_WINDOW(0), kVectorQ) >= 0) {
+    if (window_differs(env, HLD_SOLVE_WINDOW(0), kVectorQ, nullptr, e.cfg.num_basis) >= 0) {
       wrong++;
       if (first_wrong < 0) first_wrong = int(at);
     }
@@ -3106,7 +3108,7 @@ void start_vector_window(HldEnv& env, bool reset) {
     for (int slot = 0; slot < 3; slot++) {
       for (int64_t at : {int64_t(200), int64_t(e.cfg.slot_len / 2), int64_t(e.cfg.slot_len - 1000)}) {
         run_to(e, slot, at);
-        if (window_differs(env, HLD_SOLVE_WINDOW(0), kVectorQ) >= 0) stale++;
+        if (window_differs(env, HLD_SOLVE_WINDOW(0), kVectorQ, nullptr, e.cfg.num_basis) >= 0) stale++;
         passes++;
       }
     }
@@ -3123,7 +3125,7 @@ void start_vector_window(HldEnv& env, bool reset) {
   int mixed = 0;
   passes = 0;
   while (env.now() < e.slot_start(t + 2) - 300) {
-    if (!window_of_either(env, HLD_SOLVE_WINDOW(0), kVectorQ, kVectorP)) mixed++;
+    if (!window_of_either(env, HLD_SOLVE_WINDOW(0), kVectorQ, kVectorP, e.cfg.num_basis)) mixed++;
     passes++;
     env.run(1000);
   }
@@ -3131,7 +3133,7 @@ void start_vector_window(HldEnv& env, bool reset) {
 
   run_to(e, t + 2, 200);
   seen.clear();
-  same = window_differs(env, HLD_SOLVE_WINDOW(0), kVectorP, &seen) < 0;
+  same = window_differs(env, HLD_SOLVE_WINDOW(0), kVectorP, &seen, e.cfg.num_basis) < 0;
   env.check(same, "solve window after the conversion of path 0 differs in" + seen);
   env.check(last_solve_path(env) == uint32_t(p), "ENG_STATUS[7:6] after the conversion of path 0");
   seen.clear();

@@ -544,6 +544,7 @@ struct ConfigToggle {
   uint32_t addr;
   uint32_t base;
   uint32_t changed;
+  bool is_signed;  // a 16-bit field read back sign-extended
 };
 
 const int64_t kToggleBackClock = 12000;
@@ -556,14 +557,15 @@ void test_eng_config_take(HldEnv& env) {
   m.lambda = 16;
   start(m);
 
-  const std::vector<ConfigToggle> toggles = {{"ENG_NUM_BASIS", HLD_ENG_NUM_BASIS, 1, 2},
-                                             {"ENG_BASIS[0]", HLD_ENG_BASIS(0), basis_word(0), basis_word(1)},
-                                             {"ENG_TERM_CFG[0]", HLD_ENG_TERM_CFG(0), 0, HLD_TERM_CFG(0, 1, 1)},
-                                             {"ENG_MU", HLD_ENG_MU, 0x8000, 0x4000},
-                                             {"ENG_LAMBDA", HLD_ENG_LAMBDA, 16, 400},
-                                             {"ENG_NMSE_CEILING", HLD_ENG_NMSE_CEILING, 0xF600, 0x8000},
-                                             {"ENG_CORR_MIN", HLD_ENG_CORR_MIN, 0x4000, 0xFFFF},
-                                             {"ENG_SETTLE", HLD_ENG_SETTLE, 256, 320}};
+  const std::vector<ConfigToggle> toggles = {
+      {"ENG_NUM_BASIS", HLD_ENG_NUM_BASIS, 1, 2, false},
+      {"ENG_BASIS[0]", HLD_ENG_BASIS(0), basis_word(0), basis_word(1), false},
+      {"ENG_TERM_CFG[0]", HLD_ENG_TERM_CFG(0), 0, HLD_TERM_CFG(0, 1, 1), false},
+      {"ENG_MU", HLD_ENG_MU, 0x8000, 0x4000, false},
+      {"ENG_LAMBDA", HLD_ENG_LAMBDA, 16, 400, false},
+      {"ENG_NMSE_CEILING", HLD_ENG_NMSE_CEILING, 0xF600, 0x8000, true},
+      {"ENG_CORR_MIN", HLD_ENG_CORR_MIN, 0x4000, 0xFFFF, false},
+      {"ENG_SETTLE", HLD_ENG_SETTLE, 256, 320, false}};
   const int64_t clocks[3] = {kDispatchClock, kCaptureClock, kSelectClock};
   const int first = 4;
   int slot = first;
@@ -572,7 +574,8 @@ void test_eng_config_take(HldEnv& env) {
       std::string tag = std::string(t.name) + " in clock " + num(clock) + " of slot " + num(slot);
 
       write_okay_at(env, t.addr, t.changed, m.slot_start(slot) + clock, tag);
-      env.check(env.rd(t.addr) == t.changed, tag + ": the register does not read the value written");
+      uint32_t readback = t.is_signed ? uint32_t(int32_t(int16_t(t.changed))) : t.changed;
+      env.check(env.rd(t.addr) == readback, tag + ": the register does not read the value written");
 
       // the vector solved in the slot before, compared with the model before this slot's solve ends
       for (uint32_t word = 0; word < 4; word++) rd_model(env, HLD_SOLVE_WINDOW(0) + 4 * word);
