@@ -66,7 +66,9 @@ named.
 A second reading of the plan and the requirements found the cases below.
 Each held for the plan and changed the specification. Rows DR-18 to
 DR-26 come from a later reading of every register, bank and store that
-software and the engine both reach, and of the job timing.
+software and the engine both reach, and of the job timing. Rows DR-30 to
+DR-34 are defects found at the top level with legal input, each fixed in
+the design or its checkers.
 
 +-------+---------------------------------+--------------+---------------------------------+--------------------------------+
 | ID    | Failing case                    | Severity     | Fix                             | Covered by                     |
@@ -207,6 +209,39 @@ software and the engine both reach, and of the job timing.
 |       | model abandoned a load that the |              | effective mode is OFF (section  |                                |
 |       | design had finished before the  |              | 3.1). The model keeps a load    |                                |
 |       | reset                           |              | that ended before the reset     |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-30 | ENG_NMSE_CEILING read back its  | Register     | Signed fields read back         | ``signed_readback``,           |
+|       | 16 bits without sign extension  | mismatch     | sign-extended (section 5.6).    | ``eng_regs``,                  |
+|       | (0x0000F600 after rst_n)        |              | The testbench accepts only that | ``eng_config_take``            |
+|       |                                 |              | form for every signed field     |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-31 | A second write of 1 to SWAP_REQ | Refused      | A held request is not armed and | ``swap_req_held_merge``,       |
+|       | within four clocks of one that  | legal        | merges with a second one        | checker ``hld_path_regs_chk``  |
+|       | a capture holds was refused,    | request      | (section 6.2), so it raises no  |                                |
+|       | because every accepted request  |              | busy flag, no SWAP_ARMED and no |                                |
+|       | raised the busy flag of a       |              | write block                     |                                |
+|       | request about to be armed       |              |                                 |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-32 | Starting-vector jobs of two     | Data         | The starting vector is read in  | ``eng_start_pair_64``,         |
+|       | paths dispatched in consecutive | corruption   | the solve slot and written into | ``_96``, ``_128``,             |
+|       | slots of 64 to 128 clocks: the  |              | the set slot while it converts. | ``eng_start_vector_window``,   |
+|       | copy of the second redirected   |              | The solve window moves with the | ``eng_start_vector_reset``,    |
+|       | the rest of the first into its  |              | conversion (sections 5.7 and    | ``unit/sched``                 |
+|       | own set slot, and the solve     |              | 6.8)                            |                                |
+|       | window moved before the         |              |                                 |                                |
+|       | conversion                      |              |                                 |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-33 | A silent path whose transmit    | Healthy path | Outcomes of one clock rank as   | ``eng_silent_path``,           |
+|       | and observed segments end in    | quarantined  | capture gap, no signal,         | ``eng_silent_path_healthy``,   |
+|       | one clock was faulted with      |              | feedback loss, saturation       | ``eng_silent_same_clock``,     |
+|       | feedback loss and quarantined   |              | (section 6.2), also in clock 7  | ``eng_silent_slot_end``,       |
+|       |                                 |              |                                 | ``unit/capture``               |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-34 | A rst_n of exactly one clock:   | Run stopped  | Every checker register that a   | ``reset_one_clock_commit``,    |
+|       | checker registers of the clock  | on legal     | property compares with is reset | ``reset_one_clock_states``,    |
+|       | before the reset still held     | input        | or masked in the clock after a  | ``unit/builder``               |
+|       | their old values, so properties |              | reset (section 3.1)             |                                |
+|       | fired on legal input            |              |                                 |                                |
 +-------+---------------------------------+--------------+---------------------------------+--------------------------------+
 
 3. Engine invariants and corner cases

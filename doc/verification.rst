@@ -459,6 +459,19 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                               | clocks after it, ``DPD_LUT_STAGE`` always |                  |        |
 |                               | accepted                                  |                  |        |
 +-------------------------------+-------------------------------------------+------------------+--------+
+| ``signed_readback``           | Every signed field of sections 5.5 to 5.7 | 5.5, 5.6, 5.7,   | 1      |
+|                               | at its reset value and with negative and  | DR-30            |        |
+|                               | positive values, written or reached by    |                  |        |
+|                               | legal stimulus (``MIN_SLACK`` below 0,    |                  |        |
+|                               | ``LAST_NMSE`` of both signs, both vector  |                  |        |
+|                               | windows), read back sign-extended         |                  |        |
++-------------------------------+-------------------------------------------+------------------+--------+
+| ``swap_req_held_merge``       | A second write of 1 to ``SWAP_REQ`` three | 6.2, 7, DR-31    | 1      |
+|                               | and four clocks after one that a capture  |                  |        |
+|                               | holds is accepted, and one swap follows   |                  |        |
+|                               | the handover. A second write while a swap |                  |        |
+|                               | is armed is refused                       |                  |        |
++-------------------------------+-------------------------------------------+------------------+--------+
 | ``reset_rstn``                | ``rst_n`` in mid-traffic with a write     | 3.1, 5.1         | 1, 2   |
 | (linear)                      | holding its address and a read waiting    |                  |        |
 |                               | for ``rready``. Both dropped, a read, a   |                  |        |
@@ -474,6 +487,24 @@ covers. Tests marked "linear" also run the specification-only reference.
 | (linear)                      | takes the first boundary after it. A path | DR-6             |        |
 |                               | reset in the drain clears the drain and   |                  |        |
 |                               | keeps the bank                            |                  |        |
++-------------------------------+-------------------------------------------+------------------+--------+
+| ``reset_one_clock_commit``    | A ``rst_n`` of one clock 100 clocks after | 3.1, DR-34       | 1      |
+|                               | a carrier commit, and of two clocks in    |                  |        |
+|                               | the same state. The commit is cancelled,  |                  |        |
+|                               | registers read their reset values and an  |                  |        |
+|                               | access in the first clock after the reset |                  |        |
+|                               | is accepted, with no checker message      |                  |        |
++-------------------------------+-------------------------------------------+------------------+--------+
+| ``reset_one_clock_states``    | A ``rst_n`` of one clock in a MONITOR     | 3.1, DR-34       | 1      |
+|                               | capture beside a solve and load of an     |                  |        |
+|                               | ADAPT path, with a swap armed and a path  |                  |        |
+|                               | reset running, and again in an engine     |                  |        |
+|                               | reset                                     |                  |        |
++-------------------------------+-------------------------------------------+------------------+--------+
+| ``reset_short_ctrl``          | Path and engine resets of three clocks,   | 3.1              | 1      |
+|                               | the shortest that ``PATH_CTRL`` and       |                  |        |
+|                               | ``CTRL`` give, in mid-traffic, with an    |                  |        |
+|                               | access in the first clock after each      |                  |        |
 +-------------------------------+-------------------------------------------+------------------+--------+
 | ``isolation``                 | Path 0 with a constant latency and exact  | 3.1, 3.2         | 1      |
 | (linear)                      | data while path 1 stalls, path 2 is reset |                  |        |
@@ -1662,6 +1693,14 @@ when the run fails.
 |       | boundary that drops a release of    | ``own release`` and the      |           |
 |       | the same path                       | short-deadline schedules     |           |
 +-------+-------------------------------------+------------------------------+-----------+
+
+The ``sched`` bench also runs the starting vectors of two paths in
+consecutive slots of 64 clocks, a starting vector loaded into the set slot
+that the solve window shows, and an engine reset inside the second copy.
+Its stub conversion takes at least 1,024 clocks, the least that forming
+and loading 512 table entries takes in the design, and
+``hld_sched_store_chk`` fails a run in which a conversion ends before the
+copy of its starting vector into the set slot.
 
 The actuator accepts a table or term write at any time and drops it while
 its writes are blocked, so the ``dpd`` bench drives such writes and expects
