@@ -54,34 +54,32 @@ them without failing.
 +------------------------------------+----------------+------------------------------------------+
 | Linearization test run time        | Weakness       | Each linearization test needs about 30   |
 |                                    |                | slots of 131,000 clocks and runs for 8   |
-|                                    |                | to 15 minutes, so                        |
-|                                    |                | ``eng_linearization_32`` can reach the   |
-|                                    |                | run limit of the coverage build          |
+|                                    |                | to 15 minutes under ``make coverage`` on |
+|                                    |                | two cores, so ``eng_linearization_32``   |
+|                                    |                | and ``eng_linearization_32_hard`` (not   |
+|                                    |                | yet timed there) can reach the run limit |
+|                                    |                | of the coverage build                    |
 +------------------------------------+----------------+------------------------------------------+
 | Layout of the units                | Partly run     | ``make pnr`` defines 31 units (section   |
-|                                    |                | 4.2 of the synthesis results). On this   |
-|                                    |                | release 17 of them were laid out and     |
-|                                    |                | pass every criterion: ``halfband``,      |
-|                                    |                | ``capture``, ``builder``, ``actuator``,  |
-|                                    |                | ``cfr_gen``, ``cfr_cordic``,             |
-|                                    |                | ``corr_ne``, ``solver_front``,           |
-|                                    |                | ``solver_conv``, ``solver_control``,     |
-|                                    |                | ``solver_reader``, ``solver_datapath``,  |
-|                                    |                | ``align_lag``, ``align_filter``,         |
-|                                    |                | ``align_mul``, ``align_hold`` and        |
-|                                    |                | ``align_log``. ``eng_regs`` misses setup |
-|                                    |                | at WC by 29.0 ps after its second layout |
-|                                    |                | (95.4 ps in the first), on the read path |
-|                                    |                | from ``reg_rd_addr`` to ``reg_rd_data``, |
-|                                    |                | which must answer in the clock of the    |
-|                                    |                | read and so runs from an input port to   |
-|                                    |                | an output port within 542 ps of logic.   |
-|                                    |                | ``solver_datapath`` missed by 732.9 ps   |
-|                                    |                | in its first layout and passes after the |
-|                                    |                | RTL fix of section 4.3. Twelve units     |
-|                                    |                | were not laid out for lack of time on    |
-|                                    |                | the shared machine, where a unit took 5  |
-|                                    |                | to 75 minutes: ``sched``, ``regfile``,   |
+|                                    |                | 4.2 of the synthesis results). 17 of     |
+|                                    |                | them pass every criterion, laid out on   |
+|                                    |                | RTL that this release leaves unchanged   |
+|                                    |                | or, for ``capture``, on this release's   |
+|                                    |                | RTL: ``halfband``, ``capture``,          |
+|                                    |                | ``builder``, ``actuator``, ``cfr_gen``,  |
+|                                    |                | ``cfr_cordic``, ``corr_ne``,             |
+|                                    |                | ``solver_front``, ``solver_conv``,       |
+|                                    |                | ``solver_control``, ``solver_reader``,   |
+|                                    |                | ``solver_datapath``, ``align_lag``,      |
+|                                    |                | ``align_filter``, ``align_mul``,         |
+|                                    |                | ``align_hold`` and ``align_log``.        |
+|                                    |                | ``eng_regs`` misses setup at WC (row     |
+|                                    |                | below). ``solver_datapath`` missed by    |
+|                                    |                | 732.9 ps in its first layout and passes  |
+|                                    |                | after the RTL fix of section 4.3. Twelve |
+|                                    |                | units were not laid out for lack of time |
+|                                    |                | on the shared machine, where a unit took |
+|                                    |                | 5 to 75 minutes: ``sched``, ``regfile``, |
 |                                    |                | ``cfr_pool``, ``cfr_stage``,             |
 |                                    |                | ``corr_target``, ``corr_mac``,           |
 |                                    |                | ``corr_gen``, ``corr_stream``,           |
@@ -112,21 +110,24 @@ them without failing.
 |                                    |                | the CORDIC pass; the pool and the stage  |
 |                                    |                | were not laid out on this release        |
 +------------------------------------+----------------+------------------------------------------+
-| Engine register read path after    | Missed target  | ``eng_regs`` misses setup at WC after    |
-| routing                            |                | two layouts: by 95.4 ps, and by 29.0 ps  |
-|                                    |                | after its read decode was flattened      |
-|                                    |                | (best figure, 13,151 cells, hold and BC  |
-|                                    |                | met, no router violation). The read of a |
-|                                    |                | register answers in the clock of         |
-|                                    |                | ``reg_rd`` (section 5.1 of the           |
-|                                    |                | specification), so the path from         |
+| Engine register read path after    | Missed target  | ``eng_regs`` misses setup at WC in three |
+| routing                            |                | layouts: by 95.4 ps, by 29.0 ps after    |
+|                                    |                | its read decode was flattened (best      |
+|                                    |                | figure, 13,151 cells, on the RTL before  |
+|                                    |                | this release), and by 85.6 ps on this    |
+|                                    |                | release's RTL (12,805 cells), in which   |
+|                                    |                | ``ENG_NMSE_CEILING`` reads back          |
+|                                    |                | sign-extended. Hold, BC and routing pass |
+|                                    |                | in each. The read of a register answers  |
+|                                    |                | in the clock of ``reg_rd`` (section 5.1  |
+|                                    |                | of the specification), so the path from  |
 |                                    |                | ``reg_rd_addr`` to ``reg_rd_data`` runs  |
 |                                    |                | from an input port to an output port and |
 |                                    |                | keeps 542 ps of logic within the port    |
-|                                    |                | budgets. A third approach would register |
-|                                    |                | the answer inside the register file's    |
-|                                    |                | read, which changes the read timing of   |
-|                                    |                | section 5.1                              |
+|                                    |                | budgets. A further approach would        |
+|                                    |                | register the answer inside the register  |
+|                                    |                | file's read, which changes the read      |
+|                                    |                | timing of section 5.1                    |
 +------------------------------------+----------------+------------------------------------------+
 | Logic of split units not laid out  | Not run        | The accumulator, the solver and the      |
 |                                    |                | alignment are laid out as their modules  |
@@ -341,4 +342,20 @@ them without failing.
 |                                    |                | specification does not cover and         |
 |                                    |                | ``a_cfr_active`` of ``hld_builder_chk``  |
 |                                    |                | would report                             |
++------------------------------------+----------------+------------------------------------------+
+| Drain end clock in                 | Weakness       | Section 4.4 refuses inactive bank writes |
+| ``swap_write_block``               |                | up to and including the clock of the     |
+|                                    |                | 16th advance after the swap beat entered |
+|                                    |                | the actuator. ``swap_write_block``       |
+|                                    |                | checks writes performed up to 15 clocks  |
+|                                    |                | after the swap beat and from 17 clocks   |
+|                                    |                | on, so the clock of the 16th advance is  |
+|                                    |                | not checked                              |
++------------------------------------+----------------+------------------------------------------+
+| Solve window after a faulted       | Weakness       | The specification does not say whether   |
+| starting-vector conversion         |                | the conversion of a starting vector that |
+|                                    |                | ends in a conversion fault moves the     |
+|                                    |                | solve window. The design and the model   |
+|                                    |                | both move it, and no test reaches the    |
+|                                    |                | case                                     |
 +------------------------------------+----------------+------------------------------------------+

@@ -456,7 +456,7 @@ passes with every net routed, no router violation and no negative slack.
 +=====================+========+=========+=======+========+========+========+========+=====+==========+=========+
 | ``halfband``        | 17,221 | 2276.0  | 45.0  | 1008.9 | 47.5   | 1323.5 | 27.4   | 0   | 0        | pass    |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``capture``         | 20,000 | 2429.0  | 50.0  | 1009.0 | 70.2   | 1440.5 | 33.5   | 0   | 0        | pass    |
+| ``capture``         | 19,814 | 2415.0  | 50.0  | 1028.7 | 47.9   | 1439.9 | 29.0   | 0   | 0        | pass    |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
 | ``builder``         | 36,595 | 4950.0  | 34.0  | 629.5  | 56.5   | 1200.9 | 24.6   | 0   | 0        | pass    |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
@@ -464,7 +464,7 @@ passes with every net routed, no router violation and no negative slack.
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
 | ``regfile``         |        |         |       |        |        |        |        |     |          | not run |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``eng_regs``        | 13,151 | 1738.0  | 52.0  | -29.0  | 47.7   | 259.9  | 31.3   | 0   | 0        | miss    |
+| ``eng_regs``        | 12,805 | 1698.0  | 53.0  | -85.6  | 52.0   | 232.4  | 30.4   | 0   | 0        | miss    |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
 | ``actuator``        | 34,055 | 4910.0  | 47.0  | 625.5  | 97.1   | 1193.1 | 18.1   | 0   | 0        | pass    |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
@@ -528,14 +528,17 @@ layout, on paths from an input port to an output port. The datapath missed
 by 732.9 ps (from ``lambda`` through the pivot to ``pivot_fault``, and from
 ``row`` through the cache row to ``coef_overflow``), the engine registers
 by 95.4 ps (from ``reg_rd_addr`` through the read decode to
-``reg_rd_data``). Both were fixed in the RTL, and the table gives their
-second layout. The datapath now registers ``lambda`` and the four status
-flags that the solver control reads, and the control waits one clock for a
-flag whose inputs change in the clock before, so a solve of ``N`` basis
-functions takes ``N^2 + 4N`` clocks more. The engine registers decode the
-read address into one select per word without a priority chain. The second
-layout of ``eng_regs`` still misses by 29.0 ps, so after two attempts it is
-listed in the known issues with that figure. The run of ``align_divider``
+``reg_rd_data``). Both were fixed in the RTL. The datapath now registers
+``lambda`` and the four status flags that the solver control reads, and
+the control waits one clock for a flag whose inputs change in the clock
+before, so a solve of ``N`` basis functions takes ``N^2 + 4N`` clocks
+more. The engine registers decode the read address into one select per
+word without a priority chain, which missed by 29.0 ps in the second
+layout. The table gives the third layout of ``eng_regs``, on this
+release's RTL, in which ``ENG_NMSE_CEILING`` reads back sign-extended. It
+misses by 85.6 ps on the same kind of path (``reg_rd_addr[14]`` to
+``reg_rd_data[14]``, 8 logic cells and 6 buffers), so ``eng_regs`` is
+listed in the known issues with both figures. The run of ``align_divider``
 stopped in clock tree synthesis, where hold repair reached the buffer limit
 of the resizer (RSZ-0060), and it had taken the divider's default widths
 rather than those of the alignment, because the top parameters did not
@@ -556,10 +559,14 @@ release for lack of time on the shared machine: ``sched``, ``regfile``,
 ``corr_stream``, ``align_error``, ``align_peak``, ``align_gain`` and
 ``align_seq``.
 
-Every unit was laid out from the RTL of this release. The units laid out
-before the last change to the shared header lack the smallest slot length
-there, and ``halfband``, ``cfr_gen`` and ``cfr_cordic`` also the size macro
-of the lag correlator. None of them uses either macro.
+Every unit in the table was laid out from RTL that is unchanged in this
+release. ``capture`` and ``eng_regs``, whose RTL changed, were laid out
+again on it. The other changes of this release are in the scheduler and
+its coefficient store, the register file and the engine's own logic, which
+no laid-out unit holds. The units laid out before the last change to the
+shared header lack the smallest slot length there, and ``halfband``,
+``cfr_gen`` and ``cfr_cordic`` also the size macro of the lag correlator.
+None of them uses either macro.
 
 The hold slack at BC is the smallest margin of most units, between 14 and
 37 ps.

@@ -2121,10 +2121,11 @@ and for the whole design when the resident memory of a step exceeds
 The netlists below were checked on this release. The whole-design netlist
 is ``1_2_yosys.v`` of ``make synth`` (573,761 cells in 64 modules, about
 2.8 million once the shared modules are counted for every instance). The
-routed netlists are the ``6_final.v`` of the three units whose layout has
-finished. The table gives the runs with seed 1, and the RTL was the RTL
-that the netlists were built from. The results are given in the table
-below.
+routed netlists are the ``6_final.v`` of the laid-out units of section 4.3
+of the synthesis results, ``capture`` and ``eng_regs`` checked again on
+their layouts of this release's RTL. The table gives the runs with seed 1,
+and the RTL was the RTL that the netlists were built from. The results are
+given in the table below.
 
 +-----------------------------+------------------------------+----------------------------+--------------------------------------+
 | Check                       | Netlist                      | Result                     | Make target                          |
@@ -2137,10 +2138,22 @@ below.
 |                             |                              | does not fit the machine   |                                      |
 +-----------------------------+------------------------------+----------------------------+--------------------------------------+
 | Unit against RTL, 20,000    | Routed ``halfband``,         | Pass, no mismatch          | ``make gls GLS_UNIT=<unit>``         |
-| clocks                      | ``cfr_gen``, ``cfr_cordic``  |                            |                                      |
+| clocks                      | ``cfr_gen``, ``cfr_cordic``, |                            |                                      |
+|                             | ``capture``, ``actuator``,   |                            |                                      |
+|                             | ``solver_front``,            |                            |                                      |
+|                             | ``solver_conv``,             |                            |                                      |
+|                             | ``corr_ne``, ``align_lag``,  |                            |                                      |
+|                             | ``align_filter``,            |                            |                                      |
+|                             | ``builder``,                 |                            |                                      |
+|                             | ``solver_datapath``,         |                            |                                      |
+|                             | ``solver_control``,          |                            |                                      |
+|                             | ``eng_regs``,                |                            |                                      |
+|                             | ``solver_reader``,           |                            |                                      |
+|                             | ``align_hold`` and           |                            |                                      |
+|                             | ``align_log``                |                            |                                      |
 +-----------------------------+------------------------------+----------------------------+--------------------------------------+
-| Unit reset from X           | Routed ``halfband``,         | Pass, every output known   | ``make gls-reset GLS_UNIT=<unit>``   |
-|                             | ``cfr_gen``, ``cfr_cordic``  | from clock 1               |                                      |
+| Unit reset from X           | The same 17 routed units     | Pass, every control output | ``make gls-reset GLS_UNIT=<unit>``   |
+|                             |                              | known from clock 1         |                                      |
 +-----------------------------+------------------------------+----------------------------+--------------------------------------+
 | Unit against RTL, 20,000    | Modules of ``halfband``,     | Pass, no mismatch          | ``make gls GLS_UNIT=<unit>           |
 | clocks                      | ``cfr_gen``, ``cfr_cordic``, |                            | NETLIST=<whole-design netlist>``     |
