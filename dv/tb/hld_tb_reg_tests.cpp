@@ -467,9 +467,27 @@ void test_reset_one_clock_states(HldEnv& env) {
   stop_traffic(env);
 }
 
-// The shortest resets that PATH_CTRL and CTRL can give: the write of 0 is
-// performed three clocks after the write of 1, because the slave has one
-// write outstanding.
+// A reset bit written 1 and then 0 with a read posted behind it. The write
+// of 0 is performed three clocks after the write of 1, the shortest reset
+// that PATH_CTRL and CTRL can give, because the slave has one write
+// outstanding. Returns the first clock after the reset, or -1.
+int64_t short_reset(HldEnv& env, uint32_t ctrl, uint32_t bit, uint32_t read_addr, const std::string& name) {
+  int64_t issue = env.now() + 2;
+  auto set = env.post_write(ctrl, bit, issue, true);
+  auto clear = env.post_write(ctrl, 0, issue, true);
+  auto read = env.post_read(read_addr, issue + 5, true);
+  env.wait(set);
+  env.wait(clear);
+  env.wait(read);
+  env.check(set->resp == HLD_RESP_OKAY && clear->resp == HLD_RESP_OKAY, name + " writes refused");
+  env.check(clear->perform == set->perform + 3, name + " released " + num(clear->perform - set->perform) +
+                                                    " clocks after it was set, 3 planned");
+  int64_t first = clear->perform + 1;
+  bool in_first = env.check(read->ar_hs == first && read->resp == HLD_RESP_OKAY,
+                            "read accepted " + num(read->ar_hs - first) + " clocks from the first clock after the " + name);
+  return in_first ? first : -1;
+}
+
 void test_reset_short_ctrl(HldEnv& env) {
   const int p = 1;
   env.obs_valid = 1.0;
@@ -483,18 +501,7 @@ void test_reset_short_ctrl(HldEnv& env) {
   // path reset with a commit pending
   int64_t commit = start_commit(env, 2222);
   env.run(commit + 100 - env.now());
-  int64_t issue = env.now() + 2;
-  auto set = env.post_write(HLD_PATH_CTRL(p), HLD_PATH_CTRL_RESET, issue, true);
-  auto clear = env.post_write(HLD_PATH_CTRL(p), 0, issue, true);
-  auto read = env.post_read(HLD_SAMPLE_INDEX(p), issue + 5, true);
-  env.wait(set);
-  env.wait(clear);
-  env.wait(read);
-  env.check(set->resp == HLD_RESP_OKAY && clear->resp == HLD_RESP_OKAY, "path reset writes refused");
-  env.check(clear->perform == set->perform + 3, "path reset released " + num(clear->perform - set->perform) +
-                                                    " clocks after it was set, 3 planned");
-  if (env.check(read->ar_hs == clear->perform + 1 && read->resp == HLD_RESP_OKAY,
-                "read accepted " + num(read->ar_hs - clear->perform - 1) + " clocks from the first clock after the path reset"))
+  if (short_reset(env, HLD_PATH_CTRL(p), HLD_PATH_CTRL_RESET, HLD_SAMPLE_INDEX(p), "path reset") >= 0)
     env.cover("access in the first clock after a path reset");
   uint32_t status = env.rd(HLD_PATH_STATUS(p));
   env.check((status & HLD_PATH_STATUS_COMMIT_PENDING) == 0, "commit pending after the path reset");
@@ -505,20 +512,8 @@ void test_reset_short_ctrl(HldEnv& env) {
 
   // engine reset in mid-traffic
   env.run(300);
-  issue = env.now() + 2;
-  set = env.post_write(HLD_CTRL, HLD_CTRL_ENGINE_RESET, issue, true);
-  clear = env.post_write(HLD_CTRL, 0, issue, true);
-  read = env.post_read(HLD_ENG_SLOT_INDEX, issue + 5, true);
-  env.wait(set);
-  env.wait(clear);
-  env.wait(read);
-  env.check(set->resp == HLD_RESP_OKAY && clear->resp == HLD_RESP_OKAY, "engine reset writes refused");
-  env.check(clear->perform == set->perform + 3, "engine reset released " + num(clear->perform - set->perform) +
-                                                    " clocks after it was set, 3 planned");
-  int64_t first = clear->perform + 1;
-  if (env.check(read->ar_hs == first && read->resp == HLD_RESP_OKAY && env.obs_taken(first),
-                "read accepted " + num(read->ar_hs - first) + " clocks from the first clock after the engine reset, observed beat " +
-                    (env.obs_taken(first) ? "taken" : "not taken")))
+  int64_t first = short_reset(env, HLD_CTRL, HLD_CTRL_ENGINE_RESET, HLD_ENG_SLOT_INDEX, "engine reset");
+  if (first >= 0 && env.check(env.obs_taken(first), "observed beat not taken in the first clock after the engine reset"))
     env.cover("access in the first clock after an engine reset");
   expect_read(env, HLD_CTRL, 0, "CTRL after the engine reset");
   env.run(500);
