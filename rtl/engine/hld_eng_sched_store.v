@@ -235,7 +235,7 @@ module hld_eng_sched_store (
     assign task_port      = !sw_go;
     assign reads_back     = (ret_task_reg != {RET_DEPTH{1'b0}});
     assign task_word      = {task_path, issue_reg};
-    assign task_stops     = slot_end && (task_reg != TASK_SAVE);
+    assign task_stops     = slot_end && (task_reg != TASK_SAVE) && (task_reg != TASK_IDLE);
     assign task_issued    = ram_en && !ram_wr && !sw_go && !task_stops;
 
     assign copy_on_last   = (last_path_reg == task_path_reg) && (last_slot_reg == task_slot_reg);
