@@ -1583,6 +1583,15 @@ MONITOR job cut in capture by a 64-clock slot ends in clock 7 of the next
 slot. In the third ``ENG_SLOT_LEN`` 0, 8, 34 and 63 give 64-clock slots
 with a capture in clock 5 of every slot.
 
+A directed case of section 5.7 ends the solve of path 0 in the last clock
+of its solve slot, or 40 clocks before the end, so that its save runs on
+into the next slot, in which the solve of path 1 starts in clock 1. A third
+run adds coefficient store writes of a path in OFF, one every three clocks,
+around the boundary. In each run the solve window must read the vector of
+path 0 in all 32 entries, with ``ENG_STATUS[7:6]`` 0, until the save of
+path 1 moves it, and the next job of path 0 must load that vector as its
+applied set.
+
 The directed cases of slack drops are listed in the table below. Their
 expected captured paths, ``JOB_STATUS``, ``MIN_SLACK``, ``MISS_COUNT``,
 ``COMPLETE_COUNT`` and event counts were worked out from section 6.1 of the

@@ -618,7 +618,13 @@ module hld_sched_store_chk (
     input logic clear,
 
     input logic copy_converted,
-    input logic copy_writing
+    input logic copy_writing,
+
+    input logic save_queued,
+    input logic save_running,
+    input logic save_issued,
+    input logic solved_clear,
+    input logic vector_valid
 );
     /* verilator lint_on DECLFILENAME */
 
@@ -627,6 +633,12 @@ module hld_sched_store_chk (
     a_copy_before_conversion :
     assert property (@(posedge clk) disable iff (!rst_n || clear) copy_converted |-> !copy_writing)
     else $error("hld_sched_store_chk: starting vector converted before its copy ended");
+
+    // solved vector held for its save
+    a_save_source_held :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+        (save_queued || (save_running && !save_issued)) |-> !solved_clear && !vector_valid)
+    else $error("hld_sched_store_chk: solved vector changed while its save still reads it");
 
 endmodule
 
@@ -707,5 +719,10 @@ bind hld_eng_sched_store hld_sched_store_chk u_hld_sched_store_chk (
     .clear         (clear),
     .copy_converted(copy_converted),
     .copy_writing  ((task_reg == TASK_KEEP_READ) || (task_reg == TASK_KEEP_WRITE) ||
-                    (task_reg == TASK_COPY_WRITE))
+                    (task_reg == TASK_COPY_WRITE)),
+    .save_queued   (save_req_reg),
+    .save_running  (task_reg == TASK_SAVE),
+    .save_issued   (issue_last_reg),
+    .solved_clear  (solved_clear),
+    .vector_valid  (vector_valid)
 );

@@ -537,9 +537,27 @@ module hld_eng_sched_store (
     // vector, which no job needs before the copy has ended.
     wire [K_W-1:0] ret_index;
     wire           ret_task;
+    wire           save_reading;
+    wire           solved_clear;
+    reg            clear_held_reg;
 
     assign ret_index = ret_index_reg[2*K_W-1-:K_W];
     assign ret_task  = ret_task_reg[1] && !clear && !task_stops;
+
+    // The clear of the next solve waits for the last word of a save that runs
+    // on past the boundary. The save ends by clock 130 of the slot, as software
+    // takes at most every other port clock, and a solve writes no entry within
+    // 160 clocks of its start.
+    assign save_reading = save_req_reg || ((task_reg == TASK_SAVE) && !issue_last_reg);
+    assign solved_clear = (capture_clear || clear_held_reg) && !save_reading;
+
+    always @(posedge clk) begin
+        if (!rst_n || clear) begin
+            clear_held_reg <= 1'b0;
+        end else begin
+            clear_held_reg <= (capture_clear || clear_held_reg) && save_reading;
+        end
+    end
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -555,7 +573,7 @@ module hld_eng_sched_store (
             end else if (ret_task && ret_sol_reg[1]) begin
                 sol_vec_reg[ret_index*COEF_W+:COEF_W] <= ret_word;
             end
-            if (capture_clear) begin
+            if (solved_clear) begin
                 solved_reg <= {VEC_W{1'b0}};
             end else if (vector_valid) begin
                 solved_reg[vector_index*2*COEF_W+:2*COEF_W] <= vector_data;

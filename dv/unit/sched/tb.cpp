@@ -340,6 +340,7 @@ class Bench {
     int miss_events[kPaths] = {};
     long cap_done_at = -1;
     long sol_done_at = -1;
+    long sol_start_at = -1;
     std::vector<std::pair<int, long>> cap_log;  // path, clock
     long drain_at = -1;      // done of a capture aborted at the boundary
     int drain_result = 0;
@@ -462,6 +463,7 @@ class Bench {
         }
         if (dut->acc_abort) acc.busy = false;
         if (dut->sol_start) {
+            sol_start_at = cycle;
             back_script = &model.p[dut->sol_path].script;
             sol.busy = true; sol.left = back_script->sol_delay; sol_vector_next = 0;
             if (dut->sol_mode) sol.left = std::max(sol.left, kConvertMin);
@@ -1624,6 +1626,100 @@ class Bench {
     }
 
     // ------------------------------------------------------------------------
+    // Save of a solve that ends at the slot end, next solve from clock 1
+    // ------------------------------------------------------------------------
+    // Path 0 solves in slot 5 and its solve ends close to the end of the slot,
+    // so its save runs on into slot 6, where the solve of path 1 starts in
+    // clock 1. The solve window and the set slot must hold the vector of path
+    // 0 (section 5.7), which the load of its next job in slot 8 reads back.
+    void test_save_across_boundary() {
+        struct SaveCase {
+            const char* what;
+            int before_end;  // clocks from the solve end to the start of slot 6
+            bool traffic;    // store writes of path 3 around the boundary
+        };
+        const std::vector<SaveCase> cases = {{"solve ending in the last clock", 1, false},
+                                             {"solve ending 40 clocks before the end", 40, false},
+                                             {"solve ending in the last clock, store writes", 1, true}};
+        std::vector<int> all(2 * kBasis);
+        for (int k = 0; k < 2 * kBasis; ++k) all[k] = k;
+
+        for (const SaveCase& c : cases) {
+            const std::string tag = std::string("save across the boundary, ") + c.what + ": ";
+            start_directed();
+            Vec solved[2];
+            for (int path : {0, 1}) {
+                const uint32_t base = 0x200u + 0x40u * path;
+                Script& s = model.p[path].script;
+                s.cap_delay = 100; s.align_delay = 60; s.acc_delay = 60; s.sol_delay = 300;
+                s.sol_bin = 63; s.swap_delay = 10; s.nmse = -0x2000; s.expect_gain_ref = 0x8000;
+                const Vec start_vec = random_vector();
+                solved[path] = random_vector();
+                s.solved = solved[path];
+                s.expect_acc = start_vec;
+                write_start(path, start_vec);
+                model.p[path].start = start_vec;
+                reg_write(base, M_ADAPT);
+            }
+            reg_write(0x10C, kBasis);
+            reg_write(0x100, kSlotLen);
+            dut->clear = 1;
+            tick();
+            dut->clear = 0;
+            const long start = cycle;
+            auto run_to = [&](int slot, long clock) {
+                while (cycle < start + slot * kSlotLen + clock) tick();
+            };
+
+            // slots 0 to 2 load the starting vectors, slot 4 captures path 0
+            run_to(5, 0);
+            model.p[0].script.sol_delay = kSlotLen - 1 - c.before_end;
+            model.p[1].script.sol_delay = 1000;
+            run_to(5, 10);
+            check(sol_start_at == start + 5 * kSlotLen + 1, tag + "path 0 solves from clock 1 of slot 5");
+            model.p[0].script.sol_delay = 300;
+            model.p[0].script.expect_acc = solved[0];
+
+            // path 3 is OFF, so its starting vector takes writes at the register file pace
+            run_to(5, kSlotLen - 6);
+            if (c.traffic) {
+                int k = 0;
+                while (cycle < start + 6 * kSlotLen + 200) {
+                    check(reg_write(0x0700u + 4u * (k++ % (2 * kBasis)), static_cast<uint32_t>(k)),
+                          tag + "store write of path 3 accepted");
+                    tick();
+                    tick();
+                }
+            }
+            run_to(6, 10);
+            check(sol_done_at == start + 6 * kSlotLen - c.before_end, tag + "path 0 solve ends as planned");
+            check(sol_start_at == start + 6 * kSlotLen + 1, tag + "path 1 solves from clock 1 of slot 6");
+
+            // the save has ended and the solve of path 1 has written nothing yet
+            run_to(6, 300);
+            check(sol.busy && words_are(0xA400, solved[0], all) && last_solve_path() == 0,
+                  tag + "solve window holds the vector of path 0");
+            sol_done_at = -1;
+            while (sol_done_at < 0 && cycle < start + 7 * kSlotLen) tick();
+            run_to(6, sol_done_at - start - 6 * kSlotLen + 200);
+            check(words_are(0xA400, solved[1], all) && last_solve_path() == 1,
+                  tag + "solve window moves to the vector of path 1");
+
+            // the next job of path 0 loads the saved set and solves with it
+            run_to(9, 10);
+            const long slot8 = start + 8 * kSlotLen;
+            check(std::any_of(cap_log.begin(), cap_log.end(),
+                              [&](const std::pair<int, long>& e) {
+                                  return e.first == 0 && e.second >= slot8 && e.second < slot8 + kSlotLen;
+                              }),
+                  tag + "path 0 captures again in slot 8");
+            check(sol_start_at == start + 9 * kSlotLen + 1, tag + "path 0 solves again in slot 9");
+            reset();
+            cap = align = acc = sol = Unit();
+        }
+    }
+
+    // ------------------------------------------------------------------------
     // Schedules against the model
     // ------------------------------------------------------------------------
     int pick(int lo, int hi) { return lo + static_cast<int>(rng() % (hi - lo + 1)); }
@@ -2365,6 +2461,8 @@ int main(int argc, char** argv) {
             &Bench::test_start_back_to_back);
     section("starting vector loaded into the slot of the solve window",
             &Bench::test_start_over_window);
+    section("save of a solve ending at the slot end, next solve from clock 1",
+            &Bench::test_save_across_boundary);
     section("schedule, " + std::to_string(kSlots) + " slots of " + std::to_string(kSlotLen) +
                 " clocks against the model",
             &Bench::test_schedule);
