@@ -3220,6 +3220,267 @@ void test_eng_start_pair_64(HldEnv& env) { start_pair(env, 64); }
 void test_eng_start_pair_96(HldEnv& env) { start_pair(env, 96); }
 void test_eng_start_pair_128(HldEnv& env) { start_pair(env, 128); }
 
+// ============================================================================
+// Solve at the end of its solve slot
+// ============================================================================
+// Path 0 refreshes at 32 basis functions (job X, dispatched in slot 4) and
+// path 1 at 1 basis function (job Y, slot 5), each taking ENG_NUM_BASIS in
+// clock 5 of its dispatch slot. Slot 5 is cut so that the solve busy
+// stretch of X ends a few clocks before its boundary, with room for the
+// accumulation of Y, which then solves in slot 6. The solve of X ended, so
+// the solve window must show its vector cn while Y solves.
+//
+// The specification gives no clock for the solve or the load. A first run
+// with a long slot 5 measures the busy stretches. The committed outcome of
+// the starting vector follows the end of its busy stretch by a few clocks,
+// so the busy bit covers the conversion and the load, and X is expected to
+// commit in both points, its load ending before the boundary (section 6.7).
+const uint32_t kEndShortSlot = 24000;
+
+struct SlotPlan {
+  std::vector<uint32_t> length;
+  std::vector<int64_t> start;
+  int64_t at(int slot, int64_t clock) const { return start[size_t(slot)] + clock; }
+};
+
+struct BusyStretch {
+  int64_t first = -1;
+  int64_t last = -1;
+  int64_t idle = -1;
+};
+
+bool solving(uint32_t status, int path) { return ((status >> 5) & 1) && int((status >> 3) & 3) == path; }
+
+// solve busy stretch of one path, polled from now until clock stop
+BusyStretch watch_busy(HldEnv& env, int path, int64_t base, int64_t stop) {
+  BusyStretch b;
+  while (env.now() < stop) {
+    HldSampled status = hld_sample(env, HLD_ENG_STATUS);
+    bool busy = solving(status.value, path);
+    if (busy && b.first < 0) b.first = status.clock - base;
+    if (busy) b.last = status.clock - base;
+    if (!busy && b.last >= 0) {
+      b.idle = status.clock - base;
+      break;
+    }
+  }
+  return b;
+}
+
+std::string busy_text(const BusyStretch& b) {
+  return "busy " + num(b.first) + "-" + num(b.last) + ", idle at " + num(b.idle);
+}
+
+void run_until(HldEnv& env, int64_t clock) {
+  if (clock > env.now()) env.run(clock - env.now());
+}
+
+std::vector<uint32_t> read_window(HldEnv& env, uint32_t base, int entries) {
+  std::vector<uint32_t> words;
+  for (int j = 0; j < entries; j++)
+    for (uint32_t part : {0u, 4u}) words.push_back(env.rd(base + 8u * uint32_t(j) + part));
+  return words;
+}
+
+struct PathState {
+  std::vector<uint32_t> good;
+  uint32_t swap_index = 0;
+  uint32_t bank = 0;
+  uint32_t faults = 0;
+};
+
+PathState path_state(HldEnv& env, int p) {
+  PathState s;
+  s.good = read_window(env, HLD_GOOD_WINDOW(p, 0), 32);
+  s.swap_index = env.rd(HLD_SWAP_INDEX(p));
+  s.bank = env.rd(HLD_PATH_STATUS(p)) & (HLD_PATH_STATUS_DPD_BANK | HLD_PATH_STATUS_DPD_VALID);
+  s.faults = env.rd(HLD_FAULT_COUNT(p));
+  return s;
+}
+
+// Engine reset with paths 0 and 1 in ADAPT, slot 5 of solve_slot clocks
+SlotPlan slot_end_start(Eng& e, uint32_t solve_slot) {
+  e.cfg = EngConfig();
+  e.cfg.slot_len = kEndShortSlot;
+  e.cfg.num_basis = 32;
+  e.cfg.lambda = 64;
+  e.cfg.mode[0] = e.cfg.mode[1] = HLD_MODE_ADAPT;
+  start(e);
+
+  SlotPlan plan;
+  const uint32_t dispatch = hld_work_slot(32);
+  plan.length = {kEndShortSlot, kEndShortSlot, kEndShortSlot, kEndShortSlot, dispatch, solve_slot, kEndShortSlot,
+                 kEndShortSlot};
+  plan.start = {e.slot0};
+  for (uint32_t len : plan.length) plan.start.push_back(plan.start.back() + len);
+  return plan;
+}
+
+// obs_path_sel changes only in clock 6 of a slot of the plan, and the slot count follows the plan
+void check_plan_slots(Eng& e, const SlotPlan& plan, const std::string& tag) {
+  int bad = 0;
+  for (auto& sw : e.env.obs.switches) {
+    if (sw.first < plan.start.front() || sw.first >= plan.start.back()) continue;
+    size_t slot = size_t(std::upper_bound(plan.start.begin(), plan.start.end(), sw.first) - plan.start.begin()) - 1;
+    if (sw.first - plan.start[slot] != kSelectClock) bad++;
+  }
+  e.env.check(bad == 0, tag + num(bad) + " changes of obs_path_sel outside clock " + num(kSelectClock) + " of a slot");
+  size_t now = size_t(std::upper_bound(plan.start.begin(), plan.start.end(), e.env.now()) - plan.start.begin()) - 1;
+  uint32_t slot = e.env.rd(HLD_ENG_SLOT_INDEX);
+  e.env.check(slot == now || slot + 1 == now, tag + "ENG_SLOT_INDEX reads " + num(slot) + ", slot " + num(int64_t(now)) + " expected");
+}
+
+// length of the next slot, and 1 basis function for the job of slot 5
+void slot_end_write(Eng& e, const SlotPlan& plan, int slot) {
+  run_until(e.env, plan.at(slot, 100));
+  e.env.wr_ok(HLD_ENG_SLOT_LEN, plan.length[size_t(slot + 1)]);
+  if (slot == 4) e.env.wr_ok(HLD_ENG_NUM_BASIS, 1);
+}
+
+struct SlotEndFigures {
+  HldSolveWatch start_load;
+  BusyStretch solve_x;
+  BusyStretch solve_y;
+  int64_t window_read = 0;
+};
+
+SlotEndFigures slot_end_measure(Eng& e) {
+  HldEnv& env = e.env;
+  SlotEndFigures f;
+  SlotPlan plan = slot_end_start(e, hld_work_slot(32));
+
+  // starting vector of path 0 in slot 1, JOB_STATUS still 0 before its load end
+  run_until(env, plan.at(1, 0));
+  f.start_load = hld_watch_solve(env, plan.at(1, 0), plan.at(2, -200), true);
+
+  slot_end_write(e, plan, 3);
+  slot_end_write(e, plan, 4);
+  run_until(env, plan.at(5, 0));
+  f.solve_x = watch_busy(env, 0, plan.at(5, 0), plan.at(6, -200));
+  slot_end_write(e, plan, 5);
+  run_until(env, plan.at(6, 0));
+  f.solve_y = watch_busy(env, 1, plan.at(6, 0), plan.at(7, -200));
+
+  run_until(env, plan.at(7, 100));
+  int64_t before = env.now();
+  env.rd(HLD_SOLVE_WINDOW(0));
+  f.window_read = env.now() - before;
+  uint32_t x = env.rd(HLD_JOB_STATUS(0));
+  env.check((x & 0xF) == kHldOutCommitted, "first run: path 0 JOB_STATUS " + hld_hex(x) + ", committed expected");
+  check_plan_slots(e, plan, "first run: ");
+  return f;
+}
+
+// One point: slot 5 cut to solve_slot clocks, so that the solve busy
+// stretch of X ends lead_min to lead_max clocks before the last clock
+void slot_end_point(Eng& e, const SlotEndFigures& f, uint32_t solve_slot, int64_t lead_min, int64_t lead_max,
+                    const std::string& name) {
+  HldEnv& env = e.env;
+  const std::string tag = name + " (slot 5 of " + num(solve_slot) + " clocks): ";
+  SlotPlan plan = slot_end_start(e, solve_slot);
+
+  // state before the solve slot
+  slot_end_write(e, plan, 3);
+  slot_end_write(e, plan, 4);
+  run_until(env, plan.at(4, 1000));
+  PathState before[kPaths];
+  for (int p = 0; p < kPaths; p++) before[p] = path_state(env, p);
+  slot_end_write(e, plan, 5);
+
+  // solve of X against the boundary
+  run_until(env, plan.at(5, f.solve_x.last - 2000));
+  BusyStretch x = watch_busy(env, 0, plan.at(5, 0), plan.at(6, 0));
+  const int64_t lead = int64_t(solve_slot) - 1 - x.last;
+  env.note(tag + "solve of path 0 " + busy_text(x) + ", last busy clock " + num(lead) + " clocks before the last clock of the slot");
+  env.check(x.idle >= 0 && lead >= lead_min && lead <= lead_max,
+            tag + "solve of path 0 " + busy_text(x) + ", its last busy clock " + num(lead_min) + " to " + num(lead_max) +
+                " clocks before the last clock of the slot expected");
+
+  // Y solving in slot 6, the window read from clock 72, after a store of up
+  // to 64 clocks from the solve end would have ended
+  run_until(env, plan.at(6, 0));
+  bool y_solves = false;
+  while (env.now() < plan.at(6, 400) && !y_solves) y_solves = solving(hld_sample(env, HLD_ENG_STATUS).value, 1);
+  if (!env.check(y_solves, tag + "path 1 does not solve in slot 6, its accumulation did not end in slot 5")) return;
+  run_until(env, plan.at(6, 72));
+
+  // Entries from the last down, each compared with the model's solve
+  // window, which holds the cn of X from the end of slot 5. A read counts
+  // only when ENG_STATUS shows Y still solving after it.
+  HldEngineRef* model = env.engine_ref();
+  int wrong = 0, zero = 0, read = 0;
+  int64_t y_end = -1;
+  std::string first_wrong;
+  for (int j = 31; j >= 0 && y_end < 0; j--) {
+    for (uint32_t part : {4u, 0u}) {
+      const uint32_t addr = HLD_SOLVE_WINDOW(j) + part;
+      const uint32_t want = model->reg_read(addr).data;
+      const uint32_t got = env.rd(addr);
+      HldSampled status = hld_sample(env, HLD_ENG_STATUS);
+      if (!solving(status.value, 1)) {
+        y_end = status.clock - plan.at(6, 0);
+        break;
+      }
+      read++;
+      if (got == want) continue;
+      wrong++;
+      if (got == 0) zero++;
+      if (first_wrong.empty())
+        first_wrong = ", first cn[" + num(j) + "]" + (part ? ".im " : ".re ") + hld_hex(got) + " for " + hld_hex(want);
+    }
+  }
+  env.note(tag + num(read) + " of 64 solve window words read while path 1 solves, " + num(wrong) + " differ from the model (" +
+           num(zero) + " read 0)" + first_wrong);
+  env.check(read == 64, tag + "path 1 stopped solving at slot-6 clock " + num(y_end) + " after " + num(read) +
+                            " of 64 solve window words");
+  env.check(wrong == 0, tag + num(wrong) + " of " + num(read) + " solve window words differ from the model's cn of path 0 (" +
+                            num(zero) + " read 0)" + first_wrong);
+
+  // X and Y commit, no path faults and only their own sets move
+  run_until(env, plan.at(7, 100));
+  for (int p = 0; p < 2; p++) {
+    uint32_t status = env.rd(HLD_JOB_STATUS(p)) & 0xF;
+    env.check(status == kHldOutCommitted, tag + path_name(p) + " JOB_STATUS outcome " + num(status) + ", committed expected");
+  }
+  for (int p = 0; p < kPaths; p++) {
+    PathState after = path_state(env, p);
+    env.check(after.good == before[p].good, tag + path_name(p) + ": last good window changed");
+    env.check(after.faults == before[p].faults, tag + path_name(p) + ": FAULT_COUNT " + num(before[p].faults) + " before, " +
+                                                    num(after.faults) + " after");
+    if (p >= 2)
+      env.check(after.bank == before[p].bank && after.swap_index == before[p].swap_index,
+                tag + path_name(p) + ": bank or SWAP_INDEX changed");
+  }
+  check_plan_slots(e, plan, tag);
+}
+
+// Run 1 measures, run 2 places the end of the solve busy stretch of X 10 to
+// 40 clocks before the boundary, run 3 100 to 200 clocks before it.
+void test_eng_solve_at_slot_end(HldEnv& env) {
+  if (!engine_ready(env)) return;
+  Eng e(env);
+  SlotEndFigures f = slot_end_measure(e);
+  env.note("long slot 5: starting-vector load of path 0 in slot 1 " + watch_text(f.start_load) + "; solve of path 0 at 32 " +
+           "basis functions " + busy_text(f.solve_x) + "; solve of path 1 at 1 basis function in slot 6 " + busy_text(f.solve_y) +
+           "; a solve window read took " + num(f.window_read) + " clocks");
+  if (!env.check(f.start_load.status_new >= 0 && f.solve_x.idle >= 0 && f.solve_y.idle >= 0,
+                 "first run: a busy stretch or the starting-vector load end not seen"))
+    return;
+  env.check(f.start_load.status_new - f.start_load.busy_last <= 8,
+            "starting-vector load ends " + num(f.start_load.status_new - f.start_load.busy_last) +
+                " clocks after its busy stretch, so the busy bit does not cover the load");
+
+  // the store of X meets the solve of Y only when slot 5 also holds the work of Y
+  const int64_t late = f.solve_x.last + 1 + 25, control = f.solve_x.last + 1 + 150;
+  const int64_t y_work = hld_work_end(1, 256, 64);
+  if (!env.check(late > y_work, "solve of path 0 ends in clock " + num(f.solve_x.last) + ", before the work of a 1-basis job ends (" +
+                                    num(y_work) + "), so the case cannot be reached"))
+    return;
+  slot_end_point(e, f, uint32_t(late), 10, 40, "solve ending late");
+  slot_end_point(e, f, uint32_t(control), 100, 200, "control");
+  stop_traffic(env);
+}
+
 }  // namespace
 
 // ============================================================================
@@ -3268,6 +3529,7 @@ void hld_add_engine_tests(std::vector<HldTestInfo>* list) {
       {"eng_start_pair_64",       test_eng_start_pair_64,       true, false, {1},       400000},
       {"eng_start_pair_96",       test_eng_start_pair_96,       true, false, {1},       400000},
       {"eng_start_pair_128",      test_eng_start_pair_128,      true, false, {1},       400000},
+      {"eng_solve_at_slot_end",   test_eng_solve_at_slot_end,   true, false, {1},       2000000},
   };
   list->insert(list->end(), tests.begin(), tests.end());
 }
