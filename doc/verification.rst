@@ -1057,6 +1057,20 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                               | first candidate without a fault, its      |                  |        |
 |                               | tables compared at the DAC with the model |                  |        |
 +-------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_solve_at_slot_end``     | A refresh of path 0 at 32 basis functions | 5.6, 5.7, 6.1,   | 1      |
+|                               | solves in a slot that is cut to the work  | 6.7              |        |
+|                               | of a 1-basis job of path 1, which solves  |                  |        |
+|                               | in the next slot. A first run with a long |                  |        |
+|                               | slot measures the solve busy stretches in |                  |        |
+|                               | ``ENG_STATUS``. The stretch of path 0 is  |                  |        |
+|                               | then placed to end 10 to 40 clocks before |                  |        |
+|                               | the boundary, and 100 to 200 clocks       |                  |        |
+|                               | before it as a control. Read while path 1 |                  |        |
+|                               | solves, every word of the solve window    |                  |        |
+|                               | equals the model's vector of path 0. Both |                  |        |
+|                               | jobs commit, and no path faults or        |                  |        |
+|                               | changes its last good window              |                  |        |
++-------------------------------+-------------------------------------------+------------------+--------+
 
 Every test also compares all four paths with the model in every clock, as
 section 1 describes. Every engine test also checks that ``obs_path_sel``
