@@ -37,17 +37,6 @@ them without failing.
 | ``closed_loop_nmse``,              | Failing test   | Model self-tests of the same NMSE        |
 | ``recommended_mild``               |                | target, figures in the row above         |
 +------------------------------------+----------------+------------------------------------------+
-| ``eng_solve_at_slot_end``          | Failing test   | A job of 32 basis functions whose solve  |
-|                                    |                | busy stretch ends 23 clocks before the   |
-|                                    |                | end of its solve slot commits, but while |
-|                                    |                | the next job solves in the following     |
-|                                    |                | slot the solve window reads 0 in 40 of   |
-|                                    |                | its 64 words, from entry 31 down, in     |
-|                                    |                | place of the vector of the committed     |
-|                                    |                | job (section 5.7). The control point,    |
-|                                    |                | 148 clocks before the end of the slot,   |
-|                                    |                | reads the whole vector                   |
-+------------------------------------+----------------+------------------------------------------+
 | Linear residual in the output NMSE | Weakness       | The five-tap fit of the output NMSE      |
 |                                    |                | cannot follow the loop delay filter of   |
 |                                    |                | the PA model, and leaves a linear        |
