@@ -67,7 +67,7 @@ A second reading of the plan and the requirements found the cases below.
 Each held for the plan and changed the specification. Rows DR-18 to
 DR-26 come from a later reading of every register, bank and store that
 software and the engine both reach, and of the job timing. Rows DR-30 to
-DR-34 are defects found at the top level with legal input, each fixed in
+DR-36 are defects found at the top level with legal input, each fixed in
 the design or its checkers.
 
 +-------+---------------------------------+--------------+---------------------------------+--------------------------------+
@@ -242,6 +242,23 @@ the design or its checkers.
 |       | before the reset still held     | input        | or masked in the clock after a  | ``unit/builder``               |
 |       | their old values, so properties |              | reset (section 3.1)             |                                |
 |       | fired on legal input            |              |                                 |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-35 | A solve that ended in the last  | Data         | The boundary stops loads and    | ``unit/sched`` (solve ending   |
+|       | clock of its solve slot         | corruption   | copies only. A save always runs | in the last clock)             |
+|       | requested its save in clock 0   |              | to its end                      |                                |
+|       | of the next slot, where the     |              |                                 |                                |
+|       | boundary stop sent the store's  |              |                                 |                                |
+|       | idle task back to idle, so the  |              |                                 |                                |
+|       | save was lost and the path's    |              |                                 |                                |
+|       | next job loaded an old set      |              |                                 |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-36 | A save that ran on past the     | Data         | The clear waits for the last    | ``eng_solve_at_slot_end``,     |
+|       | boundary had its source, the    | corruption   | word of the save. The save ends | ``unit/sched``                 |
+|       | solved vector, cleared by the   |              | by clock 130 of the slot and a  |                                |
+|       | next job's solve start, so the  |              | solve writes no entry before    |                                |
+|       | saved set and the solve window  |              | clock 161                       |                                |
+|       | read zeros in their later       |              | (``a_save_source_held`` of      |                                |
+|       | entries                         |              | ``hld_sched_store_chk``)        |                                |
 +-------+---------------------------------+--------------+---------------------------------+--------------------------------+
 
 3. Engine invariants and corner cases

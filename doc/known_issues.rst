@@ -359,3 +359,25 @@ them without failing.
 |                                    |                | both move it, and no test reaches the    |
 |                                    |                | case                                     |
 +------------------------------------+----------------+------------------------------------------+
+| Solve slot timing in the model     | Weakness       | The engine model gives a refresh no      |
+|                                    |                | clocks in its solve slot and commits     |
+|                                    |                | every solvable refresh whatever the slot |
+|                                    |                | length, so a refresh that overruns only  |
+|                                    |                | because its solve slot is short would be |
+|                                    |                | predicted wrongly. The tests keep the    |
+|                                    |                | solve slot long enough, and              |
+|                                    |                | ``eng_solve_at_slot_end`` ends the job   |
+|                                    |                | about 20 clocks before the boundary      |
++------------------------------------+----------------+------------------------------------------+
+| Solve start margin of a save       | Weakness       | A save that runs on past a slot boundary |
+|                                    |                | ends by clock 130 of the next slot, and  |
+|                                    |                | the next solve must not write its solved |
+|                                    |                | vector before then. The first entry of a |
+|                                    |                | solve was measured at 161 clocks after   |
+|                                    |                | its start on the solver unit bench (one  |
+|                                    |                | basis function, no normal-equation       |
+|                                    |                | latency), which is not a stated bound.   |
+|                                    |                | ``a_save_source_held`` of                |
+|                                    |                | ``hld_sched_store_chk`` fails a run that |
+|                                    |                | breaks it                                |
++------------------------------------+----------------+------------------------------------------+
