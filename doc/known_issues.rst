@@ -56,9 +56,12 @@ them without failing.
 |                                    |                | slots of 131,000 clocks and runs for 8   |
 |                                    |                | to 15 minutes under ``make coverage`` on |
 |                                    |                | two cores, so ``eng_linearization_32``   |
-|                                    |                | and ``eng_linearization_32_hard`` (not   |
-|                                    |                | yet timed there) can reach the run limit |
-|                                    |                | of the coverage build                    |
+|                                    |                | can reach the run limit of the coverage  |
+|                                    |                | build. ``eng_linearization_32_hard``     |
+|                                    |                | took 506 s under ``make coverage`` on    |
+|                                    |                | eight cores, against 494 s of            |
+|                                    |                | ``eng_linearization_32``, and was not    |
+|                                    |                | timed on two                             |
 +------------------------------------+----------------+------------------------------------------+
 | Layout of the units                | Partly run     | ``make pnr`` defines 31 units (section   |
 |                                    |                | 4.2 of the synthesis results). 17 of     |
@@ -74,12 +77,18 @@ them without failing.
 |                                    |                | ``align_filter``, ``align_mul``,         |
 |                                    |                | ``align_hold`` and ``align_log``.        |
 |                                    |                | ``eng_regs`` misses setup at WC (row     |
-|                                    |                | below). ``solver_datapath`` missed by    |
+|                                    |                | below). ``regfile`` misses setup at WC   |
+|                                    |                | by 0.9 ps in its first layout, on one    |
+|                                    |                | path from the input port                 |
+|                                    |                | ``swap_armed[2]`` to the output port     |
+|                                    |                | ``dpd_term_wr[2]`` that holds two        |
+|                                    |                | hold-repair buffers, and was not laid    |
+|                                    |                | out again. ``solver_datapath`` missed by |
 |                                    |                | 732.9 ps in its first layout and passes  |
-|                                    |                | after the RTL fix of section 4.3. Twelve |
+|                                    |                | after the RTL fix of section 4.3. Eleven |
 |                                    |                | units were not laid out for lack of time |
 |                                    |                | on the shared machine, where a unit took |
-|                                    |                | 5 to 75 minutes: ``sched``, ``regfile``, |
+|                                    |                | 5 to 75 minutes: ``sched``,              |
 |                                    |                | ``cfr_pool``, ``cfr_stage``,             |
 |                                    |                | ``corr_target``, ``corr_mac``,           |
 |                                    |                | ``corr_gen``, ``corr_stream``,           |
@@ -194,16 +203,17 @@ them without failing.
 |                                    |                | the Verilog models                       |
 +------------------------------------+----------------+------------------------------------------+
 | CI run time on two cores           | Not measured   | A run on two cores has not been measured |
-|                                    |                | on this release. On eight cores shared   |
-|                                    |                | with two layout runs, ``.ci/run`` passed |
-|                                    |                | in 2,603 s with 10,339 s of processor    |
-|                                    |                | time (coverage 2,599 s, mutants 1,694 s, |
-|                                    |                | formal 607 s, lint with elaboration 230  |
-|                                    |                | s). Divided over two cores that          |
-|                                    |                | processor time alone is about 86         |
-|                                    |                | minutes, an estimate and not a           |
+|                                    |                | on this release. On eight cores, beside  |
+|                                    |                | one layout run for most of its time,     |
+|                                    |                | ``.ci/run`` passed on a clean clone with |
+|                                    |                | an empty HOME in 1,636 s with 7,318 s of |
+|                                    |                | processor time (coverage 6,173 s,        |
+|                                    |                | mutants 903 s, formal 203 s, lint with   |
+|                                    |                | elaboration 39 s). Divided over two      |
+|                                    |                | cores that processor time alone is about |
+|                                    |                | 61 minutes, an estimate and not a        |
 |                                    |                | measurement, within the CI limit of 120  |
-|                                    |                | minutes but with less margin than before |
+|                                    |                | minutes                                  |
 +------------------------------------+----------------+------------------------------------------+
 | Mutant m09 waived                  | Weakness       | The fault changes a reset value that     |
 |                                    |                | only empty beats read, so no test can    |

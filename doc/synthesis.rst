@@ -462,7 +462,7 @@ passes with every net routed, no router violation and no negative slack.
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
 | ``sched``           |        |         |       |        |        |        |        |     |          | not run |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``regfile``         |        |         |       |        |        |        |        |     |          | not run |
+| ``regfile``         | 39,585 | 5020.0  | 34.0  | -0.9   | 101.2  | 297.0  | 36.5   | 0   | 0        | miss    |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
 | ``eng_regs``        | 12,805 | 1698.0  | 53.0  | -85.6  | 52.0   | 232.4  | 30.4   | 0   | 0        | miss    |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
@@ -544,6 +544,12 @@ of the resizer (RSZ-0060), and it had taken the divider's default widths
 rather than those of the alignment, because the top parameters did not
 reach synthesis. It has no result.
 
+``regfile`` was laid out once, on this release's RTL, and misses setup at
+WC by 0.9 ps on one path, from the input port ``swap_armed[2]`` through
+the write refusal of the path registers to the output port
+``dpd_term_wr[2]``, on which hold repair had placed two buffers. Every
+other criterion passes.
+
 Every port has a budget of 1085 ps of the 2712 ps clock on either side
 (section 4.1), which assumes that a unit registers each port on one side,
 so a path from an input port straight to an output port keeps 542 ps for
@@ -553,17 +559,16 @@ failed.
 
 ``sched`` was started, but the kernel stopped its detailed routing at 12.8
 GB while another layout and the CI ran on the 24 GB machine, so it has no
-result. Twelve units, ``sched`` among them, were not laid out on this
-release for lack of time on the shared machine: ``sched``, ``regfile``,
-``cfr_pool``, ``cfr_stage``, ``corr_target``, ``corr_mac``, ``corr_gen``,
+result. Eleven units, ``sched`` among them, were not laid out for lack of
+time on the shared machine: ``sched``, ``cfr_pool``, ``cfr_stage``, ``corr_target``, ``corr_mac``, ``corr_gen``,
 ``corr_stream``, ``align_error``, ``align_peak``, ``align_gain`` and
 ``align_seq``.
 
 Every unit in the table was laid out from RTL that is unchanged in this
 release. ``capture`` and ``eng_regs``, whose RTL changed, were laid out
-again on it. The other changes of this release are in the scheduler and
-its coefficient store, the register file and the engine's own logic, which
-no laid-out unit holds. The units laid out before the last change to the
+again on it, and ``regfile`` was laid out for the first time on it. The
+other changes of this release are in the scheduler and its coefficient
+store and in the engine's own logic, which no laid-out unit holds. The units laid out before the last change to the
 shared header lack the smallest slot length there, and ``halfband``,
 ``cfr_gen`` and ``cfr_cordic`` also the size macro of the lag correlator.
 None of them uses either macro.

@@ -1247,7 +1247,7 @@ reaches. A point that is merely hard to reach gets a test.
 
 The figures below were measured by ``make coverage`` as ``.ci/run`` calls
 it, with ``JOBS=8`` on an 8-core machine that was also running two layouts.
-The suite took 2,599 s, every test passed except those of the
+The suite took 1,634 s on eight cores, every test passed except those of the
 known-failing list, and all 63 cover points were reached. The figures per
 unit folder are given in the table below, and those per file in
 ``build/coverage/report.txt``.
@@ -1257,7 +1257,7 @@ unit folder are given in the table below, and those per file in
 +=================+==========================+==========================+
 | ``rtl/common``  | 14 of 14 (100.0 %)       | 26 of 26 (100.0 %)       |
 +-----------------+--------------------------+--------------------------+
-| ``rtl/engine``  | 1,079 of 1,090 (99.0 %)  | 889 of 904 (98.3 %)      |
+| ``rtl/engine``  | 1,094 of 1,105 (99.0 %)  | 911 of 924 (98.6 %)      |
 +-----------------+--------------------------+--------------------------+
 | ``rtl/regs``    | 111 of 111 (100.0 %)     | 78 of 78 (100.0 %)       |
 +-----------------+--------------------------+--------------------------+
@@ -1265,20 +1265,18 @@ unit folder are given in the table below, and those per file in
 +-----------------+--------------------------+--------------------------+
 | ``rtl/tx``      | 412 of 412 (100.0 %)     | 254 of 254 (100.0 %)     |
 +-----------------+--------------------------+--------------------------+
-| Total           | 1,616 of 1,627 (99.3 %)  | 1,261 of 1,276 (98.8 %)  |
+| Total           | 1,631 of 1,642 (99.3 %)  | 1,283 of 1,296 (99.0 %)  |
 +-----------------+--------------------------+--------------------------+
 
-Seven points were excluded, all case defaults of the kinds above. The 26
+Seven points were excluded, all case defaults of the kinds above. The 24
 points missed are listed in the table below.
 
 +--------------------------------------+--------+--------------------------------------+
 | File                                 | Points | Condition not reached                |
 +======================================+========+======================================+
-| ``hld_eng_sched.v``,                 | 9      | A store or solver not yet ready at   |
-| ``hld_eng_sched_path.v``,            |        | the start of an accumulation or      |
-| ``hld_eng_sched_release.v``,         |        | solve, a saturated fault count or    |
-| ``hld_eng_sched_store.v``            |        | deadline counter, a quarantine while |
-|                                      |        | an unjudged candidate is applied, a  |
+| ``hld_eng_sched_path.v``,            | 7      | A saturated fault count or deadline  |
+| ``hld_eng_sched_release.v``,         |        | counter, a quarantine while an       |
+| ``hld_eng_sched_store.v``            |        | unjudged candidate is applied, a     |
 |                                      |        | period of 0 and the default of the   |
 |                                      |        | store's task case                    |
 +--------------------------------------+--------+--------------------------------------+
