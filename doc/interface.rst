@@ -958,6 +958,11 @@ Reads of these windows may take up to 64 clocks, so ``rvalid`` rises
 between two and 64 clocks after the AR handshake for them. Every other read
 keeps the timing of section 5.1.
 
+A starting vector becomes the vector of the solve window when its
+conversion ends, also when the conversion ends in a conversion fault. Its
+words are written into the store before the conversion starts, so each word
+read from the window is of the old or of the new vector.
+
 The last good vector of a path changes only in two cases. The health
 monitor changes it in the dispatch slot of an ADAPT job, between the end
 of the capture and the end of the slot, when it judges the capture. A job
