@@ -216,6 +216,10 @@ transmit paths never see it.
 |                                  | not armed. Software owns it while the        |
 |                                  | effective mode is OFF                        |
 +----------------------------------+----------------------------------------------+
+| Solved vector of a solve that    | Written whole into the coefficient store,    |
+| ended before the reset, still    | and the solve window moves to it as without  |
+| being stored                     | the reset (section 5.7)                      |
++----------------------------------+----------------------------------------------+
 | Swap armed on a path             | Stays armed and takes effect at the path's   |
 |                                  | next boundary beat. The engine does not      |
 |                                  | count it as a completion                     |
