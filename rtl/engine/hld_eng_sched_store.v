@@ -346,18 +346,15 @@ module hld_eng_sched_store (
                     acc_ready_next = 1'b1;
                 end
             end
-            // The conversion starts once the starting vector is read. The
-            // writes that follow end long before it, which forms and loads
-            // 512 table entries, so the set slot is whole when the conversion
-            // makes it the last good one. A copy into the slot that the solve
-            // window shows first moves the window's vector to region 5, so the
-            // window holds until the conversion.
+            // The conversion waits for the last word of the set slot, so the
+            // slot is whole however early the conversion ends. A copy into the
+            // slot that the solve window shows first moves the window's vector
+            // to region 5.
             TASK_COPY_READ: begin
                 if (issue_last_reg && !reads_back) begin
                     issue_next      = {K_W{1'b0}};
                     issue_last_next = 1'b0;
                     task_next       = copy_over_last ? TASK_KEEP_READ : TASK_COPY_WRITE;
-                    sol_ready_next  = 1'b1;
                 end
             end
             TASK_KEEP_READ: begin
@@ -377,7 +374,8 @@ module hld_eng_sched_store (
             end
             TASK_COPY_WRITE: begin
                 if (issue_last_reg) begin
-                    task_next = TASK_IDLE;
+                    task_next      = TASK_IDLE;
+                    sol_ready_next = 1'b1;
                 end
             end
             TASK_SAVE: begin
@@ -393,11 +391,12 @@ module hld_eng_sched_store (
         endcase
 
         // Loads and copies stop at the boundary, and only a save runs on. A
-        // copy still running here belongs to a job whose conversion has not
-        // ended, and a load to a job that never reached its accumulation.
+        // copy still running here belongs to a job whose conversion never
+        // started, and a load to a job that never reached its accumulation.
         if (slot_end) begin
-            load_req_next = 1'b0;
-            copy_req_next = 1'b0;
+            load_req_next  = 1'b0;
+            copy_req_next  = 1'b0;
+            sol_ready_next = 1'b0;
         end
         if (task_stops) begin
             task_next       = TASK_IDLE;
