@@ -78,7 +78,10 @@ module hld_sched_tb_top (
     output wire [  `HLD_NUM_PATHS-1:0] quarantine_clear,
     output wire [  `HLD_NUM_PATHS-1:0] ev_fault,
     output wire [  `HLD_NUM_PATHS-1:0] ev_miss,
-    output wire [                31:0] slot_index
+    output wire [                31:0] slot_index,
+
+    // basis count of the job in its solve slot
+    output wire [                 5:0] back_num_basis
 );
 
     localparam NUM_PATHS = `HLD_NUM_PATHS;
@@ -120,7 +123,6 @@ module hld_sched_tb_top (
     wire [`HLD_DPD_NUM_TERMS*`HLD_ENG_TERM_CFG_W-1:0] front_term_cfg;
     wire [                                      15:0] front_mu;
     wire [                                      15:0] front_corr_min;
-    wire [                                       5:0] back_num_basis;
     wire [       `HLD_MAX_BASIS*`HLD_BASIS_CFG_W-1:0] back_basis;
     wire [`HLD_DPD_NUM_TERMS*`HLD_ENG_TERM_CFG_W-1:0] back_term_cfg;
     wire [                                      15:0] back_lambda;

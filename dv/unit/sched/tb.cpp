@@ -26,6 +26,12 @@ constexpr int kDropRuns = 8;
 constexpr int kDropSlots = 50;
 // A conversion forms and then loads 512 table entries
 constexpr int kConvertMin = 1024;
+// The solver ends a conversion whose first entry is out of range in clock
+// start + basis count + 8
+constexpr int kConvertFault = 8;
+
+// A basis count of 0 converts nothing and cannot fault, so one is taken
+int conversion_fault_clocks(int num_basis) { return std::max(num_basis, 1) + kConvertFault; }
 
 enum Outcome {
     O_NONE = 0, O_COMMITTED = 1, O_ROLLED = 2, O_GAP = 3, O_FEEDBACK = 4, O_SAT = 5,
@@ -89,6 +95,7 @@ struct PathModel {
 struct Model {
     PathModel p[kPaths];
     int fault_limit = 3;
+    int num_basis = 0;  // ENG_NUM_BASIS, at its reset value in the schedules
     int margin = 0x300;
     int16_t ceiling = static_cast<int16_t>(0xF600);
     int front = -1;  // path of the job in its dispatch slot
@@ -283,7 +290,9 @@ struct Model {
         if (back < 0) return;
         PathModel& m = p[back];
         Script& s = m.script;
-        int used = 1 + (m.kind == J_CONVERT ? std::max(s.sol_delay, kConvertMin) + 150 : s.sol_delay);
+        int convert = s.sol_result == O_CONVERSION ? conversion_fault_clocks(num_basis)
+                                                   : std::max(s.sol_delay, kConvertMin);
+        int used = 1 + (m.kind == J_CONVERT ? convert + 150 : s.sol_delay);
         if (used > budget) return;
         m.cand_bin = s.sol_bin;
         if (m.kind != J_CONVERT) m.slot[!m.good_slot] = s.solved;
@@ -321,6 +330,7 @@ class Bench {
     Model model;
 
     Unit cap, align, acc, sol;
+    bool sol_convert = false;
     int sol_vector_next = 0;
     VlWide<48> sol_vec_seen{};
     Script* front_script = nullptr;
@@ -396,7 +406,7 @@ class Bench {
             dut->align_gain_out = front_script->gain;
         }
         if (finish(acc)) { dut->acc_done = 1; dut->acc_highest_bin = front_script->acc_bin; }
-        if (sol.busy && sol.left <= kBasis + 1 && sol_vector_next < kBasis) {
+        if (sol.busy && !sol_convert && sol.left <= kBasis + 1 && sol_vector_next < kBasis) {
             int j = sol_vector_next++;
             dut->sol_vector_valid = 1;
             dut->sol_vector_index = j;
@@ -466,8 +476,11 @@ class Bench {
             sol_start_at = cycle;
             back_script = &model.p[dut->sol_path].script;
             sol.busy = true; sol.left = back_script->sol_delay; sol_vector_next = 0;
-            if (dut->sol_mode) sol.left = std::max(sol.left, kConvertMin);
+            sol_convert = dut->sol_mode;
             if (dut->sol_mode) {
+                sol.left = back_script->sol_result == O_CONVERSION
+                               ? conversion_fault_clocks(dut->back_num_basis)
+                               : std::max(sol.left, kConvertMin);
                 seen_convert_path = dut->sol_path;
                 check(vec_equal(dut->sol_vec, model.p[dut->sol_path].start), "sol_vec is the start");
                 check(dut->sol_bin == 63, "sol_bin of a conversion");
@@ -1626,6 +1639,199 @@ class Bench {
     }
 
     // ------------------------------------------------------------------------
+    // Starting vectors whose conversion faults, directed
+    // ------------------------------------------------------------------------
+    Vec nonzero_vector() {
+        Vec v = random_vector();
+        for (auto& w : v) w = w == 0 ? 1 : w;
+        return v;
+    }
+
+    long run_to_slot(uint32_t slot) {
+        while (slot_now() != slot) tick();
+        return cycle;
+    }
+
+    struct WindowRead {
+        int word;
+        long issued, answered;
+        uint32_t value;
+    };
+
+    // Solve window words below `words`, last word first and round again,
+    // until `until` or until `passes` passes follow the conversion end
+    std::vector<WindowRead> read_solve_window(int words, long until, int passes) {
+        std::vector<WindowRead> reads;
+        int k = words - 1;
+        int after = 0;
+        while (cycle < until && after < passes * words) {
+            WindowRead r{k, cycle, 0, 0};
+            int clocks = 0;
+            reg_read(0xA400u + 4u * static_cast<uint32_t>(k), r.value, clocks);
+            r.answered = cycle - 1;
+            if (sol_done_at >= 0 && r.issued > sol_done_at) ++after;
+            reads.push_back(r);
+            k = k == 0 ? words - 1 : k - 1;
+        }
+        return reads;
+    }
+
+    // A read answered before the conversion end returns the old word, one
+    // issued after it the new word, and one across it either of them.
+    void check_window_reads(const std::string& tag, const std::vector<WindowRead>& reads, long end,
+                            const Vec& old_vec, const Vec& new_vec, int words) {
+        int before = 0, after = 0, wrong = 0;
+        char line[160];
+        for (const WindowRead& r : reads) {
+            const uint32_t old_word = sign_extend24(old_vec[r.word]);
+            const uint32_t new_word = sign_extend24(new_vec[r.word]);
+            bool ok = r.value == old_word || r.value == new_word;
+            if (end < 0 || r.answered < end) {
+                ok = r.value == old_word;
+                ++before;
+            } else if (r.issued > end) {
+                ok = r.value == new_word;
+                ++after;
+            }
+            if (!ok && wrong++ < 4) {
+                std::snprintf(line, sizeof line,
+                              "   word %d read from clock %ld to %ld: 0x%08x, old 0x%08x, new 0x%08x, end %ld\n",
+                              r.word, r.issued, r.answered, r.value, old_word, new_word, end);
+                std::printf("%s", line);
+            }
+        }
+        std::snprintf(line, sizeof line, "%d of %d window reads wrong, %d before the end, %d after",
+                      wrong, static_cast<int>(reads.size()), before, after);
+        check(wrong == 0, tag + line);
+        check(before > 0 && (end < 0 || after >= words), tag + "window read over the copy and after the end");
+    }
+
+    // The starting vector of path q lands beside the set slot that the solve
+    // window shows, or in it after the solve of a candidate and an engine
+    // reset. Its conversion faults, so the window must move to it whole at
+    // the fault, and show the old vector up to it. A solve slot shorter than
+    // the copy ends the job as an overrun with the window unchanged. The
+    // quiet cases read nothing during the copy, for the clocks of the
+    // conversion.
+    struct FaultCase {
+        const char* what;
+        bool keep;
+        int num_basis;
+        uint32_t solve_len;
+        bool watch;
+    };
+
+    static constexpr uint32_t kFaultSlotLen = 3000;
+
+    void test_start_fault() {
+        const uint32_t len = kFaultSlotLen;
+        const std::vector<FaultCase> cases = {
+            {"beside the window, 32 basis functions", false, 32, len, true},
+            {"beside the window, 2 basis functions", false, 2, len, true},
+            {"into the window's slot, 32 basis functions", true, 32, len, true},
+            {"into the window's slot, 2 basis functions", true, 2, len, true},
+            {"beside the window, quiet", false, 32, len, false},
+            {"into the window's slot, quiet", true, 32, len, false},
+            {"beside the window, solve slot of 100 clocks", false, 32, 100, true},
+            {"into the window's slot, solve slot of 200 clocks", true, 32, 200, true},
+        };
+        for (const FaultCase& c : cases) start_fault(c);
+    }
+
+    void start_fault(const FaultCase& c) {
+        const std::string tag = std::string("faulting starting vector ") + c.what + ": ";
+        const int words = 2 * c.num_basis;
+        const int path_q = c.keep ? 0 : 1;
+        const int path_p = 0;
+        const Vec zero{};
+        std::vector<int> all(words);
+        for (int k = 0; k < words; ++k) all[k] = k;
+
+        start_directed();
+        reg_write(0x10C, static_cast<uint32_t>(c.num_basis));
+        Vec start_vec = nonzero_vector();
+        start_vec[0] = 0x7FFFFF;
+        const Vec old_vec = nonzero_vector();
+        const std::vector<int> paths = c.keep ? std::vector<int>{path_q} : std::vector<int>{path_p, path_q};
+        for (int path : paths) {
+            Script& s = model.p[path].script;
+            s.cap_delay = 100; s.align_delay = 60; s.acc_delay = 60; s.sol_delay = 300;
+            s.sol_bin = 63; s.swap_delay = 10; s.nmse = -0x2000; s.expect_gain_ref = 0x8000;
+            const Vec& v = path == path_q ? start_vec : old_vec;
+            s.solved = old_vec;
+            s.expect_acc = v;
+            s.sol_result = path == path_q && !c.keep ? O_CONVERSION : 0;
+            write_start(path, v);
+            model.p[path].start = v;
+            reg_write(0x200u + 0x40u * path, M_ADAPT);
+        }
+        reg_write(0x100, kFaultSlotLen);
+        dut->clear = 1;
+        tick();
+        dut->clear = 0;
+
+        auto wait_done = [&](uint32_t slot) {
+            sol_done_at = -1;
+            while (sol_done_at < 0 && slot_now() == slot) tick();
+            for (int i = 0; i < 100; ++i) tick();
+        };
+
+        // the old vector in the window: path p's starting vector, or the
+        // candidate of path q after its slot 5 solve and an engine reset
+        uint32_t solve_slot = 2;
+        if (c.keep) {
+            run_to_slot(1);
+            wait_done(1);
+            run_to_slot(5);
+            wait_done(5);
+        } else {
+            run_to_slot(1);
+            wait_done(1);
+        }
+        check(words_are(0xA400, old_vec, all), tag + "solve window holds the old vector");
+        check(last_solve_path() == static_cast<uint32_t>(path_p), tag + "ENG_STATUS names the old vector's path");
+        if (c.solve_len != kFaultSlotLen) reg_write(0x100, c.solve_len);
+        if (c.keep) {
+            model.p[path_q].script.sol_result = O_CONVERSION;
+            dut->clear = 1;
+            tick();
+            dut->clear = 0;
+            solve_slot = 1;
+        }
+
+        const long begin = run_to_slot(solve_slot);
+        sol_start_at = -1;
+        sol_done_at = -1;
+        std::vector<WindowRead> reads;
+        if (c.watch) reads = read_solve_window(words, begin + c.solve_len - 8, 2);
+        run_to_slot(solve_slot + 1);
+        for (int i = 0; i < 10; ++i) tick();
+
+        uint32_t status = 0;
+        reg_peek(0x200u + 0x40u * path_q + 0x10, status);
+        const bool short_slot = c.solve_len != kFaultSlotLen;
+        const long end = sol_done_at >= begin ? sol_done_at : -1;
+        if (short_slot) {
+            check(sol_start_at < 0, tag + "no conversion before the copy has ended");
+            check((status & 0xFu) == O_OVERRUN, tag + "job ends as an overrun");
+            check(words_are(0xA400, old_vec, all), tag + "solve window keeps the old vector");
+        } else {
+            std::printf("   %s: conversion from clock %ld to %ld of the solve slot\n", c.what,
+                        sol_start_at - begin, end - begin);
+            check(end > 0, tag + "conversion ends in the solve slot");
+            check((status & 0xFu) == O_CONVERSION, tag + "job ends with a conversion fault");
+            check(words_are(0xA400, start_vec, all), tag + "solve window holds the starting vector");
+        }
+        if (c.watch) check_window_reads(tag, reads, end, old_vec, start_vec, words);
+        check(last_solve_path() == static_cast<uint32_t>(end > 0 ? path_q : path_p),
+              tag + "ENG_STATUS names the path of the window");
+        check(words_are(0xA800u + 0x100u * path_q, c.keep ? start_vec : zero, all),
+              tag + "last good vector unchanged");
+        reset();
+        cap = align = acc = sol = Unit();
+    }
+
+    // ------------------------------------------------------------------------
     // Save of a solve that ends at the slot end, next solve from clock 1
     // ------------------------------------------------------------------------
     // Path 0 solves in slot 5 and its solve ends close to the end of the slot,
@@ -2461,6 +2667,7 @@ int main(int argc, char** argv) {
             &Bench::test_start_back_to_back);
     section("starting vector loaded into the slot of the solve window",
             &Bench::test_start_over_window);
+    section("starting vectors whose conversion faults", &Bench::test_start_fault);
     section("save of a solve ending at the slot end, next solve from clock 1",
             &Bench::test_save_across_boundary);
     section("schedule, " + std::to_string(kSlots) + " slots of " + std::to_string(kSlotLen) +
