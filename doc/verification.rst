@@ -1719,7 +1719,12 @@ The ``sched`` bench also runs the starting vectors of two paths in
 consecutive slots of 64 clocks, a starting vector loaded into the set slot
 that the solve window shows, and an engine reset inside the second copy.
 Its stub conversion takes at least 1,024 clocks, the least that forming
-and loading 512 table entries takes in the design, and
+and loading 512 table entries takes in the design. A stub conversion
+that faults ends in clock ``start + ENG_NUM_BASIS + 8``, where the solver
+ends one whose first table entry is out of range. Faulting starting
+vectors are copied beside and into the set slot of the solve window, with
+the window read over the copy and after the fault, and in solve slots too
+short for the copy, which must end as overruns with no conversion.
 ``hld_sched_store_chk`` fails a run in which a conversion ends before the
 copy of its starting vector into the set slot.
 
