@@ -229,10 +229,11 @@ run_top() {
 
 # The ASAP7 macro build runs the tests that reach both memory wrappers: the
 # actuator tables (hld_ram_1r1w) in swap, the engine stores (hld_ram_sp) in
-# eng_regs. It is built without coverage counters. The coverage figures
-# are those of the behavioural memories, and the report gave the same
-# figures with and without this build's data.
-MACRO_TESTS=(swap eng_regs)
+# eng_regs, and the solve window read across the copy of a starting vector
+# in the eng_start_*window* tests. It is built without coverage counters.
+# The coverage figures are those of the behavioural memories, and the
+# report gave the same figures with and without this build's data.
+MACRO_TESTS=(swap eng_regs eng_start_fault_window_32 eng_start_fault_window_32_reverse eng_start_window_copy_32)
 
 run_macros() {
     local build=build/tb_macros name
