@@ -216,9 +216,9 @@ transmit paths never see it.
 |                                  | not armed. Software owns it while the        |
 |                                  | effective mode is OFF                        |
 +----------------------------------+----------------------------------------------+
-| Solved vector of a solve that    | Written whole into the coefficient store,    |
-| ended before the reset, still    | and the solve window moves to it as without  |
-| being stored                     | the reset (section 5.7)                      |
+| Solved vector of a job that      | Written whole into the coefficient store,    |
+| reached its outcome before the   | and the solve window moves to it as without  |
+| reset, still being stored        | the reset (section 5.7)                      |
 +----------------------------------+----------------------------------------------+
 | Swap armed on a path             | Stays armed and takes effect at the path's   |
 |                                  | next boundary beat. The engine does not      |
