@@ -1,0 +1,789 @@
+// ============================================================================
+// hld_tb_conv_tests.cpp : starting vectors that fail their conversion
+// ============================================================================
+
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "hld_engine_model.h"
+#include "hld_tb_engine_ref.h"
+#include "hld_tb_slot.h"
+#include "hld_tb_solve_watch.h"
+#include "hld_tb_tests.h"
+
+namespace {
+
+const int kPaths = 4;
+const int kEntries = kHldEngMaxBasis;
+const double kFsIn = 368.64e6;
+const int kRecordLen = 8192;
+const int64_t kLutMax = 131071;
+const int64_t kLutMin = -131072;
+
+std::string num(int64_t v) { return std::to_string(v); }
+
+std::string path_name(int p) { return "path " + num(p); }
+
+// ============================================================================
+// Vectors and their conversion
+// ============================================================================
+struct Vector {
+  std::array<int32_t, kEntries> re{};
+  std::array<int32_t, kEntries> im{};
+  int32_t word(int k) const { return k & 1 ? im[size_t(k / 2)] : re[size_t(k / 2)]; }
+};
+
+uint32_t basis_word(int term, int power) { return uint32_t(term) | uint32_t(power) << 3; }
+
+// R[i][p] = round(32768 * ((i + 0.5) / 64)^p), exact
+int64_t power_table(int bin, int power) {
+  unsigned __int128 top = 32768, bottom = 1;
+  for (int k = 0; k < power; k++) {
+    top *= unsigned(2 * bin + 1);
+    bottom *= 128;
+  }
+  return int64_t((top + bottom / 2) / bottom);
+}
+
+struct FaultEntries {
+  int count = 0;
+  int term = -1;
+  int bin = -1;
+};
+
+// LUT entries of a starting vector outside the signed 18-bit range, every bin
+// up to the fill bin 63 of a starting vector
+FaultEntries conversion_faults(const Vector& v, int n, const uint32_t* basis) {
+  FaultEntries f;
+  for (int t = 0; t < 8; t++) {
+    for (int i = 0; i < 64; i++) {
+      int64_t re = 0, im = 0;
+      bool used = false;
+      for (int j = 0; j < n; j++) {
+        if (int(basis[j] & 7) != t) continue;
+        int64_t r = power_table(i, int((basis[j] >> 3) & 7));
+        re += int64_t(v.re[size_t(j)]) * r;
+        im += int64_t(v.im[size_t(j)]) * r;
+        used = true;
+      }
+      if (!used) continue;
+      re = (re + (1 << 14)) >> 15;
+      im = (im + (1 << 14)) >> 15;
+      if (re >= kLutMin && re <= kLutMax && im >= kLutMin && im <= kLutMax) continue;
+      if (f.count++ == 0) {
+        f.term = t;
+        f.bin = i;
+      }
+    }
+  }
+  return f;
+}
+
+std::string words_text(const Vector& v, int n) {
+  std::string s;
+  for (int k = 0; k < 2 * n; k++) s += (k ? " " : "") + num(v.word(k));
+  return "(" + s + ")";
+}
+
+// ============================================================================
+// Bench
+// ============================================================================
+struct Bench {
+  HldEnv& env;
+  int num_basis = 2;
+  uint32_t basis[kEntries] = {};
+  uint32_t slot_len = 0;
+  uint32_t mode[kPaths] = {0, 0, 0, 0};
+  uint32_t period[kPaths] = {4, 4, 4, 4};
+  uint32_t phase[kPaths] = {0, 1, 2, 3};
+  Vector store[kPaths];
+  int64_t slot0 = 0;
+
+  explicit Bench(HldEnv& e) : env(e) {
+    for (int j = 0; j < kEntries; j++) basis[j] = basis_word(j / 4, j % 4);
+  }
+  int64_t slot_start(int slot) const { return slot0 + int64_t(slot) * slot_len; }
+  void run_to(int slot, int64_t clock) {
+    int64_t target = slot_start(slot) + clock;
+    if (target > env.now()) env.run(target - env.now());
+  }
+};
+
+bool bench_ready(HldEnv& env) {
+  bool ok = env.check(env.engine_model(), "the engine model is not built into this testbench");
+  return env.check(env.obs.available(), "the PA model is not built into this testbench") && ok;
+}
+
+void write_store(HldEnv& env, int p, const Vector& v) {
+  for (int j = 0; j < kEntries; j++) {
+    env.wr_ok(HLD_COEF_STORE(p, j), uint32_t(v.re[size_t(j)]) & 0xFFFFFFu);
+    env.wr_ok(HLD_COEF_STORE(p, j) + 4, uint32_t(v.im[size_t(j)]) & 0xFFFFFFu);
+  }
+}
+
+// multitone traffic on every path, so captures and the DAC comparison run
+void drive_paths(HldEnv& env) {
+  auto record = std::make_shared<std::vector<HldIq>>(hld_tb_multitone(env.seed * 7919 + 1, kRecordLen, kFsIn, 36e6, 8000.0));
+  env.obs.setup(true, 120.0);
+  for (int p = 0; p < kPaths; p++) {
+    auto next = std::make_shared<size_t>(size_t(p) * 1000);
+    env.tx[p].source = [record, next]() { return (*record)[(*next)++ % record->size()]; };
+    env.tx[p].enabled = true;
+    env.tx[p].gap = 0.0;
+    env.dac[p].ready = 1.0;
+    env.dac[p].stalled = false;
+  }
+}
+
+// engine reset with writes made while it is held, slot 0 from its release
+void restart(Bench& b, const std::function<void()>& in_reset) {
+  HldEnv& env = b.env;
+  env.wr_ok(HLD_CTRL, HLD_CTRL_ENGINE_RESET);
+  if (in_reset) in_reset();
+  auto release = env.post_write(HLD_CTRL, 0);
+  env.wait(release);
+  b.slot0 = release->perform + 1;
+}
+
+void start(Bench& b) {
+  HldEnv& env = b.env;
+  if (b.slot_len == 0) b.slot_len = hld_work_slot(b.num_basis);
+  drive_paths(env);
+  restart(b, [&]() {
+    env.wr_ok(HLD_ENG_SLOT_LEN, b.slot_len);
+    env.wr_ok(HLD_ENG_NUM_BASIS, uint32_t(b.num_basis));
+    for (int j = 0; j < b.num_basis; j++) env.wr_ok(HLD_ENG_BASIS(j), b.basis[j]);
+    for (int p = 0; p < kPaths; p++) {
+      env.wr_ok(HLD_JOB_PERIOD(p), b.period[p]);
+      env.wr_ok(HLD_JOB_PHASE(p), b.phase[p]);
+      env.wr_ok(HLD_GAIN_REF(p), 0);
+      write_store(env, p, b.store[p]);
+      env.wr_ok(HLD_MODE(p), b.mode[p]);
+    }
+    env.wr_ok(HLD_IRQ_ENABLE, HLD_IRQ_ALL_MASK);
+  });
+}
+
+void stop_traffic(HldEnv& env) {
+  env.check_health_counts();
+  for (int p = 0; p < kPaths; p++) env.tx[p].enabled = false;
+  env.run(400);
+}
+
+uint32_t effective_mode(HldEnv& env, int p) { return (env.rd(HLD_PATH_STATUS(p)) >> HLD_PATH_STATUS_MODE_SHIFT) & 3; }
+
+// ============================================================================
+// Window reads
+// ============================================================================
+std::vector<uint32_t> read_words(HldEnv& env, uint32_t base, int words) {
+  std::vector<uint32_t> list;
+  for (int k = 0; k < words; k++) list.push_back(env.rd(base + 4u * uint32_t(k)));
+  return list;
+}
+
+Vector model_solve_window(HldEnv& env) {
+  Vector v;
+  HldEngineRef* model = env.engine_ref();
+  for (int j = 0; j < kEntries && model; j++) {
+    v.re[size_t(j)] = int32_t(model->reg_read(HLD_SOLVE_WINDOW(j)).data);
+    v.im[size_t(j)] = int32_t(model->reg_read(HLD_SOLVE_WINDOW(j) + 4).data);
+  }
+  return v;
+}
+
+// first word that differs from v, -1 when all of the first n entries agree
+int differs(const std::vector<uint32_t>& words, const Vector& v, int n, std::string* seen) {
+  int first = -1;
+  for (int k = 0; k < 2 * n && k < int(words.size()); k++) {
+    if (words[size_t(k)] == uint32_t(v.word(k))) continue;
+    if (seen) *seen += " word " + num(k) + " " + num(int32_t(words[size_t(k)]));
+    if (first < 0) first = k;
+  }
+  return first;
+}
+
+// Solve window words 0 .. 2n - 1 read back to back until clock stop, with
+// each word compared with the old and the new vector. Clocks are counted from
+// base by the sample clock after the AR handshake. Without an old vector the
+// window is not defined, so words that are not of the new vector are counted
+// and not failed.
+struct WindowWatch {
+  int reads = 0;
+  int neither = 0;
+  int undefined = 0;
+  int64_t first_new = -1;
+  int64_t last_old = -1;
+  int64_t last_read = -1;
+  std::string first_bad;
+};
+
+WindowWatch watch_window(HldEnv& env, int n, const Vector* old_vector, const Vector& new_vector, int64_t base, int64_t stop) {
+  WindowWatch w;
+  int k = 0;
+  while (env.now() < stop) {
+    auto op = env.post_read(HLD_SOLVE_WINDOW(0) + 4u * uint32_t(k));
+    env.wait(op);
+    const int64_t at = op->ar_hs + 1 - base;
+    const uint32_t now_word = uint32_t(new_vector.word(k));
+    const bool is_new = op->rdata == now_word;
+    const bool is_old = old_vector && op->rdata == uint32_t(old_vector->word(k));
+    w.reads++;
+    w.last_read = at;
+    if (is_new && !is_old && w.first_new < 0) w.first_new = at;
+    if (is_old && !is_new) w.last_old = at;
+    if (!old_vector && !is_new) w.undefined++;
+    if (old_vector && !is_new && !is_old) {
+      if (w.neither++ == 0)
+        w.first_bad = "word " + num(k) + " read " + hld_hex(op->rdata) + " in clock " + num(at) + ", old " +
+                      hld_hex(uint32_t(old_vector->word(k))) + ", new " + hld_hex(now_word);
+    }
+    k = (k + 1) % (2 * n);
+  }
+  return w;
+}
+
+std::string watch_text(const WindowWatch& w) {
+  return num(w.reads) + " reads to clock " + num(w.last_read) + ", first new word in clock " + num(w.first_new) +
+         ", last old word in clock " + num(w.last_old) + ", " + num(w.neither) + " of neither vector" +
+         (w.undefined ? ", " + num(w.undefined) + " undefined words not of the new vector" : "");
+}
+
+// One solve slot read back to back from its clock 0
+WindowWatch watch_solve_slot(Bench& b, int slot, const Vector* old_vector, const Vector& new_vector,
+                             const std::string& tag) {
+  b.run_to(slot, 0);
+  WindowWatch w = watch_window(b.env, b.num_basis, old_vector, new_vector, b.slot_start(slot), b.slot_start(slot + 1) - 100);
+  b.env.note(tag + ": solve window " + watch_text(w));
+  b.env.check(w.neither == 0, tag + ": " + num(w.neither) + " solve window words of neither vector, first " + w.first_bad);
+  return w;
+}
+
+// ============================================================================
+// Job outcome checks
+// ============================================================================
+struct Expect {
+  int outcome = kHldOutConversion;
+  int consecutive = 1;
+  uint32_t faults = 0;
+  Vector window;
+  Vector good;
+};
+
+// read at least 8 clocks into the slot after the solve slot
+void check_outcome(Bench& b, int q, const Expect& x, const std::string& tag) {
+  HldEnv& env = b.env;
+  const uint32_t status = env.rd(HLD_JOB_STATUS(q));
+  env.check(int(status & 0xF) == x.outcome && int((status >> 8) & 0xFF) == x.consecutive && !((status >> 4) & 1),
+            tag + ": JOB_STATUS " + hld_hex(status) + ", outcome " + num(x.outcome) + " with " + num(x.consecutive) +
+                " consecutive faults expected");
+  const uint32_t faults = env.rd(HLD_FAULT_COUNT(q));
+  env.check(faults == x.faults, tag + ": FAULT_COUNT " + num(faults) + ", " + num(x.faults) + " expected");
+  const uint32_t last = (env.rd(HLD_ENG_STATUS) >> 6) & 3;
+  env.check(last == uint32_t(q), tag + ": ENG_STATUS[7:6] " + num(last) + ", " + path_name(q) + " expected");
+
+  const uint32_t irq = env.rd(HLD_IRQ_RAW) & HLD_IRQ_JOB_FAULT(q);
+  env.check((irq != 0) == (x.outcome != kHldOutCommitted), tag + ": JOB_FAULT flag " + num(irq != 0));
+  if (irq) env.wr_ok(HLD_IRQ_STATUS, irq);
+
+  std::string seen;
+  bool same = differs(read_words(env, HLD_SOLVE_WINDOW(0), 2 * b.num_basis), x.window, b.num_basis, &seen) < 0;
+  env.check(same, tag + ": solve window differs from " + words_text(x.window, b.num_basis) + " in" + seen);
+  seen.clear();
+  same = differs(read_words(env, HLD_GOOD_WINDOW(q, 0), 2 * kEntries), x.good, kEntries, &seen) < 0;
+  env.check(same, tag + ": last good window of " + path_name(q) + " differs in" + seen);
+}
+
+void check_mode(HldEnv& env, int q, uint32_t mode, const std::string& tag) {
+  uint32_t seen = effective_mode(env, q);
+  env.check(seen == mode, tag + ": effective MODE of " + path_name(q) + " " + num(seen) + ", " + num(mode) + " expected");
+}
+
+void check_stimulus(HldEnv& env, const Vector& v, int n, const uint32_t* basis, int count, int term, int bin,
+                    const std::string& name) {
+  FaultEntries f = conversion_faults(v, n, basis);
+  env.check(f.count == count && (count == 0 || (f.term == term && f.bin == bin)),
+            name + " overflows " + num(f.count) + " LUT entries, the first in term " + num(f.term) + " bin " + num(f.bin) +
+                ", " + num(count) + " planned");
+}
+
+// ============================================================================
+// Small set, entry 0 at 2^23 - 1
+// ============================================================================
+// Path q, period 3 and phase 1, enters ADAPT in slot 0. Its starting-vector
+// jobs are dispatched in slots 1 and 4 and fault in slots 2 and 5. It then
+// leaves ADAPT for slot 7, takes a second overflowing vector that differs
+// from the first in every word, faults with it in slot 11, leaves ADAPT for
+// slot 13 and loads a legal vector in slot 17.
+void start_fault_small(HldEnv& env, int q) {
+  if (!bench_ready(env)) return;
+  Bench b(env);
+  b.num_basis = 2;
+  b.period[q] = 3;
+  b.phase[q] = 1;
+
+  Vector first, second, legal, zero;
+  first.re[0] = 0x7FFFFF;
+  second.re[0] = 0x7FFFFF - 5;
+  second.im[0] = -1700;
+  second.re[1] = 2300;
+  second.im[1] = -900;
+  legal.re[0] = 65536;
+  legal.im[0] = 350;
+  legal.re[1] = -1200;
+  legal.im[1] = 640;
+  check_stimulus(env, first, 2, b.basis, 64, 0, 0, "first vector");
+  check_stimulus(env, second, 2, b.basis, 64, 0, 0, "second vector");
+  check_stimulus(env, legal, 2, b.basis, 0, -1, -1, "legal vector");
+  b.store[q] = first;
+  start(b);
+
+  // ADAPT from slot 1, starting-vector job dispatched there
+  b.run_to(0, 100);
+  env.wr_ok(HLD_MODE(q), HLD_MODE_ADAPT);
+  b.run_to(1, 200);
+  check_mode(env, q, HLD_MODE_ADAPT, "slot 1");
+
+  // first fault, the window not defined before it
+  watch_solve_slot(b, 2, nullptr, first, "slot 2");
+  b.run_to(3, 200);
+  Expect x;
+  x.faults = 1;
+  x.window = first;
+  x.good = zero;
+  check_outcome(b, q, x, "first fault");
+
+  // second fault, no load without a fault yet
+  watch_solve_slot(b, 5, &first, first, "slot 5");
+  b.run_to(6, 200);
+  x.faults = 2;
+  x.consecutive = 2;
+  check_outcome(b, q, x, "second fault");
+
+  // The model clears the consecutive-fault count when the path leaves ADAPT,
+  // which the specification does not give, so QUARANTINE_CLEAR clears it
+  // first and both agree.
+  env.wr_ok(HLD_QUARANTINE_CLEAR(q), 1);
+  env.wr_ok(HLD_MODE(q), HLD_MODE_OFF);
+  b.run_to(7, 200);
+  check_mode(env, q, HLD_MODE_OFF, "slot 7");
+  write_store(env, q, second);
+  env.wr_ok(HLD_MODE(q), HLD_MODE_ADAPT);
+
+  // third fault with the second vector
+  watch_solve_slot(b, 11, &first, second, "slot 11");
+  b.run_to(12, 200);
+  x.faults = 3;
+  x.consecutive = 1;
+  x.window = second;
+  check_outcome(b, q, x, "third fault");
+  env.wr_ok(HLD_QUARANTINE_CLEAR(q), 1);
+  env.wr_ok(HLD_MODE(q), HLD_MODE_OFF);
+  b.run_to(13, 200);
+  check_mode(env, q, HLD_MODE_OFF, "slot 13");
+  write_store(env, q, legal);
+  env.wr_ok(HLD_MODE(q), HLD_MODE_ADAPT);
+
+  // legal vector loaded
+  watch_solve_slot(b, 17, &second, legal, "slot 17");
+  b.run_to(18, 200);
+  x.outcome = kHldOutCommitted;
+  x.consecutive = 0;
+  x.window = legal;
+  x.good = legal;
+  check_outcome(b, q, x, "legal load");
+  stop_traffic(env);
+}
+
+void test_start_fault_small_0(HldEnv& env) { start_fault_small(env, 0); }
+void test_start_fault_small_1(HldEnv& env) { start_fault_small(env, 1); }
+void test_start_fault_small_2(HldEnv& env) { start_fault_small(env, 2); }
+void test_start_fault_small_3(HldEnv& env) { start_fault_small(env, 3); }
+
+// ============================================================================
+// Starting vector over the candidate in the solve window
+// ============================================================================
+// Path 1, period 3 and phase 0, loads a legal starting vector in slot 1 and
+// solves a candidate in slot 4, which the solve window then holds. The path
+// leaves ADAPT for slot 6, takes an overflowing vector and enters ADAPT
+// again, so its starting-vector job of slot 9 copies that vector over the
+// candidate in slot 10. The job of slot 12 converts it again in slot 13.
+void start_fault_keep(HldEnv& env, int q) {
+  if (!bench_ready(env)) return;
+  Bench b(env);
+  b.num_basis = 2;
+  b.period[q] = 3;
+  b.phase[q] = 0;
+  b.mode[q] = HLD_MODE_ADAPT;
+
+  Vector legal, faulty;
+  legal.re[0] = 65536;
+  legal.im[0] = -250;
+  legal.re[1] = 900;
+  legal.im[1] = -400;
+  faulty.re[0] = 0x7FFFFF;
+  faulty.im[0] = 1100;
+  faulty.re[1] = -2100;
+  faulty.im[1] = 770;
+  check_stimulus(env, legal, 2, b.basis, 0, -1, -1, "legal vector");
+  check_stimulus(env, faulty, 2, b.basis, 64, 0, 0, "overflowing vector");
+  b.store[q] = legal;
+  start(b);
+
+  // starting vector and candidate
+  b.run_to(2, 200);
+  Expect x;
+  x.outcome = kHldOutCommitted;
+  x.consecutive = 0;
+  x.window = legal;
+  x.good = legal;
+  check_outcome(b, q, x, "starting vector");
+  b.run_to(4, 200);
+  env.wr_ok(HLD_MODE(q), HLD_MODE_OFF);
+  b.run_to(5, 200);
+  uint32_t status = env.rd(HLD_JOB_STATUS(q));
+  env.check((status & 0xF) == kHldOutCommitted, "candidate: JOB_STATUS " + hld_hex(status) + ", committed expected");
+  const Vector candidate = model_solve_window(env);
+  std::string seen;
+  bool same = differs(read_words(env, HLD_SOLVE_WINDOW(0), 4), candidate, 2, &seen) < 0;
+  env.check(same, "candidate: solve window differs from the model's cn in" + seen);
+  env.check(differs(read_words(env, HLD_SOLVE_WINDOW(0), 4), legal, 2, nullptr) >= 0,
+            "candidate: the solve window still holds the starting vector, so old and new cannot be told apart");
+  env.note("candidate cn of " + path_name(q) + " " + words_text(candidate, 2));
+
+  // out of ADAPT, overflowing vector written, back in ADAPT
+  b.run_to(6, 200);
+  check_mode(env, q, HLD_MODE_OFF, "slot 6");
+  write_store(env, q, faulty);
+  env.wr_ok(HLD_MODE(q), HLD_MODE_ADAPT);
+  b.run_to(7, 200);
+  check_mode(env, q, HLD_MODE_ADAPT, "slot 7");
+  b.run_to(9, 200);
+  seen.clear();
+  same = differs(read_words(env, HLD_SOLVE_WINDOW(0), 4), candidate, 2, &seen) < 0;
+  env.check(same, "slot 9: solve window no longer holds the candidate:" + seen);
+
+  watch_solve_slot(b, 10, &candidate, faulty, "slot 10");
+  b.run_to(11, 200);
+  x.outcome = kHldOutConversion;
+  x.consecutive = 1;
+  x.faults = 1;
+  x.window = faulty;
+  check_outcome(b, q, x, "fault over the candidate");
+
+  watch_solve_slot(b, 13, &faulty, faulty, "slot 13");
+  b.run_to(14, 200);
+  x.consecutive = 2;
+  x.faults = 2;
+  check_outcome(b, q, x, "second fault");
+  stop_traffic(env);
+}
+
+void test_start_fault_keep(HldEnv& env) { start_fault_keep(env, 1); }
+
+// ============================================================================
+// Fault in a later LUT entry
+// ============================================================================
+// Path 2, period 3 and phase 0, loads a legal vector in slot 1, leaves ADAPT
+// for slot 3, takes a vector whose first overflowing LUT entry is not entry
+// 0 of term 0, and faults with it in slots 7 and 10.
+struct LaterFault {
+  uint32_t basis1;
+  Vector late;
+  int count, term, bin;
+};
+
+void start_fault_later(HldEnv& env, int q, const LaterFault& plan) {
+  if (!bench_ready(env)) return;
+  Bench b(env);
+  b.num_basis = 2;
+  b.basis[1] = plan.basis1;
+  b.period[q] = 3;
+  b.phase[q] = 0;
+  b.mode[q] = HLD_MODE_ADAPT;
+
+  Vector legal;
+  legal.re[0] = 65536;
+  legal.im[0] = 420;
+  legal.re[1] = 1500;
+  legal.im[1] = -330;
+  const Vector& late = plan.late;
+  check_stimulus(env, legal, 2, b.basis, 0, -1, -1, "legal vector");
+  check_stimulus(env, late, 2, b.basis, plan.count, plan.term, plan.bin, "late vector");
+  b.store[q] = legal;
+  start(b);
+
+  b.run_to(1, 200);
+  env.wr_ok(HLD_MODE(q), HLD_MODE_OFF);
+  b.run_to(2, 200);
+  Expect x;
+  x.outcome = kHldOutCommitted;
+  x.consecutive = 0;
+  x.window = legal;
+  x.good = legal;
+  check_outcome(b, q, x, "starting vector");
+
+  b.run_to(3, 200);
+  check_mode(env, q, HLD_MODE_OFF, "slot 3");
+  write_store(env, q, late);
+  env.wr_ok(HLD_MODE(q), HLD_MODE_ADAPT);
+
+  const std::string where = "term " + num(plan.term) + " bin " + num(plan.bin);
+  watch_solve_slot(b, 7, &legal, late, "slot 7");
+  b.run_to(8, 200);
+  x.outcome = kHldOutConversion;
+  x.consecutive = 1;
+  x.faults = 1;
+  x.window = late;
+  check_outcome(b, q, x, "fault in " + where);
+
+  watch_solve_slot(b, 10, &late, late, "slot 10");
+  b.run_to(11, 200);
+  x.consecutive = 2;
+  x.faults = 2;
+  check_outcome(b, q, x, "second fault in " + where);
+  stop_traffic(env);
+}
+
+// Entry 1 of 6,000,000 at power 1 of term 0 gives bin i the value
+// 6000000 * (2i + 1) / 128, so bin 0 holds 46,875 and bins 1 to 63 overflow.
+void test_start_fault_bin1(HldEnv& env) {
+  LaterFault plan{basis_word(0, 1), Vector(), 63, 0, 1};
+  plan.late.re[0] = 2000;
+  plan.late.im[0] = -1234;
+  plan.late.re[1] = 6000000;
+  plan.late.im[1] = 2500;
+  start_fault_later(env, 2, plan);
+}
+
+// Basis 1 at term 7, power 1: an entry 1 of 132,200 overflows bin 63 of term
+// 7 alone, (132200 * 32512 + 2^14) >> 15 = 131,168.
+void test_start_fault_last(HldEnv& env) {
+  LaterFault plan{basis_word(7, 1), Vector(), 1, 7, 63};
+  plan.late.re[0] = 70000;
+  plan.late.im[0] = -1234;
+  plan.late.re[1] = 132200;
+  plan.late.im[1] = 2500;
+  start_fault_later(env, 2, plan);
+}
+
+// ============================================================================
+// Engine reset in the copy
+// ============================================================================
+// Path 3, period 3 and phase 0, in ADAPT through every engine reset, so each
+// reset is followed by a starting-vector job dispatched in slot 0 that
+// converts in slot 1. A first pass loads a legal vector, a second measures
+// the solve busy bit and the conversion fault of an overflowing one. Each
+// later pass writes a new overflowing vector in the reset and begins an
+// engine reset in one clock of slot 1, swept from the first clocks of the
+// slot to the fault. The specification leaves the copy and fault clocks
+// open, so the model is given the measured fault clocks.
+
+// overflowing vector k, every word apart from those of the legal vector and of vector k - 1
+Vector sweep_vector(int k, int n) {
+  Vector v;
+  for (int j = 0; j < n; j++) {
+    v.re[size_t(j)] = 500 * j + 17 * k + 3;
+    v.im[size_t(j)] = -(450 * j + 29 * k + 5);
+  }
+  v.re[0] = 0x7FFFFF - k;
+  return v;
+}
+
+struct SolveClocks {
+  int64_t busy_first = -1;
+  int64_t busy_last = -1;
+  int64_t status_old = -1;
+  int64_t status_new = -1;
+};
+
+// ENG_STATUS and JOB_STATUS of path q sampled in turn from now until the outcome shows or clock stop
+SolveClocks watch_outcome(HldEnv& env, int q, int outcome, int64_t base, int64_t stop) {
+  SolveClocks c;
+  while (env.now() < stop && c.status_new < 0) {
+    HldSampled status = hld_sample(env, HLD_ENG_STATUS);
+    if (((status.value >> 5) & 1) && int((status.value >> 3) & 3) == q) {
+      if (c.busy_first < 0) c.busy_first = status.clock - base;
+      c.busy_last = status.clock - base;
+    }
+    HldSampled job = hld_sample(env, HLD_JOB_STATUS(q));
+    if (int(job.value & 0xF) == outcome) c.status_new = job.clock - base;
+    else c.status_old = job.clock - base;
+  }
+  return c;
+}
+
+std::string clocks_text(const SolveClocks& c) {
+  return "solve busy " + num(c.busy_first) + "-" + num(c.busy_last) + ", JOB_STATUS old in clock " + num(c.status_old) +
+         ", new in clock " + num(c.status_new);
+}
+
+// A vector of the window whole, or a word of neither vector
+enum WindowKind { kOld, kNew, kMixed, kNeither };
+
+WindowKind window_kind(const std::vector<uint32_t>& words, const Vector& old_vector, const Vector& new_vector, int n) {
+  bool all_old = true, all_new = true, some_neither = false;
+  for (int k = 0; k < 2 * n; k++) {
+    bool is_old = words[size_t(k)] == uint32_t(old_vector.word(k));
+    bool is_new = words[size_t(k)] == uint32_t(new_vector.word(k));
+    all_old = all_old && is_old;
+    all_new = all_new && is_new;
+    some_neither = some_neither || (!is_old && !is_new);
+  }
+  return some_neither ? kNeither : all_old ? kOld : all_new ? kNew : kMixed;
+}
+
+const char* kind_name(WindowKind kind) {
+  static const char* names[] = {"old", "new", "mixed", "neither"};
+  return names[kind];
+}
+
+// reset clocks with the same window kind joined into ranges
+std::string runs_text(const std::vector<std::pair<int64_t, WindowKind>>& kinds) {
+  std::string s;
+  for (size_t i = 0; i < kinds.size();) {
+    size_t j = i;
+    while (j + 1 < kinds.size() && kinds[j + 1].second == kinds[i].second) j++;
+    s += " " + num(kinds[i].first) + (j > i ? "-" + num(kinds[j].first) : "") + ":" + kind_name(kinds[i].second);
+    i = j + 1;
+  }
+  return s;
+}
+
+void start_fault_reset(HldEnv& env, int q, int n) {
+  if (!bench_ready(env)) return;
+  Bench b(env);
+  b.num_basis = n;
+  b.slot_len = hld_work_slot(2);
+  b.period[q] = 3;
+  b.phase[q] = 0;
+  b.mode[q] = HLD_MODE_ADAPT;
+  Vector legal;
+  for (int j = 0; j < n; j++) {
+    legal.re[size_t(j)] = j == 0 ? 65536 : 300 + 11 * j;
+    legal.im[size_t(j)] = -(200 + 7 * j);
+  }
+  check_stimulus(env, legal, n, b.basis, 0, -1, -1, "legal vector");
+  b.store[q] = legal;
+  start(b);
+
+  // legal load, then the measured fault
+  b.run_to(2, 200);
+  Expect x;
+  x.outcome = kHldOutCommitted;
+  x.consecutive = 0;
+  x.window = legal;
+  x.good = legal;
+  check_outcome(b, q, x, "legal vector");
+  Vector window = legal;
+  uint32_t faults = 0;
+
+  int k = 1;
+  Vector measured = sweep_vector(k, n);
+  check_stimulus(env, measured, n, b.basis, 64, 0, 0, "overflowing vector");
+  restart(b, [&]() { write_store(env, q, measured); });
+  b.run_to(1, 0);
+  SolveClocks clocks = watch_outcome(env, q, kHldOutConversion, b.slot_start(1), b.slot_start(2) - 200);
+  env.note("conversion fault of a starting vector at " + num(n) + " basis functions: " + clocks_text(clocks));
+  if (!env.check(clocks.status_new >= 0 && clocks.busy_first >= 0, "no conversion fault or solve busy bit seen in slot 1"))
+    return;
+  b.run_to(2, 200);
+  x.outcome = kHldOutConversion;
+  x.consecutive = 1;
+  x.faults = ++faults;
+  x.window = measured;
+  check_outcome(b, q, x, "measured fault");
+  window = measured;
+
+  const int64_t fault_first = std::max<int64_t>(clocks.status_old - 2, 0), fault_last = clocks.status_new;
+  if (HldEngineRef* model = env.engine_ref()) model->set_solve_end_clocks(-1, -1, fault_first, fault_last, 0);
+
+  // clocks up to the fault, one by one where there are few
+  std::vector<int64_t> points;
+  const int64_t step = fault_first > 160 ? (fault_first + 119) / 120 : 1;
+  for (int64_t c = 1; c <= fault_first; c += step) points.push_back(c);
+  if (points.back() != fault_first) points.push_back(fault_first);
+  points.push_back(fault_last + 1);
+  points.push_back(fault_last + 200);
+
+  int old_count = 0, new_count = 0, bad = 0;
+  std::string first_bad;
+  std::vector<std::pair<int64_t, WindowKind>> kinds;
+  for (int64_t c : points) {
+    const std::string where = "reset in slot 1 clock " + num(c);
+    const Vector next = sweep_vector(++k, n);
+    restart(b, [&]() { write_store(env, q, next); });
+
+    // reset placed to begin in clock c
+    const int64_t aim = b.slot_start(1) + c;
+    b.run_to(1, c - 40);
+    auto assert_reset = env.post_write(HLD_CTRL, HLD_CTRL_ENGINE_RESET, aim - 2, true);
+    env.wait(assert_reset);
+    env.check(assert_reset->perform + 1 == aim, where + ": reset began " + num(assert_reset->perform + 1 - aim) +
+                                                    " clocks from its aim");
+    env.run(20);
+    WindowKind held = window_kind(read_words(env, HLD_SOLVE_WINDOW(0), 2 * n), window, next, n);
+    auto release = env.post_write(HLD_CTRL, 0);
+    env.wait(release);
+    b.slot0 = release->perform + 1;
+    env.run(100);
+    WindowKind after = window_kind(read_words(env, HLD_SOLVE_WINDOW(0), 2 * n), window, next, n);
+
+    // a reset after the fault keeps it, one before it abandons the conversion
+    const bool ended = c > fault_last;
+    const WindowKind want = ended ? kNew : kOld;
+    if (ended) faults++;
+    const uint32_t counted = env.rd(HLD_FAULT_COUNT(q));
+    bool ok = held == want && after == want && counted == faults;
+    if (!ok && bad++ == 0)
+      first_bad = where + ": window " + kind_name(held) + " in the reset and " + kind_name(after) + " after it, " +
+                  kind_name(want) + " expected, FAULT_COUNT " + num(counted) + " for " + num(faults);
+    faults = counted;
+    if (after == kOld) old_count++;
+    if (after == kNew) new_count++;
+    kinds.push_back({c, after});
+    if (after == kNew) window = next;
+    if (after == kMixed || after == kNeither) window = model_solve_window(env);
+  }
+  env.note("window after a reset at slot-1 clock:" + runs_text(kinds));
+  env.check(bad == 0, num(bad) + " of " + num(int64_t(points.size())) + " resets left an unexpected window, first " + first_bad);
+  env.check(old_count > 0 && new_count > 0, "the sweep never kept the old vector or never reached the new one");
+
+  // one more conversion runs whole
+  const Vector last = sweep_vector(++k, n);
+  restart(b, [&]() { write_store(env, q, last); });
+  watch_solve_slot(b, 1, &window, last, "final pass");
+  b.run_to(2, 200);
+  x.consecutive = 1;
+  x.faults = faults + 1;
+  x.window = last;
+  check_outcome(b, q, x, "final pass");
+  stop_traffic(env);
+}
+
+void test_start_fault_reset(HldEnv& env) { start_fault_reset(env, 3, 2); }
+void test_start_fault_reset_32(HldEnv& env) { start_fault_reset(env, 3, 32); }
+
+}  // namespace
+
+// ============================================================================
+// Test list
+// ============================================================================
+void hld_add_conversion_tests(std::vector<HldTestInfo>* list) {
+  const std::vector<HldTestInfo> tests = {
+      {"eng_start_fault_small_0",  test_start_fault_small_0,  true, false, {1}, 900000},
+      {"eng_start_fault_small_1",  test_start_fault_small_1,  true, false, {1}, 900000},
+      {"eng_start_fault_small_2",  test_start_fault_small_2,  true, false, {1}, 900000},
+      {"eng_start_fault_small_3",  test_start_fault_small_3,  true, false, {1}, 900000},
+      {"eng_start_fault_keep",     test_start_fault_keep,     true, false, {1}, 700000},
+      {"eng_start_fault_bin1",     test_start_fault_bin1,     true, false, {1}, 600000},
+      {"eng_start_fault_last",     test_start_fault_last,     true, false, {1}, 600000},
+      {"eng_start_fault_reset",    test_start_fault_reset,    true, false, {1}, 6000000},
+      {"eng_start_fault_reset_32", test_start_fault_reset_32, true, false, {1}, 6000000},
+  };
+  list->insert(list->end(), tests.begin(), tests.end());
+}
