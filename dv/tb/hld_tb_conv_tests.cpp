@@ -24,6 +24,7 @@ const double kFsIn = 368.64e6;
 const int kRecordLen = 8192;
 const int64_t kLutMax = 131071;
 const int64_t kLutMin = -131072;
+const uint32_t kShortSlot = 64;
 
 std::string num(int64_t v) { return std::to_string(v); }
 
@@ -102,12 +103,17 @@ struct Bench {
   uint32_t period[kPaths] = {4, 4, 4, 4};
   uint32_t phase[kPaths] = {0, 1, 2, 3};
   Vector store[kPaths];
+  // length of slot 0 where it differs from the others
+  uint32_t first_len = 0;
   int64_t slot0 = 0;
 
   explicit Bench(HldEnv& e) : env(e) {
     for (int j = 0; j < kEntries; j++) basis[j] = basis_word(j / 4, j % 4);
   }
-  int64_t slot_start(int slot) const { return slot0 + int64_t(slot) * slot_len; }
+  int64_t slot_start(int slot) const {
+    if (slot == 0) return slot0;
+    return slot0 + int64_t(first_len ? first_len : slot_len) + int64_t(slot - 1) * slot_len;
+  }
   void run_to(int slot, int64_t clock) {
     int64_t target = slot_start(slot) + clock;
     if (target > env.now()) env.run(target - env.now());
@@ -574,52 +580,93 @@ void test_start_fault_last(HldEnv& env) {
 // ============================================================================
 // Engine reset in the copy
 // ============================================================================
-// Path 3, period 3 and phase 0, in ADAPT through every engine reset, so each
-// reset is followed by a starting-vector job dispatched in slot 0 that
-// converts in slot 1. A first pass loads a legal vector, a second measures
-// the solve busy bit and the conversion fault of an overflowing one. Each
-// later pass writes a new overflowing vector in the reset and begins an
-// engine reset in one clock of slot 1, swept from the first clocks of the
-// slot to the fault. The specification leaves the copy and fault clocks
-// open, so the model is given the measured fault clocks.
+// Path 3, period 3 and phase 0, stays in ADAPT through every engine reset,
+// so each reset is followed by a starting-vector job dispatched in slot 0
+// that converts in slot 1. Slot 0 lasts 64 clocks, enough for a job that
+// does not capture, and slot 1 is written in clock 10 of slot 0.
+//
+// The fault of an overflowing vector came later when the job before it had
+// faulted than when it had loaded, so each sweep fixes the job before every
+// reset pass: a whole fault, or a whole load of a legal vector. Each sweep
+// first measures the fault twice. Its reset passes then write a new
+// overflowing vector and begin an engine reset in one clock of slot 1, every
+// clock from 1 up to the fault, through the copy, and twice after it. The
+// specification leaves the copy and fault clocks open, so the model is given
+// the measured span with 8 clocks of margin on each side and no reset is
+// placed inside it.
+const uint32_t kFaultSlot = 2000;
 
-// overflowing vector k, every word apart from those of the legal vector and of vector k - 1
+// Overflowing vector k, positive real and negative imaginary words, and
+// legal vector k, words of the other sign from entry 1 on. Vectors k and
+// k + 1 differ in every word.
 Vector sweep_vector(int k, int n) {
+  const int m = k % 64;
   Vector v;
   for (int j = 0; j < n; j++) {
-    v.re[size_t(j)] = 500 * j + 17 * k + 3;
-    v.im[size_t(j)] = -(450 * j + 29 * k + 5);
+    v.re[size_t(j)] = 500 * j + 7 * m + 3;
+    v.im[size_t(j)] = -(450 * j + 11 * m + 5);
   }
-  v.re[0] = 0x7FFFFF - k;
+  v.re[0] = 0x7FFFFF - m;
   return v;
 }
 
-struct SolveClocks {
-  int64_t busy_first = -1;
-  int64_t busy_last = -1;
-  int64_t status_old = -1;
-  int64_t status_new = -1;
-};
-
-// ENG_STATUS and JOB_STATUS of path q sampled in turn from now until the outcome shows or clock stop
-SolveClocks watch_outcome(HldEnv& env, int q, int outcome, int64_t base, int64_t stop) {
-  SolveClocks c;
-  while (env.now() < stop && c.status_new < 0) {
-    HldSampled status = hld_sample(env, HLD_ENG_STATUS);
-    if (((status.value >> 5) & 1) && int((status.value >> 3) & 3) == q) {
-      if (c.busy_first < 0) c.busy_first = status.clock - base;
-      c.busy_last = status.clock - base;
-    }
-    HldSampled job = hld_sample(env, HLD_JOB_STATUS(q));
-    if (int(job.value & 0xF) == outcome) c.status_new = job.clock - base;
-    else c.status_old = job.clock - base;
+Vector legal_vector(int k, int n) {
+  const int m = k % 64;
+  Vector v;
+  for (int j = 0; j < n; j++) {
+    v.re[size_t(j)] = -(300 + 11 * j + m);
+    v.im[size_t(j)] = 200 + 7 * j + m;
   }
-  return c;
+  v.re[0] = 65536 - m;
+  return v;
 }
 
-std::string clocks_text(const SolveClocks& c) {
-  return "solve busy " + num(c.busy_first) + "-" + num(c.busy_last) + ", JOB_STATUS old in clock " + num(c.status_old) +
-         ", new in clock " + num(c.status_new);
+// Slot clocks of a conversion fault bounded by JOB_STATUS, FAULT_COUNT and
+// word 0 of the solve window, sampled in turn. A status register shows an
+// event of clock E from a clock in E .. E + 3 (section 5.1), and a window word
+// is sampled somewhere between the AR handshake and rvalid.
+struct FaultClocks {
+  int64_t busy_first = -1;
+  int64_t busy_last = -1;
+  int64_t first = -1;
+  int64_t last = -1;
+  std::string text;
+};
+
+FaultClocks watch_fault(HldEnv& env, int q, uint32_t word_before, int64_t base, int64_t stop) {
+  FaultClocks f;
+  const uint32_t faults_before = env.rd(HLD_FAULT_COUNT(q));
+  int64_t before[3] = {-1, -1, -1}, after[3] = {-1, -1, -1};
+  while (env.now() < stop && (after[0] < 0 || after[1] < 0 || after[2] < 0)) {
+    HldSampled status = hld_sample(env, HLD_ENG_STATUS);
+    if (((status.value >> 5) & 1) && int((status.value >> 3) & 3) == q) {
+      if (f.busy_first < 0) f.busy_first = status.clock - base;
+      f.busy_last = status.clock - base;
+    }
+    HldSampled job = hld_sample(env, HLD_JOB_STATUS(q));
+    if (after[0] < 0) {
+      if (int(job.value & 0xF) == kHldOutConversion) after[0] = job.clock - base;
+      else before[0] = job.clock - 2 - base;
+    }
+    HldSampled count = hld_sample(env, HLD_FAULT_COUNT(q));
+    if (after[1] < 0) {
+      if (count.value != faults_before) after[1] = count.clock - base;
+      else before[1] = count.clock - 2 - base;
+    }
+    auto op = env.post_read(HLD_SOLVE_WINDOW(0));
+    env.wait(op);
+    if (after[2] < 0) {
+      if (op->rdata != word_before) after[2] = op->resp_clock - base;
+      else before[2] = op->ar_hs + 1 - base;
+    }
+  }
+  const char* names[] = {"JOB_STATUS", "FAULT_COUNT", "window"};
+  f.first = std::max<int64_t>(0, std::min({before[0], before[1], before[2]}));
+  f.last = std::max({after[0], after[1], after[2]});
+  if (after[0] < 0 || after[1] < 0 || after[2] < 0) f.last = -1;
+  f.text = "solve busy " + num(f.busy_first) + "-" + num(f.busy_last);
+  for (int i = 0; i < 3; i++) f.text += ", " + std::string(names[i]) + " " + num(before[i]) + "-" + num(after[i]);
+  return f;
 }
 
 // A vector of the window whole, or a word of neither vector
@@ -654,6 +701,128 @@ std::string runs_text(const std::vector<std::pair<int64_t, WindowKind>>& kinds) 
   return s;
 }
 
+struct ResetRun {
+  Bench& b;
+  int q;
+  uint32_t load_slot;
+  Vector window;
+  Vector good;
+  uint32_t faults = 0;
+  int serial = 0;
+};
+
+// engine reset with v written in it, slot 0 of 64 clocks, then slot 1 of the given length
+void pass_start(ResetRun& r, const Vector& v, uint32_t slot1) {
+  HldEnv& env = r.b.env;
+  restart(r.b, [&]() {
+    write_store(env, r.q, v);
+    env.wr_ok(HLD_ENG_SLOT_LEN, kShortSlot);
+  });
+  r.b.first_len = kShortSlot;
+  r.b.slot_len = slot1;
+  auto write = env.post_write(HLD_ENG_SLOT_LEN, slot1, r.b.slot0 + 9, true);
+  env.wait(write);
+  env.check(write->perform == r.b.slot0 + 10, "ENG_SLOT_LEN written in clock " + num(write->perform - r.b.slot0) +
+                                                  " of slot 0, clock 10 intended");
+}
+
+// one starting-vector job run whole, a load or a fault, optionally with the fault clocks measured
+void whole_job(ResetRun& r, bool load, const std::string& tag, FaultClocks* clocks = nullptr) {
+  HldEnv& env = r.b.env;
+  const int n = r.b.num_basis;
+  const Vector v = load ? legal_vector(++r.serial, n) : sweep_vector(++r.serial, n);
+  pass_start(r, v, load ? r.load_slot : kFaultSlot);
+  if (clocks) {
+    r.b.run_to(1, 0);
+    *clocks = watch_fault(env, r.q, uint32_t(r.window.word(0)), r.b.slot_start(1), r.b.slot_start(2) - 200);
+  }
+  r.b.run_to(2, 200);
+  Expect x;
+  x.outcome = load ? kHldOutCommitted : kHldOutConversion;
+  x.consecutive = load ? 0 : 1;
+  x.faults = r.faults += load ? 0 : 1;
+  x.window = v;
+  x.good = load ? v : r.good;
+  check_outcome(r.b, r.q, x, tag);
+  r.window = v;
+  r.good = x.good;
+}
+
+// Resets swept over slot 1 of a fault that follows a whole fault, or a whole load
+void reset_sweep(ResetRun& r, bool after_load) {
+  HldEnv& env = r.b.env;
+  Bench& b = r.b;
+  const int q = r.q, n = b.num_basis;
+  const std::string regime = after_load ? "after a load" : "after a fault";
+
+  int64_t fault_first = -1, fault_last = -1;
+  for (int pass = 0; pass < 2; pass++) {
+    whole_job(r, after_load, regime + ", measure " + num(pass + 1) + ", job before");
+    FaultClocks clocks;
+    whole_job(r, false, regime + ", measure " + num(pass + 1), &clocks);
+    env.note(regime + ": fault " + num(pass + 1) + " at " + num(n) + " basis functions, clocks of slot 1: " + clocks.text);
+    if (!env.check(clocks.last >= 0, regime + ": no conversion fault seen in slot 1")) return;
+    fault_first = pass ? std::min(fault_first, clocks.first) : clocks.first;
+    fault_last = std::max(fault_last, clocks.last);
+  }
+  fault_first -= 8;
+  fault_last += 8;
+  if (HldEngineRef* model = env.engine_ref()) model->set_solve_end_clocks(-1, -1, fault_first, fault_last, 0);
+  env.note(regime + ": resets kept out of slot-1 clocks " + num(fault_first + 1) + " to " + num(fault_last));
+
+  std::vector<int64_t> points;
+  for (int64_t c = 1; c <= fault_first; c++) points.push_back(c);
+  points.push_back(fault_last + 1);
+  points.push_back(fault_last + 200);
+
+  int old_count = 0, new_count = 0, bad = 0;
+  std::string first_bad;
+  std::vector<std::pair<int64_t, WindowKind>> kinds;
+  for (int64_t c : points) {
+    const std::string where = regime + ", reset in slot 1 clock " + num(c);
+    whole_job(r, after_load, where + ", job before");
+    const Vector next = sweep_vector(++r.serial, n);
+    pass_start(r, next, kFaultSlot);
+
+    // reset placed to begin in clock c
+    const int64_t aim = b.slot_start(1) + c;
+    auto assert_reset = env.post_write(HLD_CTRL, HLD_CTRL_ENGINE_RESET, aim - 2, true);
+    env.wait(assert_reset);
+    env.check(assert_reset->perform + 1 == aim, where + ": reset began " + num(assert_reset->perform + 1 - aim) +
+                                                    " clocks from its aim");
+    env.run(20);
+    WindowKind held = window_kind(read_words(env, HLD_SOLVE_WINDOW(0), 2 * n), r.window, next, n);
+    auto release = env.post_write(HLD_CTRL, 0);
+    env.wait(release);
+    b.slot0 = release->perform + 1;
+    env.run(100);
+    WindowKind after = window_kind(read_words(env, HLD_SOLVE_WINDOW(0), 2 * n), r.window, next, n);
+
+    // a reset after the fault keeps it, one before it abandons the conversion
+    const bool ended = c > fault_last;
+    const WindowKind want = ended ? kNew : kOld;
+    if (ended) r.faults++;
+    const uint32_t counted = env.rd(HLD_FAULT_COUNT(q));
+    const uint32_t flag = env.rd(HLD_IRQ_RAW) & HLD_IRQ_JOB_FAULT(q);
+    bool ok = held == want && after == want && counted == r.faults && (flag != 0) == ended;
+    if (!ok && bad++ == 0)
+      first_bad = where + ": window " + kind_name(held) + " in the reset and " + kind_name(after) + " after it, " +
+                  kind_name(want) + " expected, FAULT_COUNT " + num(counted) + " for " + num(r.faults) + ", JOB_FAULT " +
+                  num(flag != 0);
+    if (flag) env.wr_ok(HLD_IRQ_STATUS, flag);
+    r.faults = counted;
+    if (after == kOld) old_count++;
+    if (after == kNew) new_count++;
+    kinds.push_back({c, after});
+    if (after == kNew) r.window = next;
+    if (after == kMixed || after == kNeither) r.window = model_solve_window(env);
+  }
+  env.note(regime + ": window after a reset at slot-1 clock:" + runs_text(kinds));
+  env.check(bad == 0, regime + ": " + num(bad) + " of " + num(int64_t(points.size())) +
+                          " resets left an unexpected window or count, first " + first_bad);
+  env.check(old_count > 0 && new_count > 0, regime + ": the sweep never kept the old vector or never reached the new one");
+}
+
 void start_fault_reset(HldEnv& env, int q, int n) {
   if (!bench_ready(env)) return;
   Bench b(env);
@@ -662,16 +831,25 @@ void start_fault_reset(HldEnv& env, int q, int n) {
   b.period[q] = 3;
   b.phase[q] = 0;
   b.mode[q] = HLD_MODE_ADAPT;
-  Vector legal;
-  for (int j = 0; j < n; j++) {
-    legal.re[size_t(j)] = j == 0 ? 65536 : 300 + 11 * j;
-    legal.im[size_t(j)] = -(200 + 7 * j);
-  }
+  const Vector legal = legal_vector(0, n);
   check_stimulus(env, legal, n, b.basis, 0, -1, -1, "legal vector");
+  check_stimulus(env, legal_vector(63, n), n, b.basis, 0, -1, -1, "legal vector 63");
+  check_stimulus(env, sweep_vector(63, n), n, b.basis, 64, 0, 0, "overflowing vector 63");
   b.store[q] = legal;
   start(b);
 
-  // legal load, then the measured fault
+  // Legal load with the full slot. The loads of the sweeps get a slot 1 of
+  // a quarter more than this load takes, plus 1,000 clocks.
+  b.run_to(1, 0);
+  int64_t load_end = -1;
+  while (env.now() < b.slot_start(2) - 200 && load_end < 0) {
+    HldSampled job = hld_sample(env, HLD_JOB_STATUS(q));
+    if (int(job.value & 0xF) == kHldOutCommitted) load_end = job.clock - b.slot_start(1);
+  }
+  if (!env.check(load_end >= 0, "legal vector: no committed outcome seen in slot 1")) return;
+  const uint32_t load_slot = uint32_t((load_end + load_end / 4 + 1000 + 999) / 1000 * 1000);
+  env.note("legal vector at " + num(n) + " basis functions: committed by slot-1 clock " + num(load_end) +
+           ", later loads in a slot 1 of " + num(load_slot) + " clocks");
   b.run_to(2, 200);
   Expect x;
   x.outcome = kHldOutCommitted;
@@ -679,88 +857,23 @@ void start_fault_reset(HldEnv& env, int q, int n) {
   x.window = legal;
   x.good = legal;
   check_outcome(b, q, x, "legal vector");
-  Vector window = legal;
-  uint32_t faults = 0;
 
-  int k = 1;
-  Vector measured = sweep_vector(k, n);
-  check_stimulus(env, measured, n, b.basis, 64, 0, 0, "overflowing vector");
-  restart(b, [&]() { write_store(env, q, measured); });
-  b.run_to(1, 0);
-  SolveClocks clocks = watch_outcome(env, q, kHldOutConversion, b.slot_start(1), b.slot_start(2) - 200);
-  env.note("conversion fault of a starting vector at " + num(n) + " basis functions: " + clocks_text(clocks));
-  if (!env.check(clocks.status_new >= 0 && clocks.busy_first >= 0, "no conversion fault or solve busy bit seen in slot 1"))
-    return;
+  ResetRun r{b, q, load_slot, legal, legal};
+  reset_sweep(r, false);
+  reset_sweep(r, true);
+
+  // one more conversion read whole
+  whole_job(r, true, "final load");
+  const Vector last = sweep_vector(++r.serial, n);
+  const Vector before = r.window;
+  pass_start(r, last, kFaultSlot);
+  watch_solve_slot(b, 1, &before, last, "final pass");
   b.run_to(2, 200);
   x.outcome = kHldOutConversion;
   x.consecutive = 1;
-  x.faults = ++faults;
-  x.window = measured;
-  check_outcome(b, q, x, "measured fault");
-  window = measured;
-
-  const int64_t fault_first = std::max<int64_t>(clocks.status_old - 2, 0), fault_last = clocks.status_new;
-  if (HldEngineRef* model = env.engine_ref()) model->set_solve_end_clocks(-1, -1, fault_first, fault_last, 0);
-
-  // clocks up to the fault, one by one where there are few
-  std::vector<int64_t> points;
-  const int64_t step = fault_first > 160 ? (fault_first + 119) / 120 : 1;
-  for (int64_t c = 1; c <= fault_first; c += step) points.push_back(c);
-  if (points.back() != fault_first) points.push_back(fault_first);
-  points.push_back(fault_last + 1);
-  points.push_back(fault_last + 200);
-
-  int old_count = 0, new_count = 0, bad = 0;
-  std::string first_bad;
-  std::vector<std::pair<int64_t, WindowKind>> kinds;
-  for (int64_t c : points) {
-    const std::string where = "reset in slot 1 clock " + num(c);
-    const Vector next = sweep_vector(++k, n);
-    restart(b, [&]() { write_store(env, q, next); });
-
-    // reset placed to begin in clock c
-    const int64_t aim = b.slot_start(1) + c;
-    b.run_to(1, c - 40);
-    auto assert_reset = env.post_write(HLD_CTRL, HLD_CTRL_ENGINE_RESET, aim - 2, true);
-    env.wait(assert_reset);
-    env.check(assert_reset->perform + 1 == aim, where + ": reset began " + num(assert_reset->perform + 1 - aim) +
-                                                    " clocks from its aim");
-    env.run(20);
-    WindowKind held = window_kind(read_words(env, HLD_SOLVE_WINDOW(0), 2 * n), window, next, n);
-    auto release = env.post_write(HLD_CTRL, 0);
-    env.wait(release);
-    b.slot0 = release->perform + 1;
-    env.run(100);
-    WindowKind after = window_kind(read_words(env, HLD_SOLVE_WINDOW(0), 2 * n), window, next, n);
-
-    // a reset after the fault keeps it, one before it abandons the conversion
-    const bool ended = c > fault_last;
-    const WindowKind want = ended ? kNew : kOld;
-    if (ended) faults++;
-    const uint32_t counted = env.rd(HLD_FAULT_COUNT(q));
-    bool ok = held == want && after == want && counted == faults;
-    if (!ok && bad++ == 0)
-      first_bad = where + ": window " + kind_name(held) + " in the reset and " + kind_name(after) + " after it, " +
-                  kind_name(want) + " expected, FAULT_COUNT " + num(counted) + " for " + num(faults);
-    faults = counted;
-    if (after == kOld) old_count++;
-    if (after == kNew) new_count++;
-    kinds.push_back({c, after});
-    if (after == kNew) window = next;
-    if (after == kMixed || after == kNeither) window = model_solve_window(env);
-  }
-  env.note("window after a reset at slot-1 clock:" + runs_text(kinds));
-  env.check(bad == 0, num(bad) + " of " + num(int64_t(points.size())) + " resets left an unexpected window, first " + first_bad);
-  env.check(old_count > 0 && new_count > 0, "the sweep never kept the old vector or never reached the new one");
-
-  // one more conversion runs whole
-  const Vector last = sweep_vector(++k, n);
-  restart(b, [&]() { write_store(env, q, last); });
-  watch_solve_slot(b, 1, &window, last, "final pass");
-  b.run_to(2, 200);
-  x.consecutive = 1;
-  x.faults = faults + 1;
+  x.faults = ++r.faults;
   x.window = last;
+  x.good = r.good;
   check_outcome(b, q, x, "final pass");
   stop_traffic(env);
 }
@@ -782,8 +895,8 @@ void hld_add_conversion_tests(std::vector<HldTestInfo>* list) {
       {"eng_start_fault_keep",     test_start_fault_keep,     true, false, {1}, 700000},
       {"eng_start_fault_bin1",     test_start_fault_bin1,     true, false, {1}, 600000},
       {"eng_start_fault_last",     test_start_fault_last,     true, false, {1}, 600000},
-      {"eng_start_fault_reset",    test_start_fault_reset,    true, false, {1}, 6000000},
-      {"eng_start_fault_reset_32", test_start_fault_reset_32, true, false, {1}, 6000000},
+      {"eng_start_fault_reset",    test_start_fault_reset,    true, false, {1}, 5000000},
+      {"eng_start_fault_reset_32", test_start_fault_reset_32, true, false, {1}, 7000000},
   };
   list->insert(list->end(), tests.begin(), tests.end());
 }
