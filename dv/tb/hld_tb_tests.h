@@ -42,5 +42,7 @@ void hld_add_time_tests(std::vector<HldTestInfo>* list);
 void hld_add_register_tests(std::vector<HldTestInfo>* list);
 // solve window read across a starting-vector copy, appended to the list
 void hld_add_window_tests(std::vector<HldTestInfo>* list);
+// starting vectors that fail their conversion, appended to the list
+void hld_add_conversion_tests(std::vector<HldTestInfo>* list);
 
 #endif
