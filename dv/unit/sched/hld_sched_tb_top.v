@@ -81,7 +81,11 @@ module hld_sched_tb_top (
     output wire [                31:0] slot_index,
 
     // basis count of the job in its solve slot
-    output wire [                 5:0] back_num_basis
+    output wire [                 5:0] back_num_basis,
+
+    // solved vector save, seen inside the store
+    output wire                        store_saving,
+    output wire                        save_onto_window
 );
 
     localparam NUM_PATHS = `HLD_NUM_PATHS;
@@ -272,5 +276,20 @@ module hld_sched_tb_top (
         .ev_complete     (ev_complete),
         .ev_quarantine   (ev_quarantine)
     );
+
+    // Save requested or running, and a save request of the clock before
+    // aimed at the slot of the solve window
+    reg save_onto_reg;
+
+    assign store_saving = u_sched.u_store.save_req_reg || (u_sched.u_store.task_reg == 3'd4);
+
+    always @(posedge clk) begin
+        save_onto_reg <= u_sched.u_store.save_start && u_sched.u_store.last_valid_reg &&
+            !u_sched.u_store.last_kept_reg &&
+            (u_sched.u_store.save_path == u_sched.u_store.last_path_reg) &&
+            (u_sched.u_store.save_slot == u_sched.u_store.last_slot_reg);
+    end
+
+    assign save_onto_window = save_onto_reg;
 
 endmodule

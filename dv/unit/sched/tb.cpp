@@ -1926,6 +1926,213 @@ class Bench {
     }
 
     // ------------------------------------------------------------------------
+    // Save of a solved vector through an engine reset
+    // ------------------------------------------------------------------------
+    // Path 0 solves in slot 5, or in slot 13 after its slot 5 candidate was
+    // rolled back, and an engine reset begins `after` clocks after the solve
+    // end. A solve that ended before the reset is stored whole and the solve
+    // window moves to it, while one that ends in the first clock of the reset
+    // is abandoned. The slot 5 save writes beside the slot that the window
+    // shows, the slot 13 save into it. Traffic slows the save as the
+    // register file does at its fastest, with solve window reads and writes
+    // of the starting vector of path 3, which stays OFF.
+    struct ResetSaveCase {
+        int after;  // clocks from the solve end to the first clock of the reset
+        bool onto;
+        bool traffic;
+        int hold;  // clocks of the reset
+    };
+
+    void test_save_through_reset() {
+        for (int after : {0, 1, 5, 40, 100, 130})
+            for (bool onto : {false, true})
+                for (bool traffic : {false, true})
+                    for (int hold : {2, 200}) save_through_reset({after, onto, traffic, hold});
+    }
+
+    void save_through_reset(const ResetSaveCase& c) {
+        constexpr int kPath = 0, kOther = 3, kSolve = 300;
+        const uint32_t base = 0x200u + 0x40u * kPath;
+        const uint32_t other = 0x0400u + 0x100u * kOther;
+        char line[200];
+        std::snprintf(line, sizeof line, "reset %d clocks after the solve end, %s, %s, %d clocks long: ", c.after,
+                      c.onto ? "into the window's slot" : "beside the window", c.traffic ? "traffic" : "quiet",
+                      c.hold);
+        const std::string tag = std::string("save through an engine reset ") + line;
+        std::vector<int> all(2 * kBasis);
+        for (int k = 0; k < 2 * kBasis; ++k) all[k] = k;
+
+        const int failed_before = failed;
+        start_directed();
+        const Vec start_vec = random_vector(), first = random_vector(), second = random_vector();
+        Script& s = model.p[kPath].script;
+        s.cap_delay = 100; s.align_delay = 60; s.acc_delay = 60; s.sol_delay = kSolve;
+        s.sol_bin = 63; s.swap_delay = 10; s.nmse = -0x2000; s.expect_gain_ref = 0x8000;
+        s.solved = first;
+        s.expect_acc = start_vec;
+        write_start(kPath, start_vec);
+        model.p[kPath].start = start_vec;
+        reg_write(0x10C, kBasis);
+        reg_write(base, M_ADAPT);
+        reg_write(0x100, kSlotLen);
+        dut->clear = 1;
+        tick();
+        dut->clear = 0;
+        long start = cycle;
+        auto run_to = [&](int slot, long clock) {
+            while (cycle < start + slot * kSlotLen + clock) tick();
+        };
+
+        // slot 1 loads the starting vector, slot 5 solves the candidate
+        run_to(2, 10);
+        check(words_are(0xA400, start_vec, all), tag + "solve window holds the starting vector");
+        Vec old_vec = start_vec, new_vec = first;
+        int target = 5;
+        if (c.onto) {
+            run_to(6, 10);
+            check(words_are(0xA400, first, all), tag + "solve window holds the candidate");
+            s.nmse = 0;
+            run_to(9, 10);
+            uint32_t status = 0;
+            reg_peek(base + 0x10, status);
+            check((status & 0xFu) == O_ROLLED, tag + "candidate rolled back in slot 8");
+            s.nmse = -0x2000;
+            s.solved = second;
+            old_vec = first;
+            new_vec = second;
+            target = 13;
+        }
+
+        run_to(target, 0);
+        sol_start_at = -1;
+        sol_done_at = -1;
+        while (sol_start_at < 0 && cycle < start + (target + 1L) * kSlotLen) tick();
+        check(sol_start_at == start + target * kSlotLen + 1, tag + "solve starts in clock 1");
+        const long end = sol_start_at + kSolve;
+        const long reset_first = end + c.after, reset_last = reset_first + c.hold - 1;
+        const long traffic_last = reset_last + 40;
+        while (cycle < end) tick();
+
+        // solve end, reset and traffic
+        std::vector<WindowRead> reads;
+        std::vector<int> read_phase;  // 0 before the save, 1 during it, 2 after it
+        std::array<uint32_t, 2 * kBasis> written{};
+        std::array<bool, 2 * kBasis> touched{};
+        int refused = 0, late = 0, next_word = 0, read_word = 2 * kBasis - 1;
+        bool read_open = false, onto_seen = false, saving_at_reset = false;
+        long save_first = -1, save_last = -1;
+        WindowRead open{};
+        int open_phase = 0;
+        while (cycle <= traffic_last || read_open) {
+            dut->clear = cycle >= reset_first && cycle <= reset_last;
+            dut->clk = 0;
+            dut->eval();
+            const bool saving = dut->store_saving;
+            if (saving) {
+                if (save_first < 0) save_first = cycle;
+                save_last = cycle;
+            }
+            if (cycle == reset_first) saving_at_reset = saving;
+            if (cycle == end + 1) onto_seen = dut->save_onto_window;
+            const int phase = save_first < 0 ? 0 : saving ? 1 : 2;
+            if (read_open && dut->reg_rd_valid) {
+                open.answered = cycle;
+                open.value = dut->reg_rd_data;
+                check(!dut->reg_rd_error, tag + "window read answered without error");
+                reads.push_back(open);
+                read_phase.push_back(open_phase);
+                read_open = false;
+            } else if (read_open && cycle - open.issued > 64) {
+                ++late;
+                read_open = false;
+            }
+            const bool busy = c.traffic && cycle <= traffic_last;
+            const bool write_now = busy && (cycle - end) % 3 == 0;
+            if (write_now) {
+                dut->reg_wr = 1;
+                dut->reg_wr_addr = other + 4u * static_cast<uint32_t>(next_word);
+                dut->reg_wr_data = bus_rng();
+            }
+            if (busy && !read_open) {
+                dut->reg_rd = 1;
+                dut->reg_rd_addr = 0xA400u + 4u * static_cast<uint32_t>(read_word);
+                open = WindowRead{read_word, cycle, 0, 0};
+                open_phase = phase;
+                read_open = true;
+                read_word = read_word == 0 ? 2 * kBasis - 1 : read_word - 1;
+            }
+            dut->eval();
+            if (write_now) {
+                if (dut->reg_wr_error) ++refused;
+                written[next_word] = dut->reg_wr_data;
+                touched[next_word] = true;
+                next_word = (next_word + 1) % (2 * kBasis);
+            }
+            tick();
+        }
+        dut->clear = 0;
+        while (dut->store_saving && cycle < reset_last + 400) tick();
+
+        // the case reaches its aim
+        check(onto_seen == c.onto, tag + (c.onto ? "save into the slot of the window" : "save beside the window"));
+        if (c.after >= 1 && c.after <= 40) check(saving_at_reset, tag + "save requested or running at the reset");
+        if (c.after == 0) check(save_first < 0, tag + "no save of a solve ending in the first clock of the reset");
+        check(!dut->store_saving, tag + "save ended");
+
+        // words read during the save are of either vector, after it of the new one
+        const Vec& kept = c.after > 0 ? new_vec : old_vec;
+        int wrong = 0;
+        for (size_t i = 0; i < reads.size(); ++i) {
+            const WindowRead& r = reads[i];
+            const uint32_t old_word = sign_extend24(old_vec[r.word]), new_word = sign_extend24(new_vec[r.word]);
+            bool ok = read_phase[i] == 0   ? r.value == old_word
+                      : read_phase[i] == 1 ? r.value == old_word || r.value == new_word
+                                           : r.value == sign_extend24(kept[r.word]);
+            if (!ok && wrong++ < 4)
+                std::printf("   word %d read from clock %ld to %ld of the solve end: 0x%08x, old 0x%08x, new 0x%08x\n",
+                            r.word, r.issued - end, r.answered - end, r.value, old_word, new_word);
+        }
+        std::snprintf(line, sizeof line, "%d of %d window reads wrong, %d late", wrong,
+                      static_cast<int>(reads.size()), late);
+        check(wrong == 0 && late == 0, tag + line);
+        const bool read_in_reset = std::any_of(reads.begin(), reads.end(), [&](const WindowRead& r) {
+            return r.issued >= reset_first && r.answered <= reset_last;
+        });
+        if (c.traffic)
+            check(reads.size() >= 3 && refused == 0 && (c.hold < 100 || read_in_reset),
+                  tag + "window reads answered in the reset and no store write refused");
+
+        check(words_are(0xA400, kept, all),
+              tag + (c.after > 0 ? "solve window holds the new vector whole" : "solve window keeps the old vector whole"));
+        check(words_are(0xA800u + 0x100u * kPath, start_vec, all), tag + "last good window unchanged");
+        if (c.traffic) {
+            bool same = true;
+            int clocks = 0;
+            for (int k = 0; k < 2 * kBasis; ++k) {
+                if (!touched[k]) continue;
+                uint32_t v = 0;
+                reg_read(other + 4u * static_cast<uint32_t>(k), v, clocks);
+                same = same && v == sign_extend24(written[k]);
+            }
+            check(same, tag + "starting vector of path 3 holds the words written during the reset");
+        }
+
+        // the next starting vector of path 0 is converted in slot 1 after the reset
+        start = reset_last + 1;
+        run_to(2, 10);
+        check(words_are(0xA400, start_vec, all), tag + "solve window moves with the conversion after the reset");
+        if (save_first < 0)
+            std::snprintf(line, sizeof line, "no save");
+        else
+            std::snprintf(line, sizeof line, "save requested or running from clock %ld to %ld of the solve end, %s",
+                          save_first - end, save_last - end, saving_at_reset ? "running at the reset" : "ended before the reset");
+        std::printf("   %s%s, %d window reads, %d checks failed\n", tag.c_str(), line, static_cast<int>(reads.size()),
+                    failed - failed_before);
+        reset();
+        cap = align = acc = sol = Unit();
+    }
+
+    // ------------------------------------------------------------------------
     // Schedules against the model
     // ------------------------------------------------------------------------
     int pick(int lo, int hi) { return lo + static_cast<int>(rng() % (hi - lo + 1)); }
@@ -2670,6 +2877,7 @@ int main(int argc, char** argv) {
     section("starting vectors whose conversion faults", &Bench::test_start_fault);
     section("save of a solve ending at the slot end, next solve from clock 1",
             &Bench::test_save_across_boundary);
+    section("save of a solved vector through an engine reset", &Bench::test_save_through_reset);
     section("schedule, " + std::to_string(kSlots) + " slots of " + std::to_string(kSlotLen) +
                 " clocks against the model",
             &Bench::test_schedule);
