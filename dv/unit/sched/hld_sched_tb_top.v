@@ -84,6 +84,7 @@ module hld_sched_tb_top (
     output wire [                 5:0] back_num_basis,
 
     // solved vector save, seen inside the store
+    output wire [                 2:0] store_task,
     output wire                        store_saving,
     output wire                        save_onto_window
 );
@@ -277,10 +278,11 @@ module hld_sched_tb_top (
         .ev_quarantine   (ev_quarantine)
     );
 
-    // Save requested or running, and a save request of the clock before
-    // aimed at the slot of the solve window
+    // Store task, save requested or running, and a save request of the
+    // clock before aimed at the slot of the solve window
     reg save_onto_reg;
 
+    assign store_task   = u_sched.u_store.task_reg;
     assign store_saving = u_sched.u_store.save_req_reg || (u_sched.u_store.task_reg == 3'd4);
 
     always @(posedge clk) begin

@@ -1935,29 +1935,36 @@ class Bench {
     // is abandoned. The slot 5 save writes beside the slot that the window
     // shows, the slot 13 save into it. Traffic slows the save as the
     // register file does at its fastest, with solve window reads and writes
-    // of the starting vector of path 3, which stays OFF.
+    // of the starting vector of path 3, which stays OFF. In the last cases a
+    // short solve ends while the store loads the applied set of path 1, so
+    // the reset finds the save still waiting for the port.
     struct ResetSaveCase {
         int after;  // clocks from the solve end to the first clock of the reset
         bool onto;
         bool traffic;
         int hold;  // clocks of the reset
+        bool behind_load;
     };
 
     void test_save_through_reset() {
         for (int after : {0, 1, 5, 40, 100, 130})
             for (bool onto : {false, true})
                 for (bool traffic : {false, true})
-                    for (int hold : {2, 200}) save_through_reset({after, onto, traffic, hold});
+                    for (int hold : {2, 200}) save_through_reset({after, onto, traffic, hold, false});
+        for (int after : {1, 10})
+            for (bool traffic : {false, true})
+                for (int hold : {2, 200}) save_through_reset({after, false, traffic, hold, true});
     }
 
     void save_through_reset(const ResetSaveCase& c) {
-        constexpr int kPath = 0, kOther = 3, kSolve = 300;
+        constexpr int kPath = 0, kLoad = 1, kOther = 3;
+        const int solve = c.behind_load ? 40 : 300;
         const uint32_t base = 0x200u + 0x40u * kPath;
         const uint32_t other = 0x0400u + 0x100u * kOther;
         char line[200];
         std::snprintf(line, sizeof line, "reset %d clocks after the solve end, %s, %s, %d clocks long: ", c.after,
-                      c.onto ? "into the window's slot" : "beside the window", c.traffic ? "traffic" : "quiet",
-                      c.hold);
+                      c.behind_load ? "behind a load" : c.onto ? "into the window's slot" : "beside the window",
+                      c.traffic ? "traffic" : "quiet", c.hold);
         const std::string tag = std::string("save through an engine reset ") + line;
         std::vector<int> all(2 * kBasis);
         for (int k = 0; k < 2 * kBasis; ++k) all[k] = k;
@@ -1966,12 +1973,22 @@ class Bench {
         start_directed();
         const Vec start_vec = random_vector(), first = random_vector(), second = random_vector();
         Script& s = model.p[kPath].script;
-        s.cap_delay = 100; s.align_delay = 60; s.acc_delay = 60; s.sol_delay = kSolve;
+        s.cap_delay = 100; s.align_delay = 60; s.acc_delay = 60; s.sol_delay = solve;
         s.sol_bin = 63; s.swap_delay = 10; s.nmse = -0x2000; s.expect_gain_ref = 0x8000;
         s.solved = first;
         s.expect_acc = start_vec;
         write_start(kPath, start_vec);
         model.p[kPath].start = start_vec;
+        const Vec load_vec = random_vector();
+        if (c.behind_load) {
+            Script& l = model.p[kLoad].script;
+            l = s;
+            l.sol_delay = 300;
+            l.expect_acc = load_vec;
+            write_start(kLoad, load_vec);
+            model.p[kLoad].start = load_vec;
+            reg_write(0x200u + 0x40u * kLoad, M_ADAPT);
+        }
         reg_write(0x10C, kBasis);
         reg_write(base, M_ADAPT);
         reg_write(0x100, kSlotLen);
@@ -1988,6 +2005,12 @@ class Bench {
         check(words_are(0xA400, start_vec, all), tag + "solve window holds the starting vector");
         Vec old_vec = start_vec, new_vec = first;
         int target = 5;
+        if (c.behind_load) {
+            // path 1 converts in slot 2 and loads in slot 5 for its next job
+            run_to(3, 10);
+            check(words_are(0xA400, load_vec, all), tag + "solve window holds the starting vector of path 1");
+            old_vec = load_vec;
+        }
         if (c.onto) {
             run_to(6, 10);
             check(words_are(0xA400, first, all), tag + "solve window holds the candidate");
@@ -2008,7 +2031,7 @@ class Bench {
         sol_done_at = -1;
         while (sol_start_at < 0 && cycle < start + (target + 1L) * kSlotLen) tick();
         check(sol_start_at == start + target * kSlotLen + 1, tag + "solve starts in clock 1");
-        const long end = sol_start_at + kSolve;
+        const long end = sol_start_at + solve;
         const long reset_first = end + c.after, reset_last = reset_first + c.hold - 1;
         const long traffic_last = reset_last + 40;
         while (cycle < end) tick();
@@ -2032,7 +2055,14 @@ class Bench {
                 if (save_first < 0) save_first = cycle;
                 save_last = cycle;
             }
-            if (cycle == reset_first) saving_at_reset = saving;
+            if (cycle == reset_first) {
+                saving_at_reset = saving;
+                if (c.behind_load)
+                    check(dut->store_task == 1 && saving, tag + "save waits behind the load at the reset");
+                // The front units are cleared with the engine. A solve
+                // ending in this clock still reports its end.
+                cap = align = acc = Unit();
+            }
             if (cycle == end + 1) onto_seen = dut->save_onto_window;
             const int phase = save_first < 0 ? 0 : saving ? 1 : 2;
             if (read_open && dut->reg_rd_valid) {
@@ -2071,7 +2101,13 @@ class Bench {
             tick();
         }
         dut->clear = 0;
-        while (dut->store_saving && cycle < reset_last + 400) tick();
+        while (cycle < reset_last + 400) {
+            dut->clk = 0;
+            dut->eval();
+            if (!dut->store_saving) break;
+            save_last = cycle;
+            tick();
+        }
 
         // the case reaches its aim
         check(onto_seen == c.onto, tag + (c.onto ? "save into the slot of the window" : "save beside the window"));
