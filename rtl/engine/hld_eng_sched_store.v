@@ -151,6 +151,7 @@ module hld_eng_sched_store (
     reg              save_req_next;
     reg [PATH_W-1:0] save_path_reg;
     reg              save_slot_reg;
+    wire             save_take;
 
     always @(posedge clk) begin
         if (!rst_n || clear) begin
@@ -158,8 +159,6 @@ module hld_eng_sched_store (
             load_slot_reg <= 1'b0;
             copy_path_reg <= {PATH_W{1'b0}};
             copy_slot_reg <= 1'b0;
-            save_path_reg <= {PATH_W{1'b0}};
-            save_slot_reg <= 1'b0;
         end else begin
             if (load_start) begin
                 load_path_reg <= load_path;
@@ -169,10 +168,20 @@ module hld_eng_sched_store (
                 copy_path_reg <= copy_path;
                 copy_slot_reg <= copy_slot;
             end
-            if (save_start) begin
-                save_path_reg <= save_path;
-                save_slot_reg <= save_slot;
-            end
+        end
+    end
+
+    // A solve ending in the first clock of the engine reset is not stored,
+    // while a save requested before it is kept through it.
+    assign save_take = save_start && !clear;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            save_path_reg <= {PATH_W{1'b0}};
+            save_slot_reg <= 1'b0;
+        end else if (save_take) begin
+            save_path_reg <= save_path;
+            save_slot_reg <= save_slot;
         end
     end
 
@@ -201,6 +210,7 @@ module hld_eng_sched_store (
     reg                  last_kept_next;
     wire                 copy_on_last;
     wire                 copy_over_last;
+    wire                 save_ends;
 
     // read returns, two clocks behind the access
     reg  [RET_DEPTH-1:0] ret_task_reg;
@@ -240,6 +250,8 @@ module hld_eng_sched_store (
 
     assign copy_on_last   = (last_path_reg == task_path_reg) && (last_slot_reg == task_slot_reg);
     assign copy_over_last = last_valid_reg && !last_kept_reg && copy_on_last;
+
+    assign save_ends      = (task_reg == TASK_SAVE) && issue_last_reg;
 
     // tasks on the port
     always @* begin
@@ -323,7 +335,7 @@ module hld_eng_sched_store (
             TASK_IDLE: begin
                 issue_next      = {K_W{1'b0}};
                 issue_last_next = 1'b0;
-                if (save_req_reg && !save_start) begin
+                if (save_req_reg && !save_take) begin
                     save_req_next  = 1'b0;
                     task_next      = TASK_SAVE;
                     task_path_next = save_path_reg;
@@ -412,7 +424,7 @@ module hld_eng_sched_store (
             copy_req_next  = 1'b1;
             sol_ready_next = 1'b0;
         end
-        if (save_start) begin
+        if (save_take) begin
             save_req_next = 1'b1;
         end
 
@@ -424,39 +436,43 @@ module hld_eng_sched_store (
             last_slot_next  = copy_slot_reg;
             last_kept_next  = 1'b0;
         end
+
+        // The engine reset stops loads and copies at once. A save requested
+        // before it runs to its end, and only its end moves the solve window.
+        if (clear && !save_ends) begin
+            last_valid_next = last_valid_reg;
+            last_path_next  = last_path_reg;
+            last_slot_next  = last_slot_reg;
+            last_kept_next  = last_kept_reg;
+        end
+        if (clear && (task_next != TASK_SAVE)) begin
+            task_next       = TASK_IDLE;
+            task_path_next  = {PATH_W{1'b0}};
+            task_slot_next  = 1'b0;
+            issue_next      = {K_W{1'b0}};
+            issue_last_next = 1'b0;
+        end
     end
 
     always @(posedge clk) begin
         if (!rst_n || clear) begin
-            task_reg       <= TASK_IDLE;
-            task_path_reg  <= {PATH_W{1'b0}};
-            task_slot_reg  <= 1'b0;
-            issue_reg      <= {K_W{1'b0}};
-            issue_last_reg <= 1'b0;
-            load_req_reg   <= 1'b0;
-            copy_req_reg   <= 1'b0;
-            save_req_reg   <= 1'b0;
-            acc_ready_reg  <= 1'b0;
-            sol_ready_reg  <= 1'b0;
-            ret_task_reg   <= {RET_DEPTH{1'b0}};
-            ret_sol_reg    <= {RET_DEPTH{1'b0}};
+            load_req_reg  <= 1'b0;
+            copy_req_reg  <= 1'b0;
+            acc_ready_reg <= 1'b0;
+            sol_ready_reg <= 1'b0;
+            ret_task_reg  <= {RET_DEPTH{1'b0}};
+            ret_sol_reg   <= {RET_DEPTH{1'b0}};
         end else begin
-            task_reg       <= task_next;
-            task_path_reg  <= task_path_next;
-            task_slot_reg  <= task_slot_next;
-            issue_reg      <= issue_next;
-            issue_last_reg <= issue_last_next;
-            load_req_reg   <= load_req_next;
-            copy_req_reg   <= copy_req_next;
-            save_req_reg   <= save_req_next;
-            acc_ready_reg  <= acc_ready_next;
-            sol_ready_reg  <= sol_ready_next;
-            ret_task_reg   <= {ret_task_reg[0] && !task_stops, task_issued};
-            ret_sol_reg    <= {ret_sol_reg[0], task_reg == TASK_COPY_READ};
+            load_req_reg  <= load_req_next;
+            copy_req_reg  <= copy_req_next;
+            acc_ready_reg <= acc_ready_next;
+            sol_ready_reg <= sol_ready_next;
+            ret_task_reg  <= {ret_task_reg[0] && !task_stops, task_issued};
+            ret_sol_reg   <= {ret_sol_reg[0], task_reg == TASK_COPY_READ};
         end
     end
 
-    // The store and its pointers outlive the engine reset
+    // The store, its pointers and a requested save outlive the engine reset
     always @(posedge clk) begin
         if (!rst_n) begin
             sw_busy_reg    <= 1'b0;
@@ -467,12 +483,24 @@ module hld_eng_sched_store (
             ret_sw_reg     <= {RET_DEPTH{1'b0}};
             ret_mask_reg   <= {RET_DEPTH{1'b0}};
             ret_index_reg  <= {(2 * K_W) {1'b0}};
+            task_reg       <= TASK_IDLE;
+            task_path_reg  <= {PATH_W{1'b0}};
+            task_slot_reg  <= 1'b0;
+            issue_reg      <= {K_W{1'b0}};
+            issue_last_reg <= 1'b0;
+            save_req_reg   <= 1'b0;
         end else begin
             sw_busy_reg <= sw_busy_next;
-            last_valid_reg <= clear ? last_valid_reg : last_valid_next;
-            last_path_reg <= clear ? last_path_reg : last_path_next;
-            last_slot_reg <= clear ? last_slot_reg : last_slot_next;
-            last_kept_reg <= clear ? last_kept_reg : last_kept_next;
+            last_valid_reg <= last_valid_next;
+            last_path_reg <= last_path_next;
+            last_slot_reg <= last_slot_next;
+            last_kept_reg <= last_kept_next;
+            task_reg <= task_next;
+            task_path_reg <= task_path_next;
+            task_slot_reg <= task_slot_next;
+            issue_reg <= issue_next;
+            issue_last_reg <= issue_last_next;
+            save_req_reg <= save_req_next;
             ret_sw_reg <= {ret_sw_reg[0], sw_go && !store_wr};
             ret_mask_reg <= {
                 ret_mask_reg[0],
@@ -546,7 +574,8 @@ module hld_eng_sched_store (
     // The clear of the next solve waits for the last word of a save that runs
     // on past the boundary. The save ends by clock 130 of the slot, as software
     // takes at most every other port clock, and a solve writes no entry within
-    // 160 clocks of its start.
+    // 160 clocks of its start. After an engine reset the first solve starts a
+    // whole slot later.
     assign save_reading = save_req_reg || ((task_reg == TASK_SAVE) && !issue_last_reg);
     assign solved_clear = (capture_clear || clear_held_reg) && !save_reading;
 
