@@ -624,9 +624,41 @@ module hld_sched_store_chk (
     input logic save_running,
     input logic save_issued,
     input logic solved_clear,
-    input logic vector_valid
+    input logic vector_valid,
+
+    input logic                         task_write,
+    input logic [`HLD_STORE_ADDR_W-1:0] write_addr,
+    input logic [`HLD_STORE_ADDR_W-1:0] save_word0,
+    input logic                         last_valid,
+    input logic [  `HLD_PATH_SEL_W-1:0] last_path,
+    input logic                         last_slot,
+    input logic                         last_kept,
+    input logic [  `HLD_PATH_SEL_W-1:0] save_path,
+    input logic                         save_slot
 );
     /* verilator lint_on DECLFILENAME */
+
+    localparam int VECTOR_WORD_W = 6;
+    localparam int NUM_WORDS = 1 << VECTOR_WORD_W;
+    localparam logic [7:0] SAVE_CLOCKS_MAX = 8'(2 * NUM_WORDS);
+
+    logic [NUM_WORDS-1:0] save_written;
+    logic [          7:0] save_clocks;
+
+    // words written and clocks spent by the running save
+    always_ff @(posedge clk) begin
+        if (!rst_n || !save_running) begin
+            save_written <= '0;
+            save_clocks  <= '0;
+        end else begin
+            if (task_write) begin
+                save_written[write_addr[VECTOR_WORD_W-1:0]] <= 1'b1;
+            end
+            if (!save_issued && (save_clocks != 8'hFF)) begin
+                save_clocks <= save_clocks + 1'b1;
+            end
+        end
+    end
 
     // The set slot of a starting vector must be whole when its conversion
     // makes it the last good one.
@@ -634,11 +666,42 @@ module hld_sched_store_chk (
     assert property (@(posedge clk) disable iff (!rst_n || clear) copy_converted |-> !copy_writing)
     else $error("hld_sched_store_chk: starting vector converted before its copy ended");
 
+    // Every property of the save holds through the engine reset, because a
+    // save requested before it runs on.
+
     // solved vector held for its save
     a_save_source_held :
-    assert property (@(posedge clk) disable iff (!rst_n || clear)
+    assert property (@(posedge clk) disable iff (!rst_n)
         (save_queued || (save_running && !save_issued)) |-> !solved_clear && !vector_valid)
     else $error("hld_sched_store_chk: solved vector changed while its save still reads it");
+
+    a_save_request_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) save_queued |=> save_queued || save_running)
+    else $error("hld_sched_store_chk: save request dropped before its save started");
+
+    a_save_runs_on :
+    assert property (@(posedge clk) disable iff (!rst_n) save_running && !save_issued |=> save_running)
+    else $error("hld_sched_store_chk: save stopped before its last word");
+
+    // Software takes at most every other clock of the port
+    a_save_pace :
+    assert property (@(posedge clk) disable iff (!rst_n) save_running |-> save_clocks <= SAVE_CLOCKS_MAX)
+    else $error("hld_sched_store_chk: save still writing after %0d clocks", save_clocks);
+
+    a_save_target :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        save_running && task_write |-> (write_addr >> VECTOR_WORD_W) == (save_word0 >> VECTOR_WORD_W))
+    else $error("hld_sched_store_chk: save word 0x%0h outside its set slot", write_addr);
+
+    a_save_whole :
+    assert property (@(posedge clk) disable iff (!rst_n) save_running && save_issued |-> &save_written)
+    else $error("hld_sched_store_chk: save ended with words %h written", save_written);
+
+    // The solve window shows the saved vector from the clock after the save
+    a_save_moves_window :
+    assert property (@(posedge clk) disable iff (!rst_n) save_running && save_issued |=>
+        last_valid && !last_kept && (last_path == $past(save_path)) && (last_slot == $past(save_slot)))
+    else $error("hld_sched_store_chk: solve window not moved to the saved vector of path %0d", $past(save_path));
 
 endmodule
 
@@ -724,5 +787,14 @@ bind hld_eng_sched_store hld_sched_store_chk u_hld_sched_store_chk (
     .save_running  (task_reg == TASK_SAVE),
     .save_issued   (issue_last_reg),
     .solved_clear  (solved_clear),
-    .vector_valid  (vector_valid)
+    .vector_valid  (vector_valid),
+    .task_write    (ram_en && ram_wr && !sw_go),
+    .write_addr    (ram_addr),
+    .save_word0    ({slot_region(task_slot_reg), task_path_reg, {K_W{1'b0}}}),
+    .last_valid    (last_valid_reg),
+    .last_path     (last_path_reg),
+    .last_slot     (last_slot_reg),
+    .last_kept     (last_kept_reg),
+    .save_path     (task_path_reg),
+    .save_slot     (task_slot_reg)
 );
