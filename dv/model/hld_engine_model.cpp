@@ -1399,11 +1399,11 @@ void HldEngineModel::end_solve_slot(int path) {
 }
 
 // First clock of an engine reset in a solve slot. Work that reached its outcome before this clock keeps it,
-// so a fault stays counted with its flag and a starting vector whose load ended is the last good vector.
-// No completion follows, because step 1 never comes. A reset among the possible outcome clocks leaves the
-// window open between both vectors, while a fault there cannot be predicted and fails the model. The
-// conversion fault clocks are applied to every conversion fault, although a fault in a bin other than the
-// measured one may be reported in another clock.
+// so a fault stays counted with its flag, a starting vector whose load ended is the last good vector and a
+// solved vector is stored whole for the solve window. No completion follows, because step 1 never comes. A
+// reset among the possible outcome clocks leaves the windows open between both vectors, while a fault there
+// cannot be predicted and fails the model. The conversion fault clocks are applied to every conversion
+// fault, although a fault in a bin other than the measured one may be reported in another clock.
 void HldEngineModel::cut_solve_slot(int path) {
   Job& job = job_[path];
   SolveResult result = solve_result(path);
@@ -1428,6 +1428,15 @@ void HldEngineModel::cut_solve_slot(int path) {
                  std::to_string(path) + " may fall before or after its fault, which the model cannot place");
     if (!ended) return;
     if (job.kind == kStart && result.outcome == kHldOutConversion) show_start_vector(path, result.vector);
+    if (job.kind != kStart && result.solved && result.outcome != kHldOutSolver) {
+      for (HldEngCoef& c : cn_window_) c = HldEngCoef();
+      for (int j = 0; j < (int)result.cn.size(); j++) cn_window_[j] = result.cn[j];
+      solve_open_ = false;
+      if (job.record >= 0) {
+        jobs_[job.record].solved = true;
+        jobs_[job.record].cn = result.cn;
+      }
+    }
     const Health& h = health_[path];
     if (h.consecutive + 1 >= job_config(path).fault_limit && !h.quarantined) irq_events_ |= 1u << (20 + path);
     count_up(&fault_count_[path]);
@@ -1441,6 +1450,11 @@ void HldEngineModel::cut_solve_slot(int path) {
     cut_vector_[path] = result.vector;
     solve_open_ = true;
     solve_open_vector_ = result.vector;
+  }
+  if (job.kind != kStart && open) {
+    solve_open_ = true;
+    solve_open_vector_.assign(kHldEngMaxBasis, HldEngCoef());
+    for (int j = 0; j < (int)result.cn.size(); j++) solve_open_vector_[j] = result.cn[j];
   }
   if (!ended) return;
   if (job.kind != kStart) {

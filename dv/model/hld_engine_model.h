@@ -211,7 +211,8 @@ class HldEngineModel {
   const HldEngHeldDelay& held_delay(int path) const { return held_[path & 3]; }
   // Last good window word while the health monitor may still be writing it: the word of the vector before
   // this slot's change, from the capture end to the slot end. For the solve window, the word of the
-  // starting vector that a conversion in this slot may already have written.
+  // starting vector that a conversion in this slot may already have written, or of the vector of work
+  // that an engine reset cut around its end.
   bool good_word_before(uint32_t addr, uint32_t* value) const;
 
   // Slot clocks, first and last possible, in which the solve-slot work of a starting-vector job reaches
@@ -520,7 +521,7 @@ class HldEngineModel {
   SolveEndClocks solve_end_;
   bool cut_open_[kHldEngPaths] = {};
   std::vector<HldEngCoef> cut_vector_[kHldEngPaths];
-  // Solve window after a starting-vector conversion cut by an engine reset, until the window next changes
+  // Solve window after a conversion or solve cut by an engine reset, until the window next changes
   bool solve_open_ = false;
   std::vector<HldEngCoef> solve_open_vector_;
   // Held delay: state at the start of this clock, clears of this clock, the decision of each capture
