@@ -1728,6 +1728,22 @@ short for the copy, which must end as overruns with no conversion.
 ``hld_sched_store_chk`` fails a run in which a conversion ends before the
 copy of its starting vector into the set slot.
 
+The bench also cuts the save of a solved vector with an engine reset that
+begins 0, 1, 5, 40, 100 or 130 clocks after the solve end and lasts 2 or
+200 clocks. The save goes beside the set slot that the solve window shows,
+or into it after a rolled-back candidate, in quiet runs and in runs with
+solve window reads and store writes of an OFF path at the fastest pace of
+the register file. A solve that ends before the first clock of the reset
+must be stored whole. Every word read during the store must be of the old
+or the new vector, and the window must hold the new vector after it. A
+solve that ends in the first clock of the reset is not stored. Four more
+cases begin the reset while the save still waits behind a load. At that
+pace the save has ended before the resets at 130 clocks, which therefore
+check a reset after the save. ``hld_sched_store_chk`` fails a run in which
+a save request is dropped, or a save stops early, writes outside its set
+slot, leaves a word unwritten or does not move the solve window, with or
+without an engine reset.
+
 The actuator accepts a table or term write at any time and drops it while
 its writes are blocked, so the ``dpd`` bench drives such writes and expects
 them dropped with no checker message. The register file must refuse these
