@@ -1935,25 +1935,29 @@ class Bench {
     // is abandoned. The slot 5 save writes beside the slot that the window
     // shows, the slot 13 save into it. Traffic slows the save as the
     // register file does at its fastest, with solve window reads and writes
-    // of the starting vector of path 3, which stays OFF. In the last cases a
+    // of the starting vector of path 3, which stays OFF. In four cases a
     // short solve ends while the store loads the applied set of path 1, so
-    // the reset finds the save still waiting for the port.
+    // the reset finds the save still waiting for the port. In the last two
+    // the slots after the reset are of the smallest length, so the copy of
+    // the next starting vector is requested while the save still runs.
     struct ResetSaveCase {
         int after;  // clocks from the solve end to the first clock of the reset
         bool onto;
         bool traffic;
         int hold;  // clocks of the reset
         bool behind_load;
+        bool short_slots;
     };
 
     void test_save_through_reset() {
         for (int after : {0, 1, 5, 40, 100, 130})
             for (bool onto : {false, true})
                 for (bool traffic : {false, true})
-                    for (int hold : {2, 200}) save_through_reset({after, onto, traffic, hold, false});
+                    for (int hold : {2, 200}) save_through_reset({after, onto, traffic, hold, false, false});
         for (int after : {1, 10})
             for (bool traffic : {false, true})
-                for (int hold : {2, 200}) save_through_reset({after, false, traffic, hold, true});
+                for (int hold : {2, 200}) save_through_reset({after, false, traffic, hold, true, false});
+        for (int after : {1, 5}) save_through_reset({after, false, true, 2, false, true});
     }
 
     void save_through_reset(const ResetSaveCase& c) {
@@ -1962,9 +1966,9 @@ class Bench {
         const uint32_t base = 0x200u + 0x40u * kPath;
         const uint32_t other = 0x0400u + 0x100u * kOther;
         char line[200];
-        std::snprintf(line, sizeof line, "reset %d clocks after the solve end, %s, %s, %d clocks long: ", c.after,
+        std::snprintf(line, sizeof line, "reset %d clocks after the solve end, %s, %s, %d clocks long%s: ", c.after,
                       c.behind_load ? "behind a load" : c.onto ? "into the window's slot" : "beside the window",
-                      c.traffic ? "traffic" : "quiet", c.hold);
+                      c.traffic ? "traffic" : "quiet", c.hold, c.short_slots ? ", slots of 64 clocks after it" : "");
         const std::string tag = std::string("save through an engine reset ") + line;
         std::vector<int> all(2 * kBasis);
         for (int k = 0; k < 2 * kBasis; ++k) all[k] = k;
@@ -2033,7 +2037,8 @@ class Bench {
         check(sol_start_at == start + target * kSlotLen + 1, tag + "solve starts in clock 1");
         const long end = sol_start_at + solve;
         const long reset_first = end + c.after, reset_last = reset_first + c.hold - 1;
-        const long traffic_last = reset_last + 40;
+        const long traffic_last = reset_last + (c.short_slots ? 120 : 40);
+        if (c.short_slots) reg_write(0x100, kSlotMin);
         while (cycle < end) tick();
 
         // solve end, reset and traffic
@@ -2101,12 +2106,20 @@ class Bench {
             tick();
         }
         dut->clear = 0;
+        long copy_first = -1;
         while (cycle < reset_last + 400) {
             dut->clk = 0;
             dut->eval();
-            if (!dut->store_saving) break;
-            save_last = cycle;
+            if (dut->store_task == 2 && copy_first < 0) copy_first = cycle;
+            if (!dut->store_saving && (!c.short_slots || copy_first >= 0)) break;
+            if (dut->store_saving) save_last = cycle;
             tick();
+        }
+        if (c.short_slots) {
+            // the copy of slot 1 after the reset waits for the save
+            const long copy_request = reset_last + 1 + kSlotMin;
+            check(save_last >= copy_request && copy_first > save_last,
+                  tag + "copy requested during the save starts after it");
         }
 
         // the case reaches its aim
@@ -2153,10 +2166,16 @@ class Bench {
             check(same, tag + "starting vector of path 3 holds the words written during the reset");
         }
 
-        // the next starting vector of path 0 is converted in slot 1 after the reset
+        // the next starting vector of path 0 is converted in slot 1 after the
+        // reset, or its copies overrun in slots of 64 clocks
         start = reset_last + 1;
-        run_to(2, 10);
-        check(words_are(0xA400, start_vec, all), tag + "solve window moves with the conversion after the reset");
+        if (c.short_slots) {
+            while (cycle < start + 40L * kSlotMin) tick();
+            check(words_are(0xA400, new_vec, all), tag + "overrun copies keep the solve window");
+        } else {
+            run_to(2, 10);
+            check(words_are(0xA400, start_vec, all), tag + "solve window moves with the conversion after the reset");
+        }
         if (save_first < 0)
             std::snprintf(line, sizeof line, "no save");
         else
