@@ -1737,9 +1737,11 @@ the register file. A solve that ends before the first clock of the reset
 must be stored whole. Every word read during the store must be of the old
 or the new vector, and the window must hold the new vector after it. A
 solve that ends in the first clock of the reset is not stored. Four more
-cases begin the reset while the save still waits behind a load. At that
-pace the save has ended before the resets at 130 clocks, which therefore
-check a reset after the save. ``hld_sched_store_chk`` fails a run in which
+cases begin the reset while the save still waits behind a load. In two
+cases the slots after the reset are 64 clocks long, so the copy of the
+next starting vector is requested while the save runs and must start
+after it. At the pace of the traffic the save has ended before the resets
+at 130 clocks, which therefore check a reset after the save. ``hld_sched_store_chk`` fails a run in which
 a save request is dropped, or a save stops early, writes outside its set
 slot, leaves a word unwritten or does not move the solve window, with or
 without an engine reset.
