@@ -1401,7 +1401,8 @@ void HldEngineModel::end_solve_slot(int path) {
 // First clock of an engine reset in a solve slot. Work that reached its outcome before this clock keeps it,
 // so a fault stays counted with its flag and a starting vector whose load ended is the last good vector.
 // No completion follows, because step 1 never comes. A reset among the possible outcome clocks leaves the
-// window open between both vectors, while a fault there cannot be predicted and fails the model. The
+// window open between both vectors, while a fault there cannot be predicted and fails the model. A refresh
+// that ended before the reset moves the solve window to its solved vector. The
 // conversion fault clocks are applied to every conversion fault, although a fault in a bin other than the
 // measured one may be reported in another clock.
 void HldEngineModel::cut_solve_slot(int path) {
@@ -1442,11 +1443,18 @@ void HldEngineModel::cut_solve_slot(int path) {
     solve_open_ = true;
     solve_open_vector_ = result.vector;
   }
+  if (job.kind != kStart && open) {
+    solve_open_ = true;
+    solve_open_vector_ = result.vector;
+  }
   if (!ended) return;
   if (job.kind != kStart) {
+    // The store of a solved vector runs on through the reset and ends with the whole vector (section 3.1). Its
+    // duration is not specified, so words of the old vector stay allowed until the window next changes.
+    solve_open_vector_.assign(cn_window_, cn_window_ + kHldEngMaxBasis);
     for (HldEngCoef& c : cn_window_) c = HldEngCoef();
     for (int j = 0; j < (int)result.cn.size(); j++) cn_window_[j] = result.cn[j];
-    solve_open_ = false;
+    solve_open_ = true;
     if (job.record >= 0) {
       jobs_[job.record].solved = true;
       jobs_[job.record].cn = result.cn;
