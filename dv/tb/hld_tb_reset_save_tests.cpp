@@ -404,8 +404,9 @@ void run_pass(Bench& b, const Pass& pass) {
     enter_slot(b, kRollbackSolve, kAfterSlot);
   }
 
-  // C, from the normal equations of its capture, which the design's window
-  // must hold too (B entries alone at many basis functions)
+  // C, from the normal equations of its capture. The design's last good and
+  // normal equation windows are read so that the harness compares them with
+  // the model (the B entries alone at 32 basis functions).
   Words c = model_solution(env, b.basis, p, &fault);
   if (!env.check(!fault, tag + "the model solve of C faults")) return;
   if (!pass.early) {
