@@ -1458,9 +1458,13 @@ void HldEngineModel::cut_solve_slot(int path) {
   }
   if (!ended) return;
   if (job.kind != kStart) {
+    // The store of the solved vector can still run through the reset, and its words can be read from either
+    // vector until it ends (section 7). Its end is not specified, so the old words stay allowed until the
+    // window next changes.
+    solve_open_vector_.assign(cn_window_, cn_window_ + kHldEngMaxBasis);
     for (HldEngCoef& c : cn_window_) c = HldEngCoef();
     for (int j = 0; j < (int)result.cn.size(); j++) cn_window_[j] = result.cn[j];
-    solve_open_ = false;
+    solve_open_ = true;
     if (job.record >= 0) {
       jobs_[job.record].solved = true;
       jobs_[job.record].cn = result.cn;

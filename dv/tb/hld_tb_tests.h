@@ -44,5 +44,7 @@ void hld_add_register_tests(std::vector<HldTestInfo>* list);
 void hld_add_window_tests(std::vector<HldTestInfo>* list);
 // starting vectors that fail their conversion, appended to the list
 void hld_add_conversion_tests(std::vector<HldTestInfo>* list);
+// engine reset while a solved vector is stored, appended to the list
+void hld_add_reset_save_tests(std::vector<HldTestInfo>* list);
 
 #endif
