@@ -1429,9 +1429,11 @@ void HldEngineModel::cut_solve_slot(int path) {
     if (!ended) return;
     if (job.kind == kStart && result.outcome == kHldOutConversion) show_start_vector(path, result.vector);
     if (job.kind != kStart && result.solved && result.outcome != kHldOutSolver) {
+      // stored through the reset as below
+      solve_open_vector_.assign(cn_window_, cn_window_ + kHldEngMaxBasis);
       for (HldEngCoef& c : cn_window_) c = HldEngCoef();
       for (int j = 0; j < (int)result.cn.size(); j++) cn_window_[j] = result.cn[j];
-      solve_open_ = false;
+      solve_open_ = true;
       if (job.record >= 0) {
         jobs_[job.record].solved = true;
         jobs_[job.record].cn = result.cn;
