@@ -965,7 +965,9 @@ keeps the timing of section 5.1.
 A starting vector becomes the vector of the solve window when its
 conversion ends, also when the conversion ends in a conversion fault. Its
 words are written into the store before the conversion starts, so each word
-read from the window is of the old or of the new vector.
+read from the window is of the old or of the new vector. A job whose
+solve-slot work is aborted before it reaches its outcome, by the overrun of
+section 6.7 or by an engine reset, leaves the solve window unchanged.
 
 The last good vector of a path changes only in two cases. The health
 monitor changes it in the dispatch slot of an ADAPT job, between the end
