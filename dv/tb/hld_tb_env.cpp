@@ -814,7 +814,7 @@ void HldEnv::tick() {
       ok = engine_read(a, &op);
       v = op.exp_data;
       alternative = op.exp_alt;
-      if (ok && slot_final(a) && engine_refs_[0]->exact()) slot_check_start(rch_.op, a);
+      if (ok && slot_final(a) && engine_refs_[0]->exact() && !op.own_check) slot_check_start(rch_.op, a);
     } else if (a < 0x100) ok = global_read(a, &v, &alternative);
     else if (a >= 0x1000 && a < 0x5000) ok = path_read(int(a >> 12) - 1, a & 0xFFF, &v, "read of " + hld_hex(a));
     else ok = false;
@@ -1000,8 +1000,8 @@ void HldEnv::tick() {
     auto same = [&](uint32_t expected) { return ((rdone->rdata ^ expected) & rdone->exp_mask) == 0; };
     // an old window word, sign-extended
     auto same_old = [&](uint32_t word) { return rdone->rdata == uint32_t(int32_t(word << 8) >> 8); };
-    bool data_ok = rdone->resp != HLD_RESP_OKAY || rdone->deferred || rdone->exp_any || same(rdone->exp_data) ||
-                   same(rdone->exp_alt) || (rdone->have_late && same(rdone->exp_late)) ||
+    bool data_ok = rdone->resp != HLD_RESP_OKAY || rdone->deferred || rdone->own_check || rdone->exp_any ||
+                   same(rdone->exp_data) || same(rdone->exp_alt) || (rdone->have_late && same(rdone->exp_late)) ||
                    (rdone->have_old && same_old(rdone->exp_old)) ||
                    (rdone->have_late_old && same_old(rdone->exp_late_old));
     if (rdone->expected && (rdone->resp != rdone->exp_resp || !data_ok)) {

@@ -77,6 +77,9 @@ struct HldAxiOp {
 
   // engine status read, compared once its slot has ended
   bool deferred = false;
+
+  // read data checked by the test itself, the response still by the harness
+  bool own_check = false;
 };
 using HldAxiOpPtr = std::shared_ptr<HldAxiOp>;
 
