@@ -1203,5 +1203,5 @@ void test_eng_start_fault_random(HldEnv& env) {
 // Test list
 // ============================================================================
 void hld_add_conv_probe_tests(std::vector<HldTestInfo>* list) {
-  list->push_back({"eng_start_fault_random", test_eng_start_fault_random, true, false, {1, 2, 3, 4, 5}, 4000000});
+  list->push_back({"eng_start_fault_random", test_eng_start_fault_random, true, false, {1, 2, 28, 50, 53}, 4000000});
 }
