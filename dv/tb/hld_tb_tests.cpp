@@ -1543,6 +1543,7 @@ const std::vector<HldTestInfo>& hld_tests() {
     hld_add_window_tests(&list);
     hld_add_conversion_tests(&list);
     hld_add_reset_save_tests(&list);
+    hld_add_conv_probe_tests(&list);
     return list;
   }();
   return tests;

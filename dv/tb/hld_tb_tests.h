@@ -46,5 +46,7 @@ void hld_add_window_tests(std::vector<HldTestInfo>* list);
 void hld_add_conversion_tests(std::vector<HldTestInfo>* list);
 // engine reset while a solved vector is stored, appended to the list
 void hld_add_reset_save_tests(std::vector<HldTestInfo>* list);
+// random starting-vector faults and solve window reads, appended to the list
+void hld_add_conv_probe_tests(std::vector<HldTestInfo>* list);
 
 #endif
