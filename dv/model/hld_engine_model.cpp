@@ -1484,9 +1484,14 @@ void HldEngineModel::update_modes() {
     int requested = mode_due_[p];
     mode_due_[p] = -1;
     if (requested < 0) continue;
+    // Leaving ADAPT drops the sets and the reference but keeps the quarantine and the consecutive-fault
+    // count, which only QUARANTINE_CLEAR and an engine reset clear.
     if (mode_[p] == 2) {
       keep_good_window(p);
-      health_[p] = Health();
+      Health left;
+      left.quarantined = health_[p].quarantined;
+      left.consecutive = health_[p].consecutive;
+      health_[p] = left;
       good_moving_[p] = false;
     }
     held_[p].held = false;

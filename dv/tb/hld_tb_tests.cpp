@@ -1542,6 +1542,7 @@ const std::vector<HldTestInfo>& hld_tests() {
     hld_add_register_tests(&list);
     hld_add_window_tests(&list);
     hld_add_conversion_tests(&list);
+    hld_add_health_tests(&list);
     return list;
   }();
   return tests;

@@ -44,5 +44,7 @@ void hld_add_register_tests(std::vector<HldTestInfo>* list);
 void hld_add_window_tests(std::vector<HldTestInfo>* list);
 // starting vectors that fail their conversion, appended to the list
 void hld_add_conversion_tests(std::vector<HldTestInfo>* list);
+// consecutive faults and quarantine across mode changes, appended to the list
+void hld_add_health_tests(std::vector<HldTestInfo>* list);
 
 #endif
