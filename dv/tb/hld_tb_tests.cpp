@@ -1544,6 +1544,7 @@ const std::vector<HldTestInfo>& hld_tests() {
     hld_add_conversion_tests(&list);
     hld_add_reset_save_tests(&list);
     hld_add_conv_probe_tests(&list);
+    hld_add_health_tests(&list);
     return list;
   }();
   return tests;
