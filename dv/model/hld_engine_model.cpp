@@ -927,7 +927,7 @@ void HldEngineModel::record_outcome(int path, int outcome) {
     ev_fault_[path] = true;
     irq_events_ |= 1u << (16 + path);
     h.consecutive++;
-    if (h.consecutive >= job_config(path).fault_limit && !h.quarantined) {
+    if (job_config(path).fault_limit != 0 && h.consecutive >= job_config(path).fault_limit && !h.quarantined) {
       h.quarantined = true;
       irq_events_ |= 1u << (20 + path);
       // Quarantine leaves the last good set applied even after a fault that arms no swap back
@@ -1440,7 +1440,8 @@ void HldEngineModel::cut_solve_slot(int path) {
       }
     }
     const Health& h = health_[path];
-    if (h.consecutive + 1 >= job_config(path).fault_limit && !h.quarantined) irq_events_ |= 1u << (20 + path);
+    const uint32_t limit = job_config(path).fault_limit;
+    if (limit != 0 && h.consecutive + 1 >= limit && !h.quarantined) irq_events_ |= 1u << (20 + path);
     count_up(&fault_count_[path]);
     ev_fault_[path] = true;
     irq_events_ |= 1u << (16 + path);

@@ -369,9 +369,8 @@ void start_fault_small(HldEnv& env, int q) {
   x.consecutive = 2;
   check_outcome(b, q, x, "second fault");
 
-  // The model clears the consecutive-fault count when the path leaves ADAPT,
-  // which the specification does not give, so QUARANTINE_CLEAR clears it
-  // first and both agree.
+  // QUARANTINE_CLEAR restarts the consecutive-fault count before the path
+  // leaves ADAPT, so the third fault counts one
   env.wr_ok(HLD_QUARANTINE_CLEAR(q), 1);
   env.wr_ok(HLD_MODE(q), HLD_MODE_OFF);
   b.run_to(7, 200);

@@ -32,6 +32,7 @@ struct Vector {
 struct Bench {
   HldEnv& env;
   int path = 0;
+  uint32_t fault_limit = kFaultLimit;
   uint32_t slot_len = 0;
   int64_t slot0 = 0;
   // JOB_STATUS at every check, in order
@@ -79,7 +80,7 @@ void start(Bench& b, const Vector& store) {
   env.wr_ok(HLD_CTRL, HLD_CTRL_ENGINE_RESET);
   env.wr_ok(HLD_ENG_SLOT_LEN, b.slot_len);
   env.wr_ok(HLD_ENG_NUM_BASIS, uint32_t(kBasis));
-  env.wr_ok(HLD_ENG_FAULT_LIMIT, kFaultLimit);
+  env.wr_ok(HLD_ENG_FAULT_LIMIT, b.fault_limit);
   for (int j = 0; j < kBasis; j++) env.wr_ok(HLD_ENG_BASIS(j), basis_word(j));
   env.wr_ok(HLD_JOB_PERIOD(q), 5);
   env.wr_ok(HLD_JOB_PHASE(q), 0);
@@ -269,6 +270,39 @@ void fault_count_modes(HldEnv& env, int q) {
 
 void test_eng_fault_count_modes(HldEnv& env) { fault_count_modes(env, 0); }
 
+// ============================================================================
+// ENG_FAULT_LIMIT of 0
+// ============================================================================
+// Section 5.6: a limit of 0 never quarantines. Six conversion faults in a
+// row count up in JOB_STATUS and leave the path released every five slots.
+void test_eng_fault_limit_zero(HldEnv& env) {
+  bool ready = env.check(env.engine_model(), "the engine model is not built into this testbench");
+  if (!env.check(env.obs.available(), "the PA model is not built into this testbench") || !ready) return;
+  const int q = 2;
+  env.mark_unhealthy(q);
+
+  Vector faulty;
+  faulty.re[0] = 0x7FFFFF;
+  faulty.im[1] = -700;
+
+  Bench b(env);
+  b.path = q;
+  b.fault_limit = 0;
+  start(b, faulty);
+  Expect x;
+  x.outcome = kHldOutConversion;
+  for (int fault = 1; fault <= 6; fault++) {
+    b.run_to(5 * fault - 3, 200);
+    x.consecutive = fault;
+    x.faults = x.completes = uint32_t(fault);
+    x.fault_flag = true;
+    check_path(b, x, "fault " + num(fault) + " with ENG_FAULT_LIMIT 0");
+  }
+  env.note("JOB_STATUS at each check:" + b.trail);
+  for (int p = 0; p < kPaths; p++) env.tx[p].enabled = false;
+  env.run(400);
+}
+
 }  // namespace
 
 // ============================================================================
@@ -277,6 +311,7 @@ void test_eng_fault_count_modes(HldEnv& env) { fault_count_modes(env, 0); }
 void hld_add_health_tests(std::vector<HldTestInfo>* list) {
   const std::vector<HldTestInfo> tests = {
       {"eng_fault_count_modes", test_eng_fault_count_modes, true, false, {1}, 1300000},
+      {"eng_fault_limit_zero", test_eng_fault_limit_zero, true, false, {1}, 1300000},
   };
   list->insert(list->end(), tests.begin(), tests.end());
 }
