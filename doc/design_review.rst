@@ -67,7 +67,7 @@ A second reading of the plan and the requirements found the cases below.
 Each held for the plan and changed the specification. Rows DR-18 to
 DR-26 come from a later reading of every register, bank and store that
 software and the engine both reach, and of the job timing. Rows DR-30 to
-DR-36 are defects found at the top level with legal input, each fixed in
+DR-38 are defects found at the top level with legal input, each fixed in
 the design or its checkers.
 
 +-------+---------------------------------+--------------+---------------------------------+--------------------------------+
@@ -224,10 +224,10 @@ the design or its checkers.
 +-------+---------------------------------+--------------+---------------------------------+--------------------------------+
 | DR-32 | Starting-vector jobs of two     | Data         | The starting vector is read in  | ``eng_start_pair_64``,         |
 |       | paths dispatched in consecutive | corruption   | the solve slot and written into | ``_96``, ``_128``,             |
-|       | slots of 64 to 128 clocks: the  |              | the set slot while it converts. | ``eng_start_vector_window``,   |
-|       | copy of the second redirected   |              | The solve window moves with the | ``eng_start_vector_reset``,    |
-|       | the rest of the first into its  |              | conversion (sections 5.7 and    | ``unit/sched``                 |
-|       | own set slot, and the solve     |              | 6.8)                            |                                |
+|       | slots of 64 to 128 clocks: the  |              | the set slot before it          | ``eng_start_vector_window``,   |
+|       | copy of the second redirected   |              | converts. The solve window      | ``eng_start_vector_reset``,    |
+|       | the rest of the first into its  |              | moves with the conversion       | ``unit/sched``                 |
+|       | own set slot, and the solve     |              | (sections 5.7 and 6.8)          |                                |
 |       | window moved before the         |              |                                 |                                |
 |       | conversion                      |              |                                 |                                |
 +-------+---------------------------------+--------------+---------------------------------+--------------------------------+
@@ -259,6 +259,26 @@ the design or its checkers.
 |       | saved set and the solve window  |              | clock 161                       |                                |
 |       | read zeros in their later       |              | (``a_save_source_held`` of      |                                |
 |       | entries                         |              | ``hld_sched_store_chk``)        |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-37 | A starting vector whose         | Data         | The conversion starts once      | ``eng_start_fault_small_0`` to |
+|       | conversion faulted in its first | corruption   | every word is in the set slot.  | ``_3``,                        |
+|       | entries ended the conversion    |              | A copy cut by the slot boundary | ``eng_start_fault_keep``,      |
+|       | while the copy still wrote its  |              | starts no conversion and ends   | ``eng_start_fault_window_32``, |
+|       | set slot, so the solve window   |              | as an overrun (sections 5.7 and | ``eng_start_fault_random``,    |
+|       | moved onto a half-written slot  |              | 6.7)                            | ``unit/sched``                 |
+|       | and, on the copy into the slot  |              |                                 |                                |
+|       | the window showed, back onto    |              |                                 |                                |
+|       | the kept vector. A bound        |              |                                 |                                |
+|       | checker stopped the run         |              |                                 |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-38 | An engine reset within about    | Data         | A store requested before the    | ``eng_reset_save``,            |
+|       | 130 clocks of the end of a      | corruption   | first clock of the reset runs   | ``unit/sched``, checker        |
+|       | refresh cut the store of its    |              | to its end through the reset    | ``hld_sched_store_chk``        |
+|       | solved vector. The solve window |              | and moves the solve window. The |                                |
+|       | kept the old vector, or showed  |              | vector of a job that ends in    |                                |
+|       | words of both when the new      |              | that first clock is not stored  |                                |
+|       | vector went into the slot that  |              | (sections 3.1 and 5.7)          |                                |
+|       | the window showed               |              |                                 |                                |
 +-------+---------------------------------+--------------+---------------------------------+--------------------------------+
 
 3. Engine invariants and corner cases

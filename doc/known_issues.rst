@@ -283,10 +283,18 @@ them without failing.
 |                                    |                | publishes the outcome of a solve slot at |
 |                                    |                | its end, so a ``JOB_STATUS`` read in a   |
 |                                    |                | solve slot that a reset cuts is compared |
-|                                    |                | with the old value only, and the solve   |
-|                                    |                | window is not compared after a reset     |
-|                                    |                | between the end of a solve and the end   |
-|                                    |                | of its load                              |
+|                                    |                | with the old value only. A refresh       |
+|                                    |                | reports its solve end after its load, so |
+|                                    |                | a reset among its measured load-end      |
+|                                    |                | clocks leaves the solve window open      |
+|                                    |                | between the old and the new vector. The  |
+|                                    |                | clock of a conversion fault also depends |
+|                                    |                | on the job before it (near slot clock    |
+|                                    |                | 150 after a load and 290 after a fault   |
+|                                    |                | at two basis functions), so the reset    |
+|                                    |                | tests place their resets away from the   |
+|                                    |                | fault by the clocks of the kind they     |
+|                                    |                | measured                                 |
 +------------------------------------+----------------+------------------------------------------+
 | Smallest slot length               | Weakness       | A slot is at least 64 clocks (section    |
 |                                    |                | 6.1). ``eng_short_slot`` and             |
@@ -362,13 +370,6 @@ them without failing.
 |                                    |                | on, so the clock of the 16th advance is  |
 |                                    |                | not checked                              |
 +------------------------------------+----------------+------------------------------------------+
-| Solve window after a faulted       | Weakness       | The specification does not say whether   |
-| starting-vector conversion         |                | the conversion of a starting vector that |
-|                                    |                | ends in a conversion fault moves the     |
-|                                    |                | solve window. The design and the model   |
-|                                    |                | both move it, and no test reaches the    |
-|                                    |                | case                                     |
-+------------------------------------+----------------+------------------------------------------+
 | Solve slot timing in the model     | Weakness       | The engine model gives a refresh no      |
 |                                    |                | clocks in its solve slot and commits     |
 |                                    |                | every solvable refresh whatever the slot |
@@ -391,3 +392,49 @@ them without failing.
 |                                    |                | ``hld_sched_store_chk`` fails a run that |
 |                                    |                | breaks it                                |
 +------------------------------------+----------------+------------------------------------------+
+| Solve window in the model after an | Weakness       | The model shows the solved vector of a   |
+| engine reset that follows a        |                | refresh that ended before an engine      |
+| refresh                            |                | reset from the first clock of the reset, |
+|                                    |                | while the design moves the window when   |
+|                                    |                | the store of the vector ends, up to 130  |
+|                                    |                | clocks later. The model therefore allows |
+|                                    |                | the old word of each entry until the     |
+|                                    |                | window next changes, and only            |
+|                                    |                | ``eng_reset_save`` checks that two       |
+|                                    |                | agreeing passes return the new vector    |
+|                                    |                | whole                                    |
++------------------------------------+----------------+------------------------------------------+
+| Path state at a job end in the     | Weakness       | By reading of the RTL, not by a test: a  |
+| first clock of an engine reset     |                | starting-vector load that ends in the    |
+|                                    |                | first clock of an engine reset still     |
+|                                    |                | makes its vector the last good one,      |
+|                                    |                | because the set slot pointer of the path |
+|                                    |                | outlives the reset, while the solve      |
+|                                    |                | window stays on the old vector and the   |
+|                                    |                | outcome is cleared. Section 3.1 keeps    |
+|                                    |                | only the work that ended before the      |
+|                                    |                | reset. ``eng_reset_load_end`` sweeps a   |
+|                                    |                | reset over every clock around the load   |
+|                                    |                | end and accepts one change of the last   |
+|                                    |                | good window, so it does not tell this    |
+|                                    |                | clock apart                              |
++------------------------------------+----------------+------------------------------------------+
+| Window read sampling clock         | Weakness       | The specification does not give the      |
+|                                    |                | clock in which a read of the solve       |
+|                                    |                | window samples the store within its 2 to |
+|                                    |                | 64 clocks. The tests accept a word of    |
+|                                    |                | any vector that the window may show      |
+|                                    |                | between the AR handshake and ``rvalid``  |
++------------------------------------+----------------+------------------------------------------+
+| Random starting-vector probe       | Weakness       | ``eng_start_fault_random`` puts only     |
+|                                    |                | faulting starting vectors into solve     |
+|                                    |                | slots shorter than the work of a         |
+|                                    |                | dispatch slot, because the model gives   |
+|                                    |                | the solve slot no clocks (solve slot     |
+|                                    |                | timing row), places engine resets only   |
+|                                    |                | in the copies of vectors that convert,   |
+|                                    |                | because the model cannot place a reset   |
+|                                    |                | against a conversion fault, and runs no  |
+|                                    |                | refresh                                  |
++------------------------------------+----------------+------------------------------------------+
+
