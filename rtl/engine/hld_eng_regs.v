@@ -177,17 +177,17 @@ module hld_eng_regs (
 
     localparam [1:0] PART_EXP = 2'd2;
 
-    // Read address predecoded in bit pairs, pair k holding bits 2k+3:2k+2
-    localparam NUM_PAIRS = 7;
+    // Word offset in a page (reg_rd_addr[7:2]) predecoded in bit pairs,
+    // pair k holding bits 2k+3:2k+2
+    localparam NUM_PAIRS = 3;
     localparam PAIR_32 = 0;
     localparam PAIR_54 = 4;
     localparam PAIR_76 = 8;
-    localparam PAIR_98 = 12;
-    localparam PAIR_1110 = 16;
-    localparam PAIR_1312 = 20;
-    localparam PAIR_1514 = 24;
-    localparam LINE_GLOBAL = PAIR_98 + 1;
-    localparam LINE_PATH = PAIR_98 + 2;
+
+    // Offsets of the global page
+    localparam NUM_OFFSETS = 64;
+    localparam OFFSET_TERM = 16;
+    localparam OFFSET_BASIS = 32;
 
     // Decoded blocks
     localparam HIT_W = 8;
@@ -203,10 +203,10 @@ module hld_eng_regs (
     // ------------------------------------------------------------------------
     // Address decode
     // ------------------------------------------------------------------------
-    // Each block is a flat compare of the word address, because a register
-    // read answers in the clock of reg_rd and a priority chain of compares
-    // does not fit between the input and output budgets of the unit. A
-    // normal equation entry takes precedence over the solve and good pages.
+    // Each block is a flat compare of the word address, because reg_rd_error
+    // and reg_rd_valid answer in the clock of reg_rd and a priority chain of
+    // compares does not fit between the input and output budgets of the unit.
+    // A normal equation entry takes precedence over the solve and good pages.
     function [HIT_W-1:0] decode_block;
         input [ADDR_W-1:2] addr;
         reg ne_entry;
@@ -247,7 +247,7 @@ module hld_eng_regs (
     wire [            3:0] wr_word;
     wire [            3:0] rd_word;
 
-    // Pair lines of the read address
+    // Pair lines of the read offset
     (* keep *)
     wire [NUM_PAIRS*4-1:0] rd_pair_hit;
 
@@ -436,30 +436,32 @@ module hld_eng_regs (
     // Register reads
     // ------------------------------------------------------------------------
     reg     [          NUM_WORDS*DATA_W-1:0] global_words;
+    reg     [        NUM_OFFSETS*DATA_W-1:0] global_page_words;
     reg     [NUM_PATHS*NUM_WORDS*DATA_W-1:0] path_words;
-    wire                                     rd_low_page;
-    reg     [                    DATA_W-1:0] read_word;
+    reg     [                    DATA_W-1:0] global_read;
+    reg     [                    DATA_W-1:0] path_read;
     wire                                     read_error;
     wire                                     rd_window;
     wire                                     rd_mapped;
     wire                                     rd_store_solve;
     wire                                     rd_store_good;
+    wire                                     answer;
+    wire                                     answer_error;
+    wire    [                    DATA_W-1:0] answer_data;
 
-    // The pair lines, pages and selects are kept as nets, because synthesis
-    // otherwise merges the decode into the AND-OR and lengthens the path
-    // from reg_rd_addr.
+    // The pair lines, offset selects, page lines and page words are kept as
+    // nets, because synthesis otherwise folds the page compare into the
+    // AND-OR, where it lengthens the path from reg_rd_addr.
+    (* keep *)
+    wire    [               NUM_OFFSETS-1:0] rd_offset_sel;
     (* keep *)
     wire                                     rd_global_page;
     (* keep *)
     wire                                     rd_path_page;
     (* keep *)
-    wire    [                 NUM_WORDS-1:0] rd_global_sel;
+    wire    [                    DATA_W-1:0] rd_global_word;
     (* keep *)
-    wire    [       NUM_PATHS*NUM_WORDS-1:0] rd_path_sel;
-    (* keep *)
-    wire    [                 NUM_TERMS-1:0] rd_term_sel;
-    (* keep *)
-    wire    [                 NUM_BASIS-1:0] rd_basis_sel;
+    wire    [                    DATA_W-1:0] rd_path_word;
 
     integer                                  w;
     integer                                  offset;
@@ -484,6 +486,18 @@ module hld_eng_regs (
         global_words[WORD_TX_POWER_MIN*DATA_W+:POWER_W]      = tx_power_min_reg;
         global_words[WORD_STATUS*DATA_W+:ENG_STATUS_W]       = eng_status;
         global_words[WORD_SLOT_INDEX*DATA_W+:DATA_W]         = slot_index;
+    end
+
+    // Global page by offset: words, terms in bits 4:1, basis entries
+    always @* begin
+        global_page_words = {(NUM_OFFSETS * DATA_W) {1'b0}};
+        global_page_words[0+:NUM_WORDS*DATA_W] = global_words;
+        for (w = 0; w < NUM_TERMS; w = w + 1) begin
+            global_page_words[(OFFSET_TERM+w)*DATA_W+1+:TERM_W] = term_reg[w*TERM_W+:TERM_W];
+        end
+        for (w = 0; w < NUM_BASIS; w = w + 1) begin
+            global_page_words[(OFFSET_BASIS+w)*DATA_W+:BASIS_W] = basis_reg[w*BASIS_W+:BASIS_W];
+        end
     end
 
     // Path words, QUARANTINE_CLEAR reading 0
@@ -516,48 +530,35 @@ module hld_eng_regs (
         end
     end
 
-    // One-hot selects from the pair lines
-    assign rd_low_page = rd_pair_hit[PAIR_1514] && rd_pair_hit[PAIR_1312] && rd_pair_hit[PAIR_1110];
-    assign rd_global_page = rd_low_page && rd_pair_hit[LINE_GLOBAL];
-    assign rd_path_page = rd_low_page && rd_pair_hit[LINE_PATH];
-
+    // One-hot offset selects from the pair lines. Both pages share them, and
+    // no page bit enters a select, so reg_rd_addr[15:8] reaches reg_rd_data
+    // through the page compare and the final AND-OR alone.
     generate
-        for (index = 0; index < NUM_WORDS; index = index + 1) begin : g_global_sel
-            assign rd_global_sel[index] = rd_global_page && rd_pair_hit[PAIR_76] &&
-                rd_pair_hit[PAIR_54+index/4] && rd_pair_hit[PAIR_32+index%4];
-        end
-        for (index = 0; index < NUM_PATHS * NUM_WORDS; index = index + 1) begin : g_path_sel
-            assign rd_path_sel[index] = rd_path_page && rd_pair_hit[PAIR_76+index/NUM_WORDS] &&
-                rd_pair_hit[PAIR_54+(index%NUM_WORDS)/4] && rd_pair_hit[PAIR_32+index%4];
-        end
-        for (index = 0; index < NUM_TERMS; index = index + 1) begin : g_term_sel
-            assign rd_term_sel[index] = rd_global_page && rd_pair_hit[PAIR_76+1] &&
-                rd_pair_hit[PAIR_54+index/4] && rd_pair_hit[PAIR_32+index%4];
-        end
-        for (index = 0; index < NUM_BASIS; index = index + 1) begin : g_basis_sel
-            assign rd_basis_sel[index] = rd_global_page && rd_pair_hit[PAIR_76+2+index/16] &&
+        for (index = 0; index < NUM_OFFSETS; index = index + 1) begin : g_offset_sel
+            assign rd_offset_sel[index] = rd_pair_hit[PAIR_76+index/16] &&
                 rd_pair_hit[PAIR_54+(index%16)/4] && rd_pair_hit[PAIR_32+index%4];
         end
     endgenerate
 
-    // AND-OR of the selected words
+    // Page lines, closed while a window answers
+    assign rd_global_page = (reg_rd_addr[15:8] == PAGE_GLOBAL) && !answer;
+    assign rd_path_page   = (reg_rd_addr[15:8] == PAGE_PATH) && !answer;
+
+    // AND-OR of the selected offset in each page
     always @* begin
-        read_word = {DATA_W{1'b0}};
-        for (w = 0; w < NUM_WORDS; w = w + 1) begin
-            read_word = read_word | ({DATA_W{rd_global_sel[w]}} & global_words[w*DATA_W+:DATA_W]);
+        global_read = {DATA_W{1'b0}};
+        path_read   = {DATA_W{1'b0}};
+        for (w = 0; w < NUM_OFFSETS; w = w + 1) begin
+            global_read = global_read |
+                ({DATA_W{rd_offset_sel[w]}} & global_page_words[w*DATA_W+:DATA_W]);
         end
         for (w = 0; w < NUM_PATHS * NUM_WORDS; w = w + 1) begin
-            read_word = read_word | ({DATA_W{rd_path_sel[w]}} & path_words[w*DATA_W+:DATA_W]);
-        end
-        for (w = 0; w < NUM_BASIS; w = w + 1) begin
-            read_word[BASIS_W-1:0] = read_word[BASIS_W-1:0] |
-                ({BASIS_W{rd_basis_sel[w]}} & basis_reg[w*BASIS_W+:BASIS_W]);
-        end
-        for (w = 0; w < NUM_TERMS; w = w + 1) begin
-            read_word[TERM_W:1] = read_word[TERM_W:1] |
-                ({TERM_W{rd_term_sel[w]}} & term_reg[w*TERM_W+:TERM_W]);
+            path_read = path_read | ({DATA_W{rd_offset_sel[w]}} & path_words[w*DATA_W+:DATA_W]);
         end
     end
+
+    assign rd_global_word = global_read;
+    assign rd_path_word   = path_read;
 
     assign rd_window = rd_hit[HIT_START] || rd_hit[HIT_NE] || rd_hit[HIT_SOLVE] || rd_hit[HIT_GOOD];
     assign rd_mapped  = (rd_hit[HIT_CONFIG] && GLOBAL_READABLE[rd_word]) || rd_hit[HIT_TERM] ||
@@ -570,10 +571,6 @@ module hld_eng_regs (
     // ------------------------------------------------------------------------
     // Window reads and store writes
     // ------------------------------------------------------------------------
-    wire              answer;
-    wire              answer_error;
-    wire [DATA_W-1:0] answer_data;
-
     hld_eng_regs_window u_window (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -634,8 +631,11 @@ module hld_eng_regs (
     // ------------------------------------------------------------------------
     // Outputs
     // ------------------------------------------------------------------------
+    // The page lines, one of them at most open and both closed by a window
+    // answer, choose between the page words in the last gate.
+    assign reg_rd_data      = ({DATA_W{answer}} & answer_data) |
+        ({DATA_W{rd_global_page}} & rd_global_word) | ({DATA_W{rd_path_page}} & rd_path_word);
     assign reg_rd_valid     = (reg_rd && !rd_window) || answer;
-    assign reg_rd_data      = answer ? answer_data : read_word;
     assign reg_rd_error     = answer ? answer_error : read_error;
 
     assign slot_len         = slot_len_reg;
