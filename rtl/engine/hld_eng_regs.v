@@ -177,17 +177,17 @@ module hld_eng_regs (
 
     localparam [1:0] PART_EXP = 2'd2;
 
-    // Word offset in a page (reg_rd_addr[7:2]) predecoded in bit pairs,
-    // pair k holding bits 2k+3:2k+2
-    localparam NUM_PAIRS = 3;
+    // Read offset in a page (reg_rd_addr[7:2]) in groups of 16 words, the
+    // word in a group predecoded in bit pairs, pair k holding bits 2k+3:2k+2
+    localparam NUM_PAIRS = 2;
     localparam PAIR_32 = 0;
     localparam PAIR_54 = 4;
-    localparam PAIR_76 = 8;
-
-    // Offsets of the global page
     localparam NUM_OFFSETS = 64;
+    localparam GROUP_WORDS = 16;
+    localparam NUM_GROUPS = 2 * NUM_OFFSETS / GROUP_WORDS;
     localparam OFFSET_TERM = 16;
     localparam OFFSET_BASIS = 32;
+    localparam OFFSET_PATH = NUM_OFFSETS;
 
     // Decoded blocks
     localparam HIT_W = 8;
@@ -206,7 +206,8 @@ module hld_eng_regs (
     // Each block is a flat compare of the word address, because reg_rd_error
     // and reg_rd_valid answer in the clock of reg_rd and a priority chain of
     // compares does not fit between the input and output budgets of the unit.
-    // A normal equation entry takes precedence over the solve and good pages.
+    // The read data has a decode of its own (register reads). A normal
+    // equation entry takes precedence over the solve and good pages.
     function [HIT_W-1:0] decode_block;
         input [ADDR_W-1:2] addr;
         reg ne_entry;
@@ -247,8 +248,7 @@ module hld_eng_regs (
     wire [            3:0] wr_word;
     wire [            3:0] rd_word;
 
-    // Pair lines of the read offset
-    (* keep *)
+    // Pair lines of the word in a group
     wire [NUM_PAIRS*4-1:0] rd_pair_hit;
 
     assign wr_hit        = decode_block(reg_wr_addr[ADDR_W-1:2]);
@@ -436,10 +436,10 @@ module hld_eng_regs (
     // Register reads
     // ------------------------------------------------------------------------
     reg     [          NUM_WORDS*DATA_W-1:0] global_words;
-    reg     [        NUM_OFFSETS*DATA_W-1:0] global_page_words;
     reg     [NUM_PATHS*NUM_WORDS*DATA_W-1:0] path_words;
-    reg     [                    DATA_W-1:0] global_read;
-    reg     [                    DATA_W-1:0] path_read;
+    reg     [      2*NUM_OFFSETS*DATA_W-1:0] page_words;
+    reg     [         NUM_GROUPS*DATA_W-1:0] group_words;
+    reg     [                    DATA_W-1:0] read_word;
     wire                                     read_error;
     wire                                     rd_window;
     wire                                     rd_mapped;
@@ -449,19 +449,13 @@ module hld_eng_regs (
     wire                                     answer_error;
     wire    [                    DATA_W-1:0] answer_data;
 
-    // The pair lines, offset selects, page lines and page words are kept as
-    // nets, because synthesis otherwise folds the page compare into the
-    // AND-OR, where it lengthens the path from reg_rd_addr.
+    // The word selects and group lines are kept as nets, because synthesis
+    // otherwise merges the group compare into the AND-OR of the words and
+    // lengthens the path from reg_rd_addr.
     (* keep *)
-    wire    [               NUM_OFFSETS-1:0] rd_offset_sel;
+    wire    [               GROUP_WORDS-1:0] rd_word_sel;
     (* keep *)
-    wire                                     rd_global_page;
-    (* keep *)
-    wire                                     rd_path_page;
-    (* keep *)
-    wire    [                    DATA_W-1:0] rd_global_word;
-    (* keep *)
-    wire    [                    DATA_W-1:0] rd_path_word;
+    wire    [                NUM_GROUPS-1:0] rd_group_line;
 
     integer                                  w;
     integer                                  offset;
@@ -486,18 +480,6 @@ module hld_eng_regs (
         global_words[WORD_TX_POWER_MIN*DATA_W+:POWER_W]      = tx_power_min_reg;
         global_words[WORD_STATUS*DATA_W+:ENG_STATUS_W]       = eng_status;
         global_words[WORD_SLOT_INDEX*DATA_W+:DATA_W]         = slot_index;
-    end
-
-    // Global page by offset: words, terms in bits 4:1, basis entries
-    always @* begin
-        global_page_words = {(NUM_OFFSETS * DATA_W) {1'b0}};
-        global_page_words[0+:NUM_WORDS*DATA_W] = global_words;
-        for (w = 0; w < NUM_TERMS; w = w + 1) begin
-            global_page_words[(OFFSET_TERM+w)*DATA_W+1+:TERM_W] = term_reg[w*TERM_W+:TERM_W];
-        end
-        for (w = 0; w < NUM_BASIS; w = w + 1) begin
-            global_page_words[(OFFSET_BASIS+w)*DATA_W+:BASIS_W] = basis_reg[w*BASIS_W+:BASIS_W];
-        end
     end
 
     // Path words, QUARANTINE_CLEAR reading 0
@@ -530,35 +512,49 @@ module hld_eng_regs (
         end
     end
 
-    // One-hot offset selects from the pair lines. Both pages share them, and
-    // no page bit enters a select, so reg_rd_addr[15:8] reaches reg_rd_data
-    // through the page compare and the final AND-OR alone.
+    // Both pages by offset, terms in bits 4:1
+    always @* begin
+        page_words = {(2 * NUM_OFFSETS * DATA_W) {1'b0}};
+        page_words[0+:NUM_WORDS*DATA_W] = global_words;
+        for (w = 0; w < NUM_TERMS; w = w + 1) begin
+            page_words[(OFFSET_TERM+w)*DATA_W+1+:TERM_W] = term_reg[w*TERM_W+:TERM_W];
+        end
+        for (w = 0; w < NUM_BASIS; w = w + 1) begin
+            page_words[(OFFSET_BASIS+w)*DATA_W+:BASIS_W] = basis_reg[w*BASIS_W+:BASIS_W];
+        end
+        page_words[OFFSET_PATH*DATA_W+:NUM_PATHS*NUM_WORDS*DATA_W] = path_words;
+    end
+
+    // Word selects from reg_rd_addr[5:2] alone, shared by every group
     generate
-        for (index = 0; index < NUM_OFFSETS; index = index + 1) begin : g_offset_sel
-            assign rd_offset_sel[index] = rd_pair_hit[PAIR_76+index/16] &&
-                rd_pair_hit[PAIR_54+(index%16)/4] && rd_pair_hit[PAIR_32+index%4];
+        for (index = 0; index < GROUP_WORDS; index = index + 1) begin : g_word_sel
+            assign rd_word_sel[index] = rd_pair_hit[PAIR_54+index/4] && rd_pair_hit[PAIR_32+index%4];
         end
     endgenerate
 
-    // Page lines, closed while a window answers
-    assign rd_global_page = (reg_rd_addr[15:8] == PAGE_GLOBAL) && !answer;
-    assign rd_path_page   = (reg_rd_addr[15:8] == PAGE_PATH) && !answer;
-
-    // AND-OR of the selected offset in each page
-    always @* begin
-        global_read = {DATA_W{1'b0}};
-        path_read   = {DATA_W{1'b0}};
-        for (w = 0; w < NUM_OFFSETS; w = w + 1) begin
-            global_read = global_read |
-                ({DATA_W{rd_offset_sel[w]}} & global_page_words[w*DATA_W+:DATA_W]);
+    // Group lines from reg_rd_addr[15:6], closed while a window answers
+    generate
+        for (index = 0; index < NUM_GROUPS; index = index + 1) begin : g_group_line
+            localparam [7:0] PAGE = (index < NUM_GROUPS / 2) ? PAGE_GLOBAL : PAGE_PATH;
+            localparam integer QUARTER = index % 4;
+            assign rd_group_line[index] = (reg_rd_addr[15:6] == {PAGE, QUARTER[1:0]}) && !answer;
         end
-        for (w = 0; w < NUM_PATHS * NUM_WORDS; w = w + 1) begin
-            path_read = path_read | ({DATA_W{rd_offset_sel[w]}} & path_words[w*DATA_W+:DATA_W]);
+    endgenerate
+
+    // Each group is an AND-OR of its words under the word selects, and the
+    // group lines, one open at most, pick a group in the last AND-OR. The
+    // page and group bits of the address cross their compare and that gate.
+    always @* begin
+        group_words = {(NUM_GROUPS * DATA_W) {1'b0}};
+        for (w = 0; w < 2 * NUM_OFFSETS; w = w + 1) begin
+            group_words[(w/GROUP_WORDS)*DATA_W+:DATA_W] = group_words[(w/GROUP_WORDS)*DATA_W+:DATA_W] |
+                ({DATA_W{rd_word_sel[w%GROUP_WORDS]}} & page_words[w*DATA_W+:DATA_W]);
+        end
+        read_word = {DATA_W{1'b0}};
+        for (w = 0; w < NUM_GROUPS; w = w + 1) begin
+            read_word = read_word | ({DATA_W{rd_group_line[w]}} & group_words[w*DATA_W+:DATA_W]);
         end
     end
-
-    assign rd_global_word = global_read;
-    assign rd_path_word   = path_read;
 
     assign rd_window = rd_hit[HIT_START] || rd_hit[HIT_NE] || rd_hit[HIT_SOLVE] || rd_hit[HIT_GOOD];
     assign rd_mapped  = (rd_hit[HIT_CONFIG] && GLOBAL_READABLE[rd_word]) || rd_hit[HIT_TERM] ||
@@ -631,10 +627,7 @@ module hld_eng_regs (
     // ------------------------------------------------------------------------
     // Outputs
     // ------------------------------------------------------------------------
-    // The page lines, one of them at most open and both closed by a window
-    // answer, choose between the page words in the last gate.
-    assign reg_rd_data      = ({DATA_W{answer}} & answer_data) |
-        ({DATA_W{rd_global_page}} & rd_global_word) | ({DATA_W{rd_path_page}} & rd_path_word);
+    assign reg_rd_data      = ({DATA_W{answer}} & answer_data) | read_word;
     assign reg_rd_valid     = (reg_rd && !rd_window) || answer;
     assign reg_rd_error     = answer ? answer_error : read_error;
 
