@@ -449,11 +449,11 @@ module hld_eng_regs (
     wire                                     answer_error;
     wire    [                    DATA_W-1:0] answer_data;
 
-    // The word selects and group lines are kept as nets, because synthesis
-    // otherwise merges the group compare into the AND-OR of the words and
-    // lengthens the path from reg_rd_addr.
-    (* keep *)
     wire    [               GROUP_WORDS-1:0] rd_word_sel;
+
+    // The group lines are kept as nets, because synthesis otherwise merges
+    // the group compare into the AND-OR of the words and lengthens the path
+    // from reg_rd_addr.
     (* keep *)
     wire    [                NUM_GROUPS-1:0] rd_group_line;
 
