@@ -458,6 +458,7 @@ module hld_eng_regs (
     wire    [                NUM_GROUPS-1:0] rd_group_line;
 
     integer                                  w;
+    integer                                  entry;
     integer                                  offset;
 
     // Global words
@@ -516,11 +517,11 @@ module hld_eng_regs (
     always @* begin
         page_words = {(2 * NUM_OFFSETS * DATA_W) {1'b0}};
         page_words[0+:NUM_WORDS*DATA_W] = global_words;
-        for (w = 0; w < NUM_TERMS; w = w + 1) begin
-            page_words[(OFFSET_TERM+w)*DATA_W+1+:TERM_W] = term_reg[w*TERM_W+:TERM_W];
+        for (entry = 0; entry < NUM_TERMS; entry = entry + 1) begin
+            page_words[(OFFSET_TERM+entry)*DATA_W+1+:TERM_W] = term_reg[entry*TERM_W+:TERM_W];
         end
-        for (w = 0; w < NUM_BASIS; w = w + 1) begin
-            page_words[(OFFSET_BASIS+w)*DATA_W+:BASIS_W] = basis_reg[w*BASIS_W+:BASIS_W];
+        for (entry = 0; entry < NUM_BASIS; entry = entry + 1) begin
+            page_words[(OFFSET_BASIS+entry)*DATA_W+:BASIS_W] = basis_reg[entry*BASIS_W+:BASIS_W];
         end
         page_words[OFFSET_PATH*DATA_W+:NUM_PATHS*NUM_WORDS*DATA_W] = path_words;
     end
