@@ -177,17 +177,17 @@ module hld_eng_regs (
 
     localparam [1:0] PART_EXP = 2'd2;
 
-    // Read address predecoded in bit pairs, pair k holding bits 2k+3:2k+2
-    localparam NUM_PAIRS = 7;
+    // Read offset in a page (reg_rd_addr[7:2]) in groups of 16 words, the
+    // word in a group predecoded in bit pairs, pair k holding bits 2k+3:2k+2
+    localparam NUM_PAIRS = 2;
     localparam PAIR_32 = 0;
     localparam PAIR_54 = 4;
-    localparam PAIR_76 = 8;
-    localparam PAIR_98 = 12;
-    localparam PAIR_1110 = 16;
-    localparam PAIR_1312 = 20;
-    localparam PAIR_1514 = 24;
-    localparam LINE_GLOBAL = PAIR_98 + 1;
-    localparam LINE_PATH = PAIR_98 + 2;
+    localparam NUM_OFFSETS = 64;
+    localparam GROUP_WORDS = 16;
+    localparam NUM_GROUPS = 2 * NUM_OFFSETS / GROUP_WORDS;
+    localparam OFFSET_TERM = 16;
+    localparam OFFSET_BASIS = 32;
+    localparam OFFSET_PATH = NUM_OFFSETS;
 
     // Decoded blocks
     localparam HIT_W = 8;
@@ -203,10 +203,11 @@ module hld_eng_regs (
     // ------------------------------------------------------------------------
     // Address decode
     // ------------------------------------------------------------------------
-    // Each block is a flat compare of the word address, because a register
-    // read answers in the clock of reg_rd and a priority chain of compares
-    // does not fit between the input and output budgets of the unit. A
-    // normal equation entry takes precedence over the solve and good pages.
+    // Each block is a flat compare of the word address, because reg_rd_error
+    // and reg_rd_valid answer in the clock of reg_rd and a priority chain of
+    // compares does not fit between the input and output budgets of the unit.
+    // The read data has a decode of its own (register reads). A normal
+    // equation entry takes precedence over the solve and good pages.
     function [HIT_W-1:0] decode_block;
         input [ADDR_W-1:2] addr;
         reg ne_entry;
@@ -247,8 +248,7 @@ module hld_eng_regs (
     wire [            3:0] wr_word;
     wire [            3:0] rd_word;
 
-    // Pair lines of the read address
-    (* keep *)
+    // Pair lines of the word in a group
     wire [NUM_PAIRS*4-1:0] rd_pair_hit;
 
     assign wr_hit        = decode_block(reg_wr_addr[ADDR_W-1:2]);
@@ -437,31 +437,28 @@ module hld_eng_regs (
     // ------------------------------------------------------------------------
     reg     [          NUM_WORDS*DATA_W-1:0] global_words;
     reg     [NUM_PATHS*NUM_WORDS*DATA_W-1:0] path_words;
-    wire                                     rd_low_page;
+    reg     [      2*NUM_OFFSETS*DATA_W-1:0] page_words;
+    reg     [         NUM_GROUPS*DATA_W-1:0] group_words;
     reg     [                    DATA_W-1:0] read_word;
     wire                                     read_error;
     wire                                     rd_window;
     wire                                     rd_mapped;
     wire                                     rd_store_solve;
     wire                                     rd_store_good;
+    wire                                     answer;
+    wire                                     answer_error;
+    wire    [                    DATA_W-1:0] answer_data;
 
-    // The pair lines, pages and selects are kept as nets, because synthesis
-    // otherwise merges the decode into the AND-OR and lengthens the path
+    wire    [               GROUP_WORDS-1:0] rd_word_sel;
+
+    // The group lines are kept as nets, because synthesis otherwise merges
+    // the group compare into the AND-OR of the words and lengthens the path
     // from reg_rd_addr.
     (* keep *)
-    wire                                     rd_global_page;
-    (* keep *)
-    wire                                     rd_path_page;
-    (* keep *)
-    wire    [                 NUM_WORDS-1:0] rd_global_sel;
-    (* keep *)
-    wire    [       NUM_PATHS*NUM_WORDS-1:0] rd_path_sel;
-    (* keep *)
-    wire    [                 NUM_TERMS-1:0] rd_term_sel;
-    (* keep *)
-    wire    [                 NUM_BASIS-1:0] rd_basis_sel;
+    wire    [                NUM_GROUPS-1:0] rd_group_line;
 
     integer                                  w;
+    integer                                  entry;
     integer                                  offset;
 
     // Global words
@@ -516,46 +513,47 @@ module hld_eng_regs (
         end
     end
 
-    // One-hot selects from the pair lines
-    assign rd_low_page = rd_pair_hit[PAIR_1514] && rd_pair_hit[PAIR_1312] && rd_pair_hit[PAIR_1110];
-    assign rd_global_page = rd_low_page && rd_pair_hit[LINE_GLOBAL];
-    assign rd_path_page = rd_low_page && rd_pair_hit[LINE_PATH];
+    // Both pages by offset, terms in bits 4:1
+    always @* begin
+        page_words = {(2 * NUM_OFFSETS * DATA_W) {1'b0}};
+        page_words[0+:NUM_WORDS*DATA_W] = global_words;
+        for (entry = 0; entry < NUM_TERMS; entry = entry + 1) begin
+            page_words[(OFFSET_TERM+entry)*DATA_W+1+:TERM_W] = term_reg[entry*TERM_W+:TERM_W];
+        end
+        for (entry = 0; entry < NUM_BASIS; entry = entry + 1) begin
+            page_words[(OFFSET_BASIS+entry)*DATA_W+:BASIS_W] = basis_reg[entry*BASIS_W+:BASIS_W];
+        end
+        page_words[OFFSET_PATH*DATA_W+:NUM_PATHS*NUM_WORDS*DATA_W] = path_words;
+    end
 
+    // Word selects from reg_rd_addr[5:2] alone, shared by every group
     generate
-        for (index = 0; index < NUM_WORDS; index = index + 1) begin : g_global_sel
-            assign rd_global_sel[index] = rd_global_page && rd_pair_hit[PAIR_76] &&
-                rd_pair_hit[PAIR_54+index/4] && rd_pair_hit[PAIR_32+index%4];
-        end
-        for (index = 0; index < NUM_PATHS * NUM_WORDS; index = index + 1) begin : g_path_sel
-            assign rd_path_sel[index] = rd_path_page && rd_pair_hit[PAIR_76+index/NUM_WORDS] &&
-                rd_pair_hit[PAIR_54+(index%NUM_WORDS)/4] && rd_pair_hit[PAIR_32+index%4];
-        end
-        for (index = 0; index < NUM_TERMS; index = index + 1) begin : g_term_sel
-            assign rd_term_sel[index] = rd_global_page && rd_pair_hit[PAIR_76+1] &&
-                rd_pair_hit[PAIR_54+index/4] && rd_pair_hit[PAIR_32+index%4];
-        end
-        for (index = 0; index < NUM_BASIS; index = index + 1) begin : g_basis_sel
-            assign rd_basis_sel[index] = rd_global_page && rd_pair_hit[PAIR_76+2+index/16] &&
-                rd_pair_hit[PAIR_54+(index%16)/4] && rd_pair_hit[PAIR_32+index%4];
+        for (index = 0; index < GROUP_WORDS; index = index + 1) begin : g_word_sel
+            assign rd_word_sel[index] = rd_pair_hit[PAIR_54+index/4] && rd_pair_hit[PAIR_32+index%4];
         end
     endgenerate
 
-    // AND-OR of the selected words
+    // Group lines from reg_rd_addr[15:6], closed while a window answers
+    generate
+        for (index = 0; index < NUM_GROUPS; index = index + 1) begin : g_group_line
+            localparam [7:0] PAGE = (index < NUM_GROUPS / 2) ? PAGE_GLOBAL : PAGE_PATH;
+            localparam integer QUARTER = index % 4;
+            assign rd_group_line[index] = (reg_rd_addr[15:6] == {PAGE, QUARTER[1:0]}) && !answer;
+        end
+    endgenerate
+
+    // Each group is an AND-OR of its words under the word selects, and the
+    // group lines, one open at most, pick a group in the last AND-OR. The
+    // page and group bits of the address cross their compare and that gate.
     always @* begin
+        group_words = {(NUM_GROUPS * DATA_W) {1'b0}};
+        for (w = 0; w < 2 * NUM_OFFSETS; w = w + 1) begin
+            group_words[(w/GROUP_WORDS)*DATA_W+:DATA_W] = group_words[(w/GROUP_WORDS)*DATA_W+:DATA_W] |
+                ({DATA_W{rd_word_sel[w%GROUP_WORDS]}} & page_words[w*DATA_W+:DATA_W]);
+        end
         read_word = {DATA_W{1'b0}};
-        for (w = 0; w < NUM_WORDS; w = w + 1) begin
-            read_word = read_word | ({DATA_W{rd_global_sel[w]}} & global_words[w*DATA_W+:DATA_W]);
-        end
-        for (w = 0; w < NUM_PATHS * NUM_WORDS; w = w + 1) begin
-            read_word = read_word | ({DATA_W{rd_path_sel[w]}} & path_words[w*DATA_W+:DATA_W]);
-        end
-        for (w = 0; w < NUM_BASIS; w = w + 1) begin
-            read_word[BASIS_W-1:0] = read_word[BASIS_W-1:0] |
-                ({BASIS_W{rd_basis_sel[w]}} & basis_reg[w*BASIS_W+:BASIS_W]);
-        end
-        for (w = 0; w < NUM_TERMS; w = w + 1) begin
-            read_word[TERM_W:1] = read_word[TERM_W:1] |
-                ({TERM_W{rd_term_sel[w]}} & term_reg[w*TERM_W+:TERM_W]);
+        for (w = 0; w < NUM_GROUPS; w = w + 1) begin
+            read_word = read_word | ({DATA_W{rd_group_line[w]}} & group_words[w*DATA_W+:DATA_W]);
         end
     end
 
@@ -570,10 +568,6 @@ module hld_eng_regs (
     // ------------------------------------------------------------------------
     // Window reads and store writes
     // ------------------------------------------------------------------------
-    wire              answer;
-    wire              answer_error;
-    wire [DATA_W-1:0] answer_data;
-
     hld_eng_regs_window u_window (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -634,8 +628,8 @@ module hld_eng_regs (
     // ------------------------------------------------------------------------
     // Outputs
     // ------------------------------------------------------------------------
+    assign reg_rd_data      = ({DATA_W{answer}} & answer_data) | read_word;
     assign reg_rd_valid     = (reg_rd && !rd_window) || answer;
-    assign reg_rd_data      = answer ? answer_data : read_word;
     assign reg_rd_error     = answer ? answer_error : read_error;
 
     assign slot_len         = slot_len_reg;
