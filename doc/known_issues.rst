@@ -64,46 +64,44 @@ them without failing.
 |                                    |                | timed on two                             |
 +------------------------------------+----------------+------------------------------------------+
 | Layout of the units                | Partly run     | ``make pnr`` defines 31 units (section   |
-|                                    |                | 4.2 of the synthesis results). 17 of     |
+|                                    |                | 4.2 of the synthesis results). 18 of     |
 |                                    |                | them pass every criterion, laid out on   |
 |                                    |                | RTL that this release leaves unchanged   |
-|                                    |                | or, for ``capture``, on this release's   |
+|                                    |                | or, for ``eng_regs``, on this release's  |
 |                                    |                | RTL: ``halfband``, ``capture``,          |
-|                                    |                | ``builder``, ``actuator``, ``cfr_gen``,  |
-|                                    |                | ``cfr_cordic``, ``corr_ne``,             |
-|                                    |                | ``solver_front``, ``solver_conv``,       |
-|                                    |                | ``solver_control``, ``solver_reader``,   |
-|                                    |                | ``solver_datapath``, ``align_lag``,      |
-|                                    |                | ``align_filter``, ``align_mul``,         |
-|                                    |                | ``align_hold`` and ``align_log``.        |
-|                                    |                | ``eng_regs`` misses setup at WC (row     |
-|                                    |                | below). ``regfile`` misses setup at WC   |
-|                                    |                | by 0.9 ps in its first layout, on one    |
-|                                    |                | path from the input port                 |
+|                                    |                | ``builder``, ``eng_regs``, ``actuator``, |
+|                                    |                | ``cfr_gen``, ``cfr_cordic``,             |
+|                                    |                | ``corr_ne``, ``solver_front``,           |
+|                                    |                | ``solver_conv``, ``solver_control``,     |
+|                                    |                | ``solver_reader``, ``solver_datapath``,  |
+|                                    |                | ``align_lag``, ``align_filter``,         |
+|                                    |                | ``align_mul``, ``align_hold`` and        |
+|                                    |                | ``align_log``. ``eng_regs`` passes setup |
+|                                    |                | at WC by 0.5 ps only. ``regfile`` misses |
+|                                    |                | setup at WC by 0.9 ps in its first       |
+|                                    |                | layout, on one path from the input port  |
 |                                    |                | ``swap_armed[2]`` to the output port     |
 |                                    |                | ``dpd_term_wr[2]`` that holds two        |
 |                                    |                | hold-repair buffers, and was not laid    |
-|                                    |                | out again. ``solver_datapath`` missed by |
-|                                    |                | 732.9 ps in its first layout and passes  |
-|                                    |                | after the RTL fix of section 4.3. Eleven |
-|                                    |                | units were not laid out for lack of time |
-|                                    |                | on the shared machine, where a unit took |
-|                                    |                | 5 to 75 minutes: ``sched``,              |
-|                                    |                | ``cfr_pool``, ``cfr_stage``,             |
-|                                    |                | ``corr_target``, ``corr_mac``,           |
-|                                    |                | ``corr_gen``, ``corr_stream``,           |
-|                                    |                | ``align_error``, ``align_peak``,         |
-|                                    |                | ``align_gain`` and ``align_seq``. The    |
-|                                    |                | detailed routing of ``sched`` was        |
-|                                    |                | stopped by the kernel at 12.8 GB beside  |
-|                                    |                | another layout and the CI, which is no   |
-|                                    |                | result. The run of ``align_divider``     |
-|                                    |                | stopped in clock tree synthesis (hold    |
-|                                    |                | repair reached the buffer limit of the   |
-|                                    |                | resizer, RSZ-0060) and had taken the     |
-|                                    |                | divider's default widths, because its    |
-|                                    |                | top parameters did not reach synthesis,  |
-|                                    |                | so the divider has no result either      |
+|                                    |                | out again. Eleven units were not laid    |
+|                                    |                | out for lack of time on the shared       |
+|                                    |                | machine, where a unit took 5 to 75       |
+|                                    |                | minutes: ``sched``, ``cfr_pool``,        |
+|                                    |                | ``cfr_stage``, ``corr_target``,          |
+|                                    |                | ``corr_mac``, ``corr_gen``,              |
+|                                    |                | ``corr_stream``, ``align_error``,        |
+|                                    |                | ``align_peak``, ``align_gain`` and       |
+|                                    |                | ``align_seq``. The detailed routing of   |
+|                                    |                | ``sched`` was stopped by the kernel at   |
+|                                    |                | 12.8 GB beside another layout and the    |
+|                                    |                | CI, which is no result. The run of       |
+|                                    |                | ``align_divider`` stopped in clock tree  |
+|                                    |                | synthesis (hold repair reached the       |
+|                                    |                | buffer limit of the resizer, RSZ-0060)   |
+|                                    |                | and had taken the divider's default      |
+|                                    |                | widths, because its top parameters did   |
+|                                    |                | not reach synthesis, so the divider has  |
+|                                    |                | no result either                         |
 +------------------------------------+----------------+------------------------------------------+
 | Crest-reduction stage above 40,000 | Missed target  | No size macro gets the stage below       |
 | cells                              |                | 40,000 cells: at 1 of its 8 generators   |
@@ -118,25 +116,6 @@ them without failing.
 |                                    |                | above 40,000 cells. The generator and    |
 |                                    |                | the CORDIC pass; the pool and the stage  |
 |                                    |                | were not laid out on this release        |
-+------------------------------------+----------------+------------------------------------------+
-| Engine register read path after    | Missed target  | ``eng_regs`` misses setup at WC in three |
-| routing                            |                | layouts: by 95.4 ps, by 29.0 ps after    |
-|                                    |                | its read decode was flattened (best      |
-|                                    |                | figure, 13,151 cells, on the RTL before  |
-|                                    |                | this release), and by 85.6 ps on this    |
-|                                    |                | release's RTL (12,805 cells), in which   |
-|                                    |                | ``ENG_NMSE_CEILING`` reads back          |
-|                                    |                | sign-extended. Hold, BC and routing pass |
-|                                    |                | in each. The read of a register answers  |
-|                                    |                | in the clock of ``reg_rd`` (section 5.1  |
-|                                    |                | of the specification), so the path from  |
-|                                    |                | ``reg_rd_addr`` to ``reg_rd_data`` runs  |
-|                                    |                | from an input port to an output port and |
-|                                    |                | keeps 542 ps of logic within the port    |
-|                                    |                | budgets. A further approach would        |
-|                                    |                | register the answer inside the register  |
-|                                    |                | file's read, which changes the read      |
-|                                    |                | timing of section 5.1                    |
 +------------------------------------+----------------+------------------------------------------+
 | Logic of split units not laid out  | Not run        | The accumulator, the solver and the      |
 |                                    |                | alignment are laid out as their modules  |

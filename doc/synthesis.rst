@@ -39,9 +39,9 @@ The main settings are given in the table below.
 
 The whole design (``hld_dfe_top``) is synthesized in one run by
 ``make synth``. Sections 2 and 3 were measured on the RTL before the
-changes of this release to the pulse builder, the scheduler, the solver's
-datapath and control and the engine registers, and ``make synth`` was not
-run again after them. Section 4 gives the figures of those units on this
+later changes to the pulse builder, the scheduler and its coefficient
+store, the solver's datapath and control and the engine registers, and
+``make synth`` was not run again after them. Section 4 gives the figures of those units on this
 release's RTL. On the 8-core machine, shared with two layout runs and
 the CI run, the Yosys step took 37 minutes and 2.3 GB of memory. The
 timing report on the flattened netlist takes about 11 GB, so it was held
@@ -430,8 +430,8 @@ The reductions and splits are as follows:
   on its own. The rest of the alignment holds 87,455 cells and has no size
   of its own, so its modules are laid out at full size. The widths of the
   divider's instance are passed as parameters of the top
-  (``VERILOG_TOP_PARAMS``), which did not reach synthesis in the run of
-  this release (section 4.3). The alignment's own logic (1,325 cells) is
+  (``VERILOG_TOP_PARAMS``), which did not reach synthesis in its run
+  (section 4.3). The alignment's own logic (1,325 cells) is
   not laid out.
 
 The register file and the engine registers hold 45,941 cells together,
@@ -464,7 +464,7 @@ passes with every net routed, no router violation and no negative slack.
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
 | ``regfile``         | 39,585 | 5020.0  | 34.0  | -0.9   | 101.2  | 297.0  | 36.5   | 0   | 0        | miss    |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``eng_regs``        | 12,805 | 1698.0  | 53.0  | -85.6  | 52.0   | 232.4  | 30.4   | 0   | 0        | miss    |
+| ``eng_regs``        | 12,983 | 1720.0  | 52.0  | 0.5    | 51.4   | 260.0  | 32.0   | 0   | 0        | pass    |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
 | ``actuator``        | 34,055 | 4910.0  | 47.0  | 625.5  | 97.1   | 1193.1 | 18.1   | 0   | 0        | pass    |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
@@ -517,28 +517,28 @@ passes with every net routed, no router violation and no negative slack.
 | ``align_divider``   |        |         |       |        |        |        |        |     |          | failed  |
 +---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
 
-Seventeen of the 31 units pass every criterion after routing: ``halfband``,
-``capture``, ``builder``, ``actuator``, ``cfr_gen``, ``cfr_cordic``,
+Eighteen of the 31 units pass every criterion after routing: ``halfband``,
+``capture``, ``builder``, ``eng_regs``, ``actuator``, ``cfr_gen``, ``cfr_cordic``,
 ``corr_ne``, ``solver_front``, ``solver_conv``, ``solver_control``,
 ``solver_reader``, ``solver_datapath``, ``align_lag``, ``align_filter``,
 ``align_mul``, ``align_hold`` and ``align_log``.
 
-``solver_datapath`` and ``eng_regs`` missed setup at WC in their first
-layout, on paths from an input port to an output port. The datapath missed
-by 732.9 ps (from ``lambda`` through the pivot to ``pivot_fault``, and from
-``row`` through the cache row to ``coef_overflow``), the engine registers
-by 95.4 ps (from ``reg_rd_addr`` through the read decode to
-``reg_rd_data``). Both were fixed in the RTL. The datapath now registers
-``lambda`` and the four status flags that the solver control reads, and
-the control waits one clock for a flag whose inputs change in the clock
-before, so a solve of ``N`` basis functions takes ``N^2 + 4N`` clocks
-more. The engine registers decode the read address into one select per
-word without a priority chain, which missed by 29.0 ps in the second
-layout. The table gives the third layout of ``eng_regs``, on this
-release's RTL, in which ``ENG_NMSE_CEILING`` reads back sign-extended. It
-misses by 85.6 ps on the same kind of path (``reg_rd_addr[14]`` to
-``reg_rd_data[14]``, 8 logic cells and 6 buffers), so ``eng_regs`` is
-listed in the known issues with both figures. The run of ``align_divider``
+``solver_datapath`` missed setup at WC in its first layout by 732.9 ps,
+from ``lambda`` through the pivot to ``pivot_fault`` and from ``row``
+through the cache row to ``coef_overflow``, which was fixed in the RTL.
+The datapath now registers ``lambda`` and the four status flags that the
+solver control reads, and the control waits one clock for a flag whose
+inputs change in the clock before, so a solve of ``N`` basis functions
+takes ``N^2 + 4N`` clocks more.
+
+The engine registers answer a register read in the clock of ``reg_rd``
+(section 5.1 of the specification), so their read path runs from the input
+port ``reg_rd_addr`` to the output port ``reg_rd_data``. The read data is
+selected in groups of 16 words by ``reg_rd_addr[5:2]``, and the compare of
+``reg_rd_addr[15:6]`` that picks the group enters only the last AND-OR.
+This path is the worst of the unit, with 0.5 ps of setup slack at WC
+(``reg_rd_addr[5]`` to ``reg_rd_data[9]``, 7 logic cells and 4 buffers),
+the least margin of any passing unit. The run of ``align_divider``
 stopped in clock tree synthesis, where hold repair reached the buffer limit
 of the resizer (RSZ-0060), and it had taken the divider's default widths
 rather than those of the alignment, because the top parameters did not
@@ -564,11 +564,10 @@ time on the shared machine: ``sched``, ``cfr_pool``, ``cfr_stage``, ``corr_targe
 ``corr_stream``, ``align_error``, ``align_peak``, ``align_gain`` and
 ``align_seq``.
 
-Every unit in the table was laid out from RTL that is unchanged in this
-release. ``capture`` and ``eng_regs``, whose RTL changed, were laid out
-again on it, and ``regfile`` was laid out for the first time on it. The
-other changes of this release are in the scheduler and its coefficient
-store and in the engine's own logic, which no laid-out unit holds. The units laid out before the last change to the
+Every unit in the table was laid out from RTL that this release leaves
+unchanged, apart from ``eng_regs``, whose read path changed and which was
+laid out again on it. The other change of this release is in the
+coefficient store of the scheduler, which no laid-out unit holds. The units laid out before the last change to the
 shared header lack the smallest slot length there, and ``halfband``,
 ``cfr_gen`` and ``cfr_cordic`` also the size macro of the lag correlator.
 None of them uses either macro.

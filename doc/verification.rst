@@ -2162,14 +2162,13 @@ and for the whole design when the resident memory of a step exceeds
 11.4 Results
 ------------
 
-The netlists below were checked on this release. The whole-design netlist
-is ``1_2_yosys.v`` of ``make synth`` (573,761 cells in 64 modules, about
-2.8 million once the shared modules are counted for every instance). The
-routed netlists are the ``6_final.v`` of the laid-out units of section 4.3
-of the synthesis results, ``capture`` and ``eng_regs`` checked again on
-their layouts of this release's RTL. The table gives the runs with seed 1,
-and the RTL was the RTL that the netlists were built from. The results are
-given in the table below.
+The whole-design netlist is ``1_2_yosys.v`` of ``make synth`` on the
+earlier RTL of sections 2 and 3 of the synthesis results (573,761 cells in
+64 modules, about 2.8 million once the shared modules are counted for every
+instance). The routed netlists are the ``6_final.v`` of the laid-out units
+of section 4.3 of the synthesis results, and ``eng_regs`` was checked again
+on its layout of this release's RTL. Each netlist was compared with the RTL
+that it was built from. The runs with seed 1 are given in the table below.
 
 +-----------------------------+------------------------------+----------------------------+--------------------------------------+
 | Check                       | Netlist                      | Result                     | Make target                          |

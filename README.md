@@ -23,14 +23,13 @@ runs on one 368.64 MHz clock and targets the ASAP7 PDK.
 
 This release is not yet 1.0. Every feature is built and tested at the top
 level. `make synth` last timed the whole design, with no failing setup path
-before placement, on the RTL before the changes of the last two releases to
-the pulse builder, the scheduler and its coefficient store, the solver, the
-capture, the register file and the engine registers, and was not run again.
-The layout has not passed: `make pnr` defines 31 units on ASAP7, of which 17
-pass on RTL that this release leaves unchanged or, for `capture`, on this
-release's RTL, `eng_regs` misses setup by 85.6 ps in its third layout (29.0
-ps at best, on earlier RTL), `regfile` misses setup by 0.9 ps in its first
-layout, and the others were not laid out. The
+before placement, on the RTL before later changes to the pulse builder,
+the scheduler and its coefficient store, the solver, the capture, the
+register file and the engine registers, and was not run again. The layout
+has not passed: `make pnr` defines 31 units on ASAP7, of which 18 pass on
+RTL that this release leaves unchanged or, for `eng_regs`, on this
+release's RTL (`eng_regs` by 0.5 ps of setup slack), `regfile` misses setup
+by 0.9 ps in its first layout, and the others were not laid out. The
 whole-design netlist is too large for gate-level simulation on the build
 machine (see the known issues).
 
@@ -49,7 +48,7 @@ machine (see the known issues).
 | Mode changes that wait for swaps armed or held by the old owner, writes in the clock of a change judged by the new mode, whole-vector read of the last good window | Built and tested |
 | Requests of software and engine on one register, bank or store decided in the specification: engine configuration taken per job, slot length taken at the boundary, `GAIN_REF` latch against writes, held delay against `QUARANTINE_CLEAR`, commit writes in the switch clock, loads into a path held in reset, last good window outside ADAPT | Built and tested, each in the deciding clock and the clocks beside it |
 | Fixed job timing of the engine (alignment end 13,628 clocks after the capture end, accumulation end a stated count later), capture results at the end of a slot kept with their own class, slots of at least 64 clocks | Built and tested |
-| Layout unit by unit with the OpenROAD flow (`make pnr`), reduced sizes and splits through the shared header | Flow built; 17 of 31 units laid out and passing, `eng_regs` 85.6 ps and `regfile` 0.9 ps short of setup (`doc/synthesis.rst` section 4.3) |
+| Layout unit by unit with the OpenROAD flow (`make pnr`), reduced sizes and splits through the shared header | Flow built; 18 of 31 units laid out and passing, `regfile` 0.9 ps short of setup (`doc/synthesis.rst` section 4.3) |
 | Gate-level checks of netlists against the RTL and from unknown state (`make gls`, `make gls-reset`) | Built; run on the routed netlists of the laid-out units, not on the whole design (see the known issues) |
 
 ## Measured results
@@ -83,8 +82,8 @@ after six refreshes.
 | RTL line and branch coverage | at least 90 % each | 99.3 % of line points, 99.0 % of branch points, 63 of 63 cover points, with the runs marked `plain` in `dv/tb/long_runs.txt` built without counters | `make coverage` |
 | Formal proofs | every proof passes | 19 of 19 tasks pass (k-induction or proof where the table of the verification plan says so, the scheduler bounded at 24 clocks) | `make formal` |
 | Mutants run in CI | every row killed, proved equivalent or waived (at most two) | 36 rows of 9 units: 31 killed (m25 by `make lint`), 4 proved equivalent by proofs that the target runs, 1 waived (m09); m28 left the table because synthesis refuses it | `make mutants` as `.ci/run` calls it |
-| Layout after routing: every net routed, no router violation, no negative setup or hold slack at WC and BC | every unit | 17 of 31 units laid out and passing; `eng_regs` -85.6 ps setup at WC in its third layout (-29.0 ps at best, earlier RTL); `regfile` -0.9 ps setup at WC in its first layout; `align_divider` stopped in clock tree synthesis; the others not run | `make pnr PNR_UNITS=...` |
-| Routed netlists against the RTL and from X | bit-exact outputs, control outputs known from reset | the routed netlists of 17 units (every passing unit but `align_mul`, and `eng_regs`, both `capture` and `eng_regs` on this release's RTL): no mismatch on seed 1 (`builder` on seeds 1 to 3), every control output known from the first clock | `make gls GLS_UNIT=...`, `make gls-reset GLS_UNIT=...` |
+| Layout after routing: every net routed, no router violation, no negative setup or hold slack at WC and BC | every unit | 18 of 31 units laid out and passing, `eng_regs` on this release's RTL with +0.5 ps setup slack at WC; `regfile` -0.9 ps setup at WC in its first layout; `align_divider` stopped in clock tree synthesis; the others not run | `make pnr PNR_UNITS=...` |
+| Routed netlists against the RTL and from X | bit-exact outputs, control outputs known from reset | the routed netlists of 17 units (every passing unit but `align_mul`, `eng_regs` on this release's RTL): no mismatch on seed 1 (`builder` on seeds 1 to 3), every control output known from the first clock | `make gls GLS_UNIT=...`, `make gls-reset GLS_UNIT=...` |
 | CI run time, eight cores | about half an hour | 1,636 s (27 min), passed, on a clean clone with an empty HOME, beside one layout run for most of it | `env -i HOME=... PATH=... CI=true bash .ci/run` |
 | CI run time, two cores | under 75 minutes (CI limit 120) | not measured on this release (see the known issues) | the same command under `taskset -c 0,1` |
 
