@@ -1540,6 +1540,7 @@ const std::vector<HldTestInfo>& hld_tests() {
     hld_add_coverage_tests(&list);
     hld_add_time_tests(&list);
     hld_add_register_tests(&list);
+    hld_add_regread_tests(&list);
     return list;
   }();
   return tests;

@@ -40,5 +40,7 @@ void hld_add_meeting_tests(std::vector<HldTestInfo>* list);
 void hld_add_time_tests(std::vector<HldTestInfo>* list);
 // signed read-back, held swap requests and short resets, appended to the list
 void hld_add_register_tests(std::vector<HldTestInfo>* list);
+// read-back of every engine register word, appended to the list
+void hld_add_regread_tests(std::vector<HldTestInfo>* list);
 
 #endif
