@@ -50,5 +50,7 @@ void hld_add_reset_save_tests(std::vector<HldTestInfo>* list);
 void hld_add_conv_probe_tests(std::vector<HldTestInfo>* list);
 // consecutive faults and quarantine across mode changes, appended to the list
 void hld_add_health_tests(std::vector<HldTestInfo>* list);
+// read-back of every engine register word, appended to the list
+void hld_add_regread_tests(std::vector<HldTestInfo>* list);
 
 #endif
