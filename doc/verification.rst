@@ -401,707 +401,815 @@ The tests are listed in the table below. The reference column gives the
 section of the interface specification or the design-review case each test
 covers. Tests marked "linear" also run the specification-only reference.
 
-+-------------------------------+-------------------------------------------+------------------+--------+
-| Test                          | Checks                                    | Covers           | Seeds  |
-+===============================+===========================================+==================+========+
-| ``reg_reset``                 | Reset value of every register after       | 3.1, 5.4, 5.5    | 1, 2   |
-| (linear)                      | ``rst_n``, again after every RW register  |                  |        |
-|                               | and ``PATH_CTRL.RESET`` were written. A   |                  |        |
-|                               | read and a write in the first clock after |                  |        |
-|                               | ``rst_n``                                 |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``reg_access``                | Every RW field with all-ones, zero and    | 5.1, 5.2, 5.3,   | 1      |
-| (linear)                      | random data, reserved bits and sign       | 5.5, 8           |        |
-|                               | extension. RO writes refused and          |                  |        |
-|                               | unchanged, WO reads 0, WW reads refused,  |                  |        |
-|                               | unmapped addresses beside every mapped    |                  |        |
-|                               | block refused both ways, low address bits |                  |        |
-|                               | ignored                                   |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``reg_counters``              | ``UNDERFLOW_COUNT``: clear with no event  | 5.2, 7           | 1, 2   |
-| (linear)                      | reads 0, one gap counts 1, a clear in the |                  |        |
-|                               | clock of an event reads 1, an event one   |                  |        |
-|                               | clock before the clear reads 0. Every     |                  |        |
-|                               | counter clears on any write               |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``reg_irq``                   | ``UNDERFLOW``, ``SWAP_DONE`` and          | 5.4, 7           | 1, 2   |
-| (linear)                      | ``CFR_SWITCH`` alone and together, flags  |                  |        |
-|                               | set with the enable off, clears one at a  |                  |        |
-|                               | time, a clear meeting an event in the     |                  |        |
-|                               | same clock keeps the flag                 |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``reg_axi_random``            | 800 reads and writes with random channel  | 5.1, 7           | 1, 2   |
-| (linear)                      | timing during traffic. A read sampled in  |                  |        |
-|                               | the clock of a write returns the old      |                  |        |
-|                               | value                                     |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``latency``                   | Input-to-DAC latency of every sample on   | 3.2, 3.3, DR-4   | 1, 2   |
-| (linear)                      | all paths, with random gaps, a            |                  |        |
-|                               | 10,000-clock gap per path, two swaps and  |                  |        |
-|                               | a carrier commit. Constant, equal on all  |                  |        |
-|                               | paths, at most 128                        |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``flow``                      | Random gaps and DAC backpressure with     | 3.2, DR-4        | 1, 2   |
-| (linear)                      | stalls. Every sample delivered in order,  |                  |        |
-|                               | ``SAMPLE_INDEX`` less                     |                  |        |
-|                               | ``UNDERFLOW_COUNT`` equals the samples    |                  |        |
-|                               | accepted                                  |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``swap``                      | Three swaps per path with random terms,   | 4.4, 7, DR-7     | 1, 2   |
-| (linear)                      | tables and boundary rules, both lanes     |                  |        |
-|                               | bit-exact, ``SWAP_INDEX`` at the computed |                  |        |
-|                               | boundary. A request performed in a        |                  |        |
-|                               | boundary clock takes the next boundary    |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``swap_write_block``          | Second ``SWAP_REQ``, term and LUT writes  | 4.4, 7, DR-12    | 1, 2   |
-| (linear)                      | refused while armed and up to 15 clocks   |                  |        |
-|                               | after the swap beat, accepted from 17     |                  |        |
-|                               | clocks after it, ``DPD_LUT_STAGE`` always |                  |        |
-|                               | accepted                                  |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``signed_readback``           | Every signed field of sections 5.5 to 5.7 | 5.5, 5.6, 5.7,   | 1      |
-|                               | at its reset value and with negative and  | DR-30            |        |
-|                               | positive values, written or reached by    |                  |        |
-|                               | legal stimulus (``MIN_SLACK`` below 0,    |                  |        |
-|                               | ``LAST_NMSE`` of both signs, both vector  |                  |        |
-|                               | windows), read back sign-extended         |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``swap_req_held_merge``       | A second write of 1 to ``SWAP_REQ`` three | 6.2, 7, DR-31    | 1      |
-|                               | and four clocks after one that a capture  |                  |        |
-|                               | holds is accepted, and one swap follows   |                  |        |
-|                               | the handover. A second write while a swap |                  |        |
-|                               | is armed is refused                       |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``reset_rstn``                | ``rst_n`` in mid-traffic with a write     | 3.1, 5.1         | 1, 2   |
-| (linear)                      | holding its address and a read waiting    |                  |        |
-|                               | for ``rready``. Both dropped, a read, a   |                  |        |
-|                               | write and a sample on every path accepted |                  |        |
-|                               | in the first clock after it               |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``reset_path``                | Path resets in mid-traffic, a read and a  | 3.1, 7           | 1, 2   |
-| (linear)                      | sample in the first clock after each. A   |                  |        |
-|                               | path reset cancels a pending commit and   |                  |        |
-|                               | keeps the active pulse bank               |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``reset_swap_armed``          | A path reset keeps an armed swap, which   | 3.1, 4.4, 7,     | 1, 2   |
-| (linear)                      | takes the first boundary after it. A path | DR-6             |        |
-|                               | reset in the drain clears the drain and   |                  |        |
-|                               | keeps the bank                            |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``reset_one_clock_commit``    | A ``rst_n`` of one clock 100 clocks after | 3.1, DR-34       | 1      |
-|                               | a carrier commit, and of two clocks in    |                  |        |
-|                               | the same state. The commit is cancelled,  |                  |        |
-|                               | registers read their reset values and an  |                  |        |
-|                               | access in the first clock after the reset |                  |        |
-|                               | is accepted, with no checker message      |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``reset_one_clock_states``    | A ``rst_n`` of one clock in a MONITOR     | 3.1, DR-34       | 1      |
-|                               | capture beside a solve and load of an     |                  |        |
-|                               | ADAPT path, with a swap armed and a path  |                  |        |
-|                               | reset running, and again in an engine     |                  |        |
-|                               | reset                                     |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``reset_short_ctrl``          | Path and engine resets of three clocks,   | 3.1              | 1      |
-|                               | the shortest that ``PATH_CTRL`` and       |                  |        |
-|                               | ``CTRL`` give, in mid-traffic, with an    |                  |        |
-|                               | access in the first clock after each      |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``isolation``                 | Path 0 with a constant latency and exact  | 3.1, 3.2         | 1      |
-| (linear)                      | data while path 1 stalls, path 2 is reset |                  |        |
-|                               | and path 3 is reloaded, swapped and       |                  |        |
-|                               | committed                                 |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``obs``                       | ``s_axis_obs_tready`` across engine       | 3.1, 3.4, 6.1    | 1      |
-| (linear)                      | resets, ``obs_path_sel`` 0 with every     |                  |        |
-|                               | path OFF, ``ENG_SLOT_INDEX`` restarted by |                  |        |
-|                               | the engine reset, every engine register   |                  |        |
-|                               | at its reset value, mode fields OFF       |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``cfr_commit_rules``          | ``SWITCH_INDEX`` is the commit's          | 4.2, 7, DR-3     | 1      |
-| (linear)                      | ``SAMPLE_INDEX`` plus 512, second commit  |                  |        |
-|                               | and shadow writes refused while pending   |                  |        |
-|                               | and unchanged, null banks for no carrier, |                  |        |
-|                               | ``D <= 0`` and zero weight                |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``cfr_clip``                  | Full-scale burst on all paths exhausting  | 4.1, 5.4         | 1, 2   |
-|                               | the pulse pool. Stage 1 pulse and clip    |                  |        |
-|                               | counts equal an independent count from    |                  |        |
-|                               | the input. ``CFR_CLIP`` alone and set     |                  |        |
-|                               | again by clips after its clear            |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``cfr_counter_clear``         | Each pulse and clip counter cleared in    | 5.2, 7           | 1, 2   |
-|                               | the middle of a burst, read when quiet    |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``cfr_disable``               | Carrier 1 disabled by a commit whose      | 4.2, 7           | 1, 2   |
-|                               | switch falls inside a burst of peaks.     |                  |        |
-|                               | Stage 1 counts equal the independent      |                  |        |
-|                               | count                                     |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``cfr_retune``                | Retune of both carriers in 18 shadow      | 4.2, 7, DR-3     | 1, 2   |
-|                               | writes and one commit during traffic with |                  |        |
-|                               | peaks, ``SWITCH_INDEX``, refusals while   |                  |        |
-|                               | pending, a shadow write after the switch  |                  |        |
-|                               | used by the next commit only              |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``papr_evm_narrow``           | Two 40 MHz carriers (256QAM, QPSK). PAPR  | Targets, DR-8    | 1      |
-|                               | at 0.01 % CCDF at most 7.5 dB, each       |                  |        |
-|                               | carrier's EVM within its budget, on all   |                  |        |
-|                               | four DAC outputs                          |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``papr_evm_wide``             | A 100 MHz 256QAM and a 40 MHz QPSK        | Targets, DR-8    | 1      |
-|                               | carrier, same limits                      |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``hb_saturation``             | Full-scale samples of alternating sign    | 4.3              | 1, 2   |
-| (linear)                      | with random phase flips on all paths.     |                  |        |
-|                               | Both DAC lanes against the interpolator   |                  |        |
-|                               | formula of section 4.3, computed in the   |                  |        |
-|                               | test, and lane 1 saturated at least 100   |                  |        |
-|                               | times high and 100 times low per path     |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``irq_sources``               | UNDERFLOW, SWAP_DONE and CFR_SWITCH of    | 5.4, 7           | 1      |
-| (linear)                      | every path alone, all twelve together,    |                  |        |
-|                               | IRQ_STATUS masked by IRQ_ENABLE, a clear  |                  |        |
-|                               | of flags that are not enabled             |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``boundary_armed``            | Swap armed under a rule with no boundary, | 4.4, 5.5         | 1      |
-| (linear)                      | stays armed, then a new BOUNDARY_PERIOD   |                  |        |
-|                               | and BOUNDARY_OFFSET written while armed   |                  |        |
-|                               | are taken by the swap, on every path      |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_regs``                  | Every engine RW field with all-ones, zero | 5.2, 5.6, 5.7    | 1      |
-| (linear)                      | and random data inside its stated range,  |                  |        |
-|                               | RO registers and windows refuse writes,   |                  |        |
-|                               | windows read OKAY, counters clear,        |                  |        |
-|                               | coefficient store in OFF and in the       |                  |        |
-|                               | engine reset                              |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_refresh``               | Four healthy paths in ADAPT, 32 basis     | Targets, 6.1     | 1      |
-|                               | functions, ``ENG_LAMBDA`` 64, default     |                  |        |
-|                               | slot. Every interval                      |                  |        |
-|                               | between consecutive swaps of a path       |                  |        |
-|                               | (``SWAP_INDEX``) at most 737,280 clocks   |                  |        |
-|                               | (2 ms), no miss, no fault                 |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_linearization``         | Four paths in ADAPT on the GMP PAs at the | Targets, 6.9     | 1      |
-|                               | mild operating point, with the            |                  |        |
-|                               | recommended configuration of section 6.9  |                  |        |
-|                               | (24 basis functions). After six refreshes |                  |        |
-|                               | of each path, the ACLR of each PA output  |                  |        |
-|                               | improved by at least 15 dB over the       |                  |        |
-|                               | unpredistorted output, and the output     |                  |        |
-|                               | NMSE at most 1 dB above that of           |                  |        |
-|                               | ``HldEngineDouble`` run on the same       |                  |        |
-|                               | captures of the engine with the same      |                  |        |
-|                               | basis, mu and lambda                      |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_linearization_hard``    | Same at the hard operating point:         | Targets, 6.9     | 1      |
-|                               | stimulus crest-limited to 5 dB, PA drive  |                  |        |
-|                               | 2.6, ``GAIN_REF`` 1.122 times the latch   |                  |        |
-|                               | value                                     |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_linearization_32``      | Same as ``eng_linearization`` with the    | Targets, 6.9     | 1      |
-|                               | 32-entry set of section 6.9               |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_linearization_32_hard`` | Same as ``eng_linearization_hard`` with   | Targets, 6.9     | 1      |
-|                               | the 32-entry set of section 6.9           |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_delay_hold``            | Path 0 in MONITOR, capture every second   | 6.3              | 1      |
-|                               | slot. ``ENG_DELAY`` set at the first      |                  |        |
-|                               | capture and held over four captures and   |                  |        |
-|                               | over a loop delay half a sample longer,   |                  |        |
-|                               | acquired again after 4 more samples of    |                  |        |
-|                               | cable delay, ``HELD`` cleared with ``DH`` |                  |        |
-|                               | kept by ``QUARANTINE_CLEAR`` and by       |                  |        |
-|                               | ``MODE`` OFF, both 0 in the engine reset  |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_lstsq``                 | First solved candidate. The normal        | 6.4, 6.5         | 1, 2   |
-|                               | equations and ``cn`` read through the     |                  |        |
-|                               | windows, checked by ``check_lstsq.py``    |                  |        |
-|                               | against ``numpy.linalg.lstsq``, with      |                  |        |
-|                               | ``ENG_LAMBDA`` 0 and 200                  |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_isolation``             | Path 2 loses its feedback, saturates and  | 6.6, targets     | 1      |
-|                               | changes PA. Against a second run without  |                  |        |
-|                               | the faults, every DAC beat, swap and      |                  |        |
-|                               | capture instant of the other paths is     |                  |        |
-|                               | unchanged and none misses a deadline      |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_late_swap``             | Path 1 swap delayed by a boundary period  | 6.1, DR-13       | 1      |
-|                               | of 200,000 beats. Other paths bit-exact   |                  |        |
-|                               | against a run without the delay, the late |                  |        |
-|                               | completion counted as a miss, the next    |                  |        |
-|                               | release dropped                           |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_settle``                | Switch transient inside ``ENG_SETTLE``    | 6.2              | 1      |
-|                               | with ``tvalid`` gaps: commits. Transient  |                  |        |
-|                               | longer than the settle count: worse NMSE  |                  |        |
-|                               | or faults                                 |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_feedback_faults``       | Feedback vanishing, saturating and a      | 6.2, 6.3, 6.7    | 1      |
-|                               | missing beat in mid-capture, correlation  |                  |        |
-|                               | below ``ENG_CORR_MIN``: outcomes 4, 5, 4, |                  |        |
-|                               | 6, then a commit                          |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_swap_capture``          | MONITOR path with a boundary every 400    | 6.2, 7           | 1      |
-|                               | beats. ``SWAP_REQ`` performed in slot     |                  |        |
-|                               | clocks 3 to 7 and from 2 before to 2      |                  |        |
-|                               | after the capture start. Capture start    |                  |        |
-|                               | and swap beat checked to the clock        |                  |        |
-|                               | against section 6.2: a request up to      |                  |        |
-|                               | clock 5 delays a capture behind its swap  |                  |        |
-|                               | beat, a later one is handed over 7 clocks |                  |        |
-|                               | after the last observed beat              |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_miss_overrun``          | Negative slack (dropped, ``MIN_SLACK``    | 6.1, 6.7         | 1      |
-|                               | -1), a period of one slot (dropped        |                  |        |
-|                               | releases), a 2,000-clock slot (overrun)   |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_rollback_quarantine``   | Ceiling at -128 dB: rollbacks. Lost       | 6.6, 6.7         | 1      |
-|                               | feedback: quarantine after three faults,  |                  |        |
-|                               | no jobs in quarantine, jobs again after   |                  |        |
-|                               | ``QUARANTINE_CLEAR``                      |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_load_step``             | Input raised by 4 dB after convergence.   | DR-1             | 1      |
-|                               | Commits follow, no quarantine             |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_low_bins``              | Captures below bin 42: commits, no        | DR-2             | 1      |
-|                               | conversion fault                          |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_mode_during_load``      | MODE OFF written in a solve slot. MODE    | 6.8, DR-5        | 1      |
-|                               | stays ADAPT until the swap took effect    |                  |        |
-|                               | and changes at a later slot boundary      |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_reset_swap_armed``      | Path reset while the engine swap waits    | 3.1, 7, DR-6     | 1      |
-|                               | for its boundary. The swap survives and   |                  |        |
-|                               | the job completes without a miss          |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_boundary_period``       | Boundary moved five slots away in a       | 6.1, DR-7        | 1      |
-|                               | dispatch slot after its capture, so the   |                  |        |
-|                               | swap of a commit or of a rollback waits   |                  |        |
-|                               | past the deadline. Miss counted and       |                  |        |
-|                               | raised                                    |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_gain_creep``            | Seven refreshes with ``GAIN_REF`` fixed.  | 6.3, DR-9        | 1      |
-|                               | Linear gain of the PA output within       |                  |        |
-|                               | 0.5 dB from the third refresh on          |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_bad_candidate``         | Feedback saturates with a candidate       | 6.6, DR-10       | 1      |
-|                               | applied: saturation outcome, swap back,   |                  |        |
-|                               | quarantine with no swap armed             |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_low_then_full``         | Low traffic for several refreshes, then   | DR-11            | 1      |
-|                               | full traffic: commits, no conversion      |                  |        |
-|                               | fault, no quarantine                      |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_write_block``           | Engine swap armed: term, LUT, SWAP_REQ    | 4.4, 6.8, DR-12  | 1      |
-|                               | and store writes refused, MODE stays      |                  |        |
-|                               | ADAPT, all accepted in OFF after the      |                  |        |
-|                               | drain                                     |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_mode_swap_edge``        | MODE changed from ADAPT to OFF or         | 6.1, 6.2, 6.8    | 1      |
-|                               | MONITOR, from OFF to ADAPT or MONITOR and |                  |        |
-|                               | to OFF with a job pending, while a swap   |                  |        |
-|                               | beat of the same or another path falls in |                  |        |
-|                               | the last clock of the slot before, in     |                  |        |
-|                               | clock 0 or in clock 1, or a SWAP_REQ is   |                  |        |
-|                               | performed in one of these clocks          |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_mode_swap_held``        | OFF to ADAPT with a SWAP_REQ in the last  | 6.1, 6.2, 6.7,   | 1      |
-|                               | clock before the release slot or in its   | 6.8, 7           |        |
-|                               | clock 0, its beat held back by a stopped  |                  |        |
-|                               | boundary. A second path takes its beat    |                  |        |
-|                               | in the release slot. MONITOR to OFF       |                  |        |
-|                               | with a SWAP_REQ in clock 5, 6 or 7 of a   |                  |        |
-|                               | capture that gets no observed beat and    |                  |        |
-|                               | overruns: a held request is handed over   |                  |        |
-|                               | in clock 2, and a boundary beat in clock  |                  |        |
-|                               | 1, 2 or 3 of that slot takes it only in   |                  |        |
-|                               | clock 3. A request of clock 0 and a held  |                  |        |
-|                               | request hold the change back until the    |                  |        |
-|                               | slot after the swap beat, so no load      |                  |        |
-|                               | meets an armed software swap              |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_mode_write_edge``       | ``SWAP_REQ`` in clock 0, 1 or 2 of the    | 6.2, 6.8, 7      | 1      |
-|                               | slot in which OFF or MONITOR changes to   |                  |        |
-|                               | ADAPT and ADAPT changes to MONITOR, and   |                  |        |
-|                               | an inactive bank and a coefficient store  |                  |        |
-|                               | write in the same clocks of a change to   |                  |        |
-|                               | ADAPT, with a boundary on every beat.     |                  |        |
-|                               | Response, slot of the change and          |                  |        |
-|                               | ``JOB_STATUS`` checked against section    |                  |        |
-|                               | 6.8 as well as the model: clock 0 is      |                  |        |
-|                               | judged by the old mode and a request then |                  |        |
-|                               | holds the change back one slot, clocks 1  |                  |        |
-|                               | and 2 by the new mode                     |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_mode_held_edge``        | MONITOR to ADAPT pending while a MONITOR  | 6.2, 6.8, 7      | 1      |
-|                               | capture holds a ``SWAP_REQ``. The capture |                  |        |
-|                               | ends by a feedback loss placed so that    |                  |        |
-|                               | the hand-over falls in the last two       |                  |        |
-|                               | clocks of the slot or in clock 0, 1 or 2  |                  |        |
-|                               | of the next, or it overruns. The swap     |                  |        |
-|                               | beat follows the hand-over by one clock,  |                  |        |
-|                               | the change comes at the first boundary    |                  |        |
-|                               | after it, and no swap is taken in ADAPT   |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_window_read``           | Last good window of the dispatched path   | 5.7, 6.6, 7      | 1      |
-|                               | read through eight dispatch slots, by the |                  |        |
-|                               | two-pass method of section 5.7 and pass   |                  |        |
-|                               | by pass. Every agreeing pair is the whole |                  |        |
-|                               | old or new vector of the model, every     |                  |        |
-|                               | word is of one of them, and at least one  |                  |        |
-|                               | single pass mixes both, which the method  |                  |        |
-|                               | would not return                          |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_slot_len_write``        | ``ENG_SLOT_LEN`` written in the clock     | 6.1, 7           | 1      |
-|                               | before the last of a slot, in its last    |                  |        |
-|                               | clock and in clock 0 of the next.         |                  |        |
-|                               | ``ENG_SLOT_INDEX`` sampled 5 clocks on    |                  |        |
-|                               | both sides of the next four boundaries:   |                  |        |
-|                               | a write in slot ``t`` sets ``t + 1``,     |                  |        |
-|                               | a write in clock 0 sets ``t + 2``         |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_short_slot``            | A path in MONITOR released in slots of 64 | 6.1, 6.2, 6.7    | 1      |
-|                               | clocks: each job ends in clock 7 of the   |                  |        |
-|                               | next slot with the overrun outcome, and   |                  |        |
-|                               | the third quarantines the path at a fault |                  |        |
-|                               | limit of 3. Then ``ENG_SLOT_LEN`` written |                  |        |
-|                               | with 0, 1, 34, 63, 64 and 65, each after  |                  |        |
-|                               | slots of 100 clocks, in the last clock,   |                  |        |
-|                               | in clock 0 of the next slot or mid-slot.  |                  |        |
-|                               | ``ENG_SLOT_INDEX`` sampled in clock 3 and |                  |        |
-|                               | in the last clock of the six slots after  |                  |        |
-|                               | each write gives slots of                 |                  |        |
-|                               | ``max(ENG_SLOT_LEN, 64)`` clocks, and the |                  |        |
-|                               | register reads back the value written     |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``cfr_commit_switch``         | ``CFR_COMMIT``, ``CFR_THRESH1`` and       | 4.2, 3.1, 7      | 1      |
-|                               | ``CAR_WEIGHT`` written in the clock       |                  |        |
-|                               | before the switch clock of a pending      |                  |        |
-|                               | commit, in it and in the clock after:     |                  |        |
-|                               | SLVERR and nothing changed, then OKAY     |                  |        |
-|                               | with the new ``SWITCH_INDEX`` or value.   |                  |        |
-|                               | A commit in a path reset is accepted,     |                  |        |
-|                               | leaves nothing pending and the active     |                  |        |
-|                               | bank in place, ``SWITCH_INDEX`` 512       |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_config_take``           | Three ADAPT paths, one dispatch in every  | 5.6, 6.4, 6.5, 7 | 1      |
-|                               | slot. ``ENG_NUM_BASIS``, ``ENG_BASIS``,   |                  |        |
-|                               | ``ENG_TERM_CFG``, ``ENG_MU``,             |                  |        |
-|                               | ``ENG_LAMBDA``, ``ENG_NMSE_CEILING``,     |                  |        |
-|                               | ``ENG_CORR_MIN`` and ``ENG_SETTLE`` each  |                  |        |
-|                               | changed in clock 4, 5 or 6 of a dispatch  |                  |        |
-|                               | slot and back inside the solve of the job |                  |        |
-|                               | before.                                   |                  |        |
-|                               | Solve window, status and every DAC beat   |                  |        |
-|                               | against the model, whose jobs keep the    |                  |        |
-|                               | values of clock 5 to their end            |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_good_window_modes``     | Last good window of path 0 from ADAPT to  | 5.7, 6.8, 7      | 1      |
-|                               | MONITOR, OFF, an engine reset and ADAPT   |                  |        |
-|                               | again, with a coefficient store write in  |                  |        |
-|                               | MONITOR. 0 before the first load, the     |                  |        |
-|                               | committed candidate kept unchanged until  |                  |        |
-|                               | the new starting-vector load, then the    |                  |        |
-|                               | new store vector                          |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_load_path_reset``       | Path reset beginning inside the engine    | 3.1, 6.1, 7      | 1      |
-|                               | load, ending inside it, and held over the |                  |        |
-|                               | whole load past the deadline. The load    |                  |        |
-|                               | completes, the swap takes the first beat  |                  |        |
-|                               | after the reset (``SWAP_INDEX``), the job |                  |        |
-|                               | commits, two misses for the late case     |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_gain_ref_latch``        | ``GAIN_REF`` 0 at the capture start of    | 6.3, 7           | 1      |
-|                               | three ADAPT paths. A value written in     |                  |        |
-|                               | clock 4, 5 or 6 of the dispatch slot, 0   |                  |        |
-|                               | written in the clock before the latch     |                  |        |
-|                               | clock or in it, and a value written in    |                  |        |
-|                               | the clock after it. ``GAIN_REF`` sampled  |                  |        |
-|                               | in the clock after the latch and at the   |                  |        |
-|                               | end, ``LAST_NMSE``, solve window and DAC  |                  |        |
-|                               | beats against the model                   |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_delay_clear``           | Three MONITOR paths holding their delay   | 6.3, 7           | 1      |
-|                               | after a step of half a sample.            |                  |        |
-|                               | ``QUARANTINE_CLEAR`` in the clock before, |                  |        |
-|                               | in and after the held-delay decision      |                  |        |
-|                               | clock and the write clock of a capture.   |                  |        |
-|                               | ``ENG_DELAY`` sampled in the clock after  |                  |        |
-|                               | the write: a clear before the decision    |                  |        |
-|                               | acquires, one with or after the write     |                  |        |
-|                               | leaves ``DH`` and ``HELD`` 0, and the     |                  |        |
-|                               | next capture acquires                     |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_release_rule_write``    | MONITOR path with a period of two slots.  | 6.1, 7           | 1      |
-|                               | ``JOB_PHASE`` written in clock 2 and in   |                  |        |
-|                               | clock 3 of a slot, ``JOB_DEADLINE`` 1     |                  |        |
-|                               | written in clock 1 and in clock 2 of a    |                  |        |
-|                               | release slot. The slots whose job         |                  |        |
-|                               | completes and the single miss of the      |                  |        |
-|                               | release with negative slack checked       |                  |        |
-|                               | against section 5.6                       |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``path_swap_beat_edge``       | Software swap on a path with a boundary   | 3.1, 4.4, 7      | 1      |
-|                               | every 100 beats. ``PATH_CTRL.RESET`` and  |                  |        |
-|                               | ``BOUNDARY_OFFSET`` written in the clock  |                  |        |
-|                               | before the swap beat, in it and after it: |                  |        |
-|                               | the beat of the write clock takes the     |                  |        |
-|                               | swap, the reset clears its drain, a swap  |                  |        |
-|                               | still armed takes the first boundary      |                  |        |
-|                               | after the reset or of the new rule        |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_capture_path_reset``    | MONITOR capture of a path whose reset     | 3.1, 6.2, 7      | 1      |
-|                               | begins before the first transmit clock,   |                  |        |
-|                               | inside the transmit window, after it, or  |                  |        |
-|                               | holds the path through the slot. Outcome, |                  |        |
-|                               | ``CAPTURE_INDEX`` and counters against    |                  |        |
-|                               | the model, capture-gap and overrun as the |                  |        |
-|                               | specification fixes them                  |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_reset_arm_clock``       | ADAPT path 0 whose starting-vector load   | 3.1, 4.4, 6.1    | 1      |
-|                               | ends in its solve slot, with an engine    |                  |        |
-|                               | reset beginning in the clock before the   |                  |        |
-|                               | arming clock of its swap, in it and in    |                  |        |
-|                               | the clock after it. Armed state, bank     |                  |        |
-|                               | select and ``DPD_TERM_CFG`` of the        |                  |        |
-|                               | inactive bank in the reset, the           |                  |        |
-|                               | inactive bank write and ``SWAP_REQ``      |                  |        |
-|                               | answer, the swap beat of the armed or     |                  |        |
-|                               | software swap, ``JOB_STATUS`` and the     |                  |        |
-|                               | counters against section 3.1 and the      |                  |        |
-|                               | model, and the DAC beats of the loaded    |                  |        |
-|                               | set                                       |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_no_signal``             | Zero-valued traffic: no-signal outcomes,  | 6.2, DR-14       | 1      |
-|                               | no fault, commits when traffic returns    |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_monitor``               | All paths MONITOR with ``GAIN_REF`` at    | 6.2, 6.6, 6.8    | 1      |
-|                               | 0x8000: jobs complete, NMSE reported, no  |                  |        |
-|                               | bank swapped, each capture starting       |                  |        |
-|                               | ``ENG_SETTLE`` clocks after the switch    |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_monitor_fault``         | Path 0 changed to MONITOR with a          | 6.6, 6.8         | 1      |
-|                               | candidate applied, its MONITOR capture    |                  |        |
-|                               | loses the feedback: no swap, bank and     |                  |        |
-|                               | armed flag unchanged                      |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_reset_engine``          | Engine reset beginning in settling,       | 3.1, 6.1, 6.2,   | 1      |
-|                               | capture, alignment and accumulation of an | 6.3              |        |
-|                               | ADAPT capture and in the first clock      |                  |        |
-|                               | after each of them ends, placed from its  |                  |        |
-|                               | capture end and the clocks of section     |                  |        |
-|                               | 6.3, in the solve and the load (placed by |                  |        |
-|                               | the solve busy bit, the conversion is not |                  |        |
-|                               | placed), with a swap armed and with a     |                  |        |
-|                               | software request held by a MONITOR        |                  |        |
-|                               | capture. Every row of the engine reset    |                  |        |
-|                               | table checked, a read and an observed     |                  |        |
-|                               | beat accepted in the first clock after    |                  |        |
-|                               | each reset, jobs resume                   |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_reset_solve_slot``      | Engine reset beginning in the conversion  | 3.1, 5.7, 6.1,   | 1      |
-|                               | and the load of a starting vector, in     | 6.5              |        |
-|                               | every clock in which its load can end,    |                  |        |
-|                               | after the load and in the last clock of   |                  |        |
-|                               | its slot, and in the solve, conversion    |                  |        |
-|                               | and load of a refresh, after it and in    |                  |        |
-|                               | the last clock of its slot. Placed by the |                  |        |
-|                               | committed outcome of the starting vector, |                  |        |
-|                               | the conversion fault of a starting vector |                  |        |
-|                               | that overflows in bin 63 alone and the    |                  |        |
-|                               | solve busy bit of the refresh. No         |                  |        |
-|                               | outcome, count or armed swap for the cut  |                  |        |
-|                               | job, bank and last good vector kept, the  |                  |        |
-|                               | same clocks measured again after the      |                  |        |
-|                               | resets                                    |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_reset_load_end``        | Engine reset cutting a new starting       | 3.1, 5.7, 6.6,   | 1      |
-|                               | vector in every clock around its load     | 6.7              |        |
-|                               | end. It shows the old vector up to the    |                  |        |
-|                               | earliest measured load end and the new    |                  |        |
-|                               | one after the latest, and changes once.   |                  |        |
-|                               | A conversion fault followed by a reset    |                  |        |
-|                               | stays counted with its ``JOB_FAULT``      |                  |        |
-|                               | flag, and a reset before the fault counts |                  |        |
-|                               | nothing. The model is given the measured  |                  |        |
-|                               | clocks of the load end and of the fault   |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_reset_rstn``            | ``rst_n`` in a capture, a read and a      | 3.1              | 1      |
-|                               | write in the first clock after it, engine |                  |        |
-|                               | registers at reset, no bank valid         |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_align_end``             | Capture without fault ending in the last  | 6.3, 6.7         | 1      |
-|                               | clock that gives an outcome and in the    |                  |        |
-|                               | clock after it: MONITOR (alignment only)  |                  |        |
-|                               | and the first ADAPT capture, which also   |                  |        |
-|                               | accumulates and latches ``GAIN_REF``.     |                  |        |
-|                               | Outcome or overrun, ``JOB_FAULT`` in      |                  |        |
-|                               | clock 0, ``LAST_NMSE``, ``GAIN_REF``, no  |                  |        |
-|                               | swap armed, the next job                  |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_late_loss_monitor``     | MONITOR capture ended by a capture gap    | 3.1, 6.1, 6.2,   | 1      |
-|                               | (DAC beat refused) or a missing observed  | 6.7              |        |
-|                               | beat in each of the last eight clocks of  |                  |        |
-|                               | its slot, a release in every slot, an     |                  |        |
-|                               | engine reset between cases. Outcome,      |                  |        |
-|                               | ``JOB_STATUS``, ``FAULT_COUNT``,          |                  |        |
-|                               | ``CAPTURE_INDEX``, ``JOB_FAULT`` raised   |                  |        |
-|                               | in step 1 or in clock 7 of the next slot, |                  |        |
-|                               | the release of that slot dropped with one |                  |        |
-|                               | miss when the checks drain past the       |                  |        |
-|                               | boundary, the next job committed. An      |                  |        |
-|                               | engine reset from clock 3 while the       |                  |        |
-|                               | checks drain abandons the job             |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_late_checks_monitor``   | As ``eng_late_loss_monitor`` for a        | 6.1, 6.2, 6.6,   | 1      |
-|                               | saturated first observed segment, with a  | 6.7, 6.8         |        |
-|                               | fault limit of one so that the fault      |                  |        |
-|                               | quarantines the path and with ``MODE``    |                  |        |
-|                               | OFF pending, which a job ended in clock 7 |                  |        |
-|                               | holds back one slot, and for a silent     |                  |        |
-|                               | first transmit segment (no signal, no     |                  |        |
-|                               | fault, consecutive count 0)               |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_late_gap_adapt``        | ADAPT capture with a candidate applied    | 6.1, 6.2, 6.6,   | 1      |
-|                               | ended by a capture gap in each of the     | 6.7              |        |
-|                               | last eight clocks of its slot, a boundary |                  |        |
-|                               | on every beat. Outcome, counts,           |                  |        |
-|                               | ``CAPTURE_INDEX``, ``JOB_FAULT``, the     |                  |        |
-|                               | swap back taken in clock 1 after step 1   |                  |        |
-|                               | or in clock 8 after a job ended in clock  |                  |        |
-|                               | 7, and the next job, which judges the     |                  |        |
-|                               | good set and applies a new candidate      |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_late_feedback_adapt``   | As ``eng_late_gap_adapt`` for a missing   | 6.1, 6.2, 6.6,   | 1      |
-|                               | observed beat                             | 6.7              |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_late_saturate_adapt``   | As ``eng_late_gap_adapt`` for a saturated | 6.1, 6.2, 6.6,   | 1      |
-|                               | first observed segment                    | 6.7              |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_late_silent_adapt``     | As ``eng_late_gap_adapt`` for a silent    | 6.2, 6.6, 6.7    | 1      |
-|                               | first transmit segment: no-signal         |                  |        |
-|                               | outcome, no fault, no swap, the candidate |                  |        |
-|                               | stays applied for the next case           |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_overrun_keeps_good``    | ADAPT capture judging an applied          | 5.7, 6.6, 6.7    | 1, 2   |
-|                               | candidate in a slot cut between its       |                  |        |
-|                               | alignment end and its accumulation end,   |                  |        |
-|                               | at 1, 5 and 8 basis functions. Overrun    |                  |        |
-|                               | outcome, no swap back, and the last good  |                  |        |
-|                               | window reads the candidate taken from the |                  |        |
-|                               | solve window                              |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_random``                | Four paths in ADAPT with carriers, one    | 6, 7             | 1 to 8 |
-|                               | release per slot, random basis count,     |                  |        |
-|                               | level, period, phases and deadlines. On   |                  |        |
-|                               | one to three paths: feedback vanishing    |                  |        |
-|                               | and saturating in mid-capture, a carrier  |                  |        |
-|                               | disabled with pulses in flight, a path    |                  |        |
-|                               | reset, a change to MONITOR, a swap        |                  |        |
-|                               | request and DAC backpressure. An engine   |                  |        |
-|                               | reset after the work of a slot in         |                  |        |
-|                               | between. Every path against the           |                  |        |
-|                               | model, every other path bit for bit and   |                  |        |
-|                               | swap for swap against a run with the      |                  |        |
-|                               | engine reset alone                        |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_work_slot_every_n``     | One job of path 0 per basis count in      | 6.3, 6.7         | 1      |
-|                               | slots of the engine tests' length for     |                  |        |
-|                               | that count, in ADAPT with the starting    |                  |        |
-|                               | vector loaded first. The capture of slot  |                  |        |
-|                               | 3 ends within the bound that sized the    |                  |        |
-|                               | slot, its accumulation ends in the slot,  |                  |        |
-|                               | and the job commits without a fault or a  |                  |        |
-|                               | miss. The two slots without work last     |                  |        |
-|                               | 1,000 clocks. The count 0 runs one        |                  |        |
-|                               | MONITOR job, because in ADAPT its         |                  |        |
-|                               | starting set enables no term. The counts  |                  |        |
-|                               | run are 0 to 9, 15, 16, 23, 24, 31 and    |                  |        |
-|                               | 32, because all 33 would take several     |                  |        |
-|                               | times the run time of the others          |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_silent_path``           | Path 3 fed with zero samples,             | 6.2, 6.6         | 1      |
-|                               | ``ENG_OBS_OFFSET`` and ``ENG_SETTLE`` 0,  |                  |        |
-|                               | a fault limit of 2 and a period of one    |                  |        |
-|                               | slot, so the first transmit and observed  |                  |        |
-|                               | segments end in the same clock. Eight     |                  |        |
-|                               | slots in MONITOR, then ten in ADAPT after |                  |        |
-|                               | the starting vector. Every capture ends   |                  |        |
-|                               | with the no-signal outcome, with no       |                  |        |
-|                               | fault, no consecutive fault and no        |                  |        |
-|                               | quarantine                                |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_silent_path_healthy``   | Two silent paths, one in MONITOR and one  | 6.1, 6.2, 6.6    | 1      |
-|                               | in ADAPT, beside two healthy paths in     |                  |        |
-|                               | ADAPT, one release per slot. The silent   |                  |        |
-|                               | captures run with ``ENG_OBS_OFFSET`` 0    |                  |        |
-|                               | and settle past the cable delay.          |                  |        |
-|                               | No-signal outcomes without a fault on the |                  |        |
-|                               | silent paths, and at least four commits   |                  |        |
-|                               | with no fault and no miss on the healthy  |                  |        |
-|                               | ones                                      |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_silent_same_clock``     | Path 0 in MONITOR with traffic and        | 6.2              | 1      |
-|                               | ``ENG_OBS_OFFSET`` 0. A first observed    |                  |        |
-|                               | segment that saturates or carries no      |                  |        |
-|                               | power, or an observed beat missing, ends  |                  |        |
-|                               | in the clock of a transmit segment below  |                  |        |
-|                               | ``ENG_TX_POWER_MIN`` 0xFFFF, and the      |                  |        |
-|                               | outcome is no signal. With the reset      |                  |        |
-|                               | value of ``ENG_TX_POWER_MIN`` the same    |                  |        |
-|                               | segments and beat end with the saturation |                  |        |
-|                               | and feedback-loss faults                  |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_silent_slot_end``       | Two silent paths, one in ADAPT and one in | 6.2, 6.7         | 1      |
-|                               | MONITOR, in slots of 264 clocks, so every |                  |        |
-|                               | first segment ends in clock ``L - 3`` and |                  |        |
-|                               | the job ends in clock 7 of the next slot. |                  |        |
-|                               | No-signal outcome, no fault, and at least |                  |        |
-|                               | ten jobs each in 40 slots                 |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_start_vector_window``   | Path 1 converts its starting vector, then | 5.6, 5.7, 6.8    | 1      |
-|                               | path 0 enters ADAPT and its               |                  |        |
-|                               | starting-vector job is dispatched in slot |                  |        |
-|                               | ``t``. Through slot ``t`` from clock 140  |                  |        |
-|                               | the solve window reads the vector of path |                  |        |
-|                               | 1 and ``ENG_STATUS[7:6]`` names path 1.   |                  |        |
-|                               | In slot ``t + 1`` every word is of one of |                  |        |
-|                               | the two vectors, and afterwards the solve |                  |        |
-|                               | window and the last good window of path 0 |                  |        |
-|                               | read its starting vector                  |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_start_vector_reset``    | As ``eng_start_vector_window`` with an    | 3.1, 5.7         | 1      |
-|                               | engine reset in clock 2,000 of slot ``t`` |                  |        |
-|                               | that also sets both paths to OFF. The     |                  |        |
-|                               | solve window keeps the vector of path 1   |                  |        |
-|                               | through the three slots after the reset   |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_start_pair_64``,        | Paths 1 and 2 enter ADAPT together with   | 5.6, 5.7, 6.1,   | 1      |
-| ``eng_start_pair_96``,        | their own starting vectors, periods of    | 6.8              |        |
-| ``eng_start_pair_128``        | three slots and phases 1 and 2, with      |                  |        |
-|                               | slots 0 and 1 of 64, 96 or 128 clocks.    |                  |        |
-|                               | The job of path 1 converts in slot 2, in  |                  |        |
-|                               | which the job of path 2 is dispatched.    |                  |        |
-|                               | Both last good windows read their own     |                  |        |
-|                               | starting vectors, and path 1 commits its  |                  |        |
-|                               | first candidate without a fault, its      |                  |        |
-|                               | tables compared at the DAC with the model |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
-| ``eng_solve_at_slot_end``     | A refresh of path 0 at 32 basis functions | 5.6, 5.7, 6.1,   | 1      |
-|                               | solves in a slot that is cut to the work  | 6.7              |        |
-|                               | of a 1-basis job of path 1, which solves  |                  |        |
-|                               | in the next slot. A first run with a long |                  |        |
-|                               | slot measures the solve busy stretches in |                  |        |
-|                               | ``ENG_STATUS``. The stretch of path 0 is  |                  |        |
-|                               | then placed to end 10 to 40 clocks before |                  |        |
-|                               | the boundary, and 100 to 200 clocks       |                  |        |
-|                               | before it as a control. Read while path 1 |                  |        |
-|                               | solves, every word of the solve window    |                  |        |
-|                               | equals the model's vector of path 0. Both |                  |        |
-|                               | jobs commit, and no path faults or        |                  |        |
-|                               | changes its last good window              |                  |        |
-+-------------------------------+-------------------------------------------+------------------+--------+
++---------------------------------------+-------------------------------------------+------------------+--------+
+| Test                                  | Checks                                    | Covers           | Seeds  |
++=======================================+===========================================+==================+========+
+| ``reg_reset`` (linear)                | Reset value of every register after       | 3.1, 5.4, 5.5    | 1, 2   |
+|                                       | ``rst_n``, again after every RW register  |                  |        |
+|                                       | and ``PATH_CTRL.RESET`` were written. A   |                  |        |
+|                                       | read and a write in the first clock after |                  |        |
+|                                       | ``rst_n``                                 |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``reg_access`` (linear)               | Every RW field with all-ones, zero and    | 5.1, 5.2, 5.3,   | 1      |
+|                                       | random data, reserved bits and sign       | 5.5, 8           |        |
+|                                       | extension. RO writes refused and          |                  |        |
+|                                       | unchanged, WO reads 0, WW reads refused,  |                  |        |
+|                                       | unmapped addresses beside every mapped    |                  |        |
+|                                       | block refused both ways, low address bits |                  |        |
+|                                       | ignored                                   |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``reg_counters`` (linear)             | ``UNDERFLOW_COUNT``: clear with no event  | 5.2, 7           | 1, 2   |
+|                                       | reads 0, one gap counts 1, a clear in the |                  |        |
+|                                       | clock of an event reads 1, an event one   |                  |        |
+|                                       | clock before the clear reads 0. Every     |                  |        |
+|                                       | counter clears on any write               |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``reg_irq`` (linear)                  | ``UNDERFLOW``, ``SWAP_DONE`` and          | 5.4, 7           | 1, 2   |
+|                                       | ``CFR_SWITCH`` alone and together, flags  |                  |        |
+|                                       | set with the enable off, clears one at a  |                  |        |
+|                                       | time, a clear meeting an event in the     |                  |        |
+|                                       | same clock keeps the flag                 |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``reg_axi_random`` (linear)           | 800 reads and writes with random channel  | 5.1, 7           | 1, 2   |
+|                                       | timing during traffic. A read sampled in  |                  |        |
+|                                       | the clock of a write returns the old      |                  |        |
+|                                       | value                                     |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``latency`` (linear)                  | Input-to-DAC latency of every sample on   | 3.2, 3.3, DR-4   | 1, 2   |
+|                                       | all paths, with random gaps, a            |                  |        |
+|                                       | 10,000-clock gap per path, two swaps and  |                  |        |
+|                                       | a carrier commit. Constant, equal on all  |                  |        |
+|                                       | paths, at most 128                        |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``flow`` (linear)                     | Random gaps and DAC backpressure with     | 3.2, DR-4        | 1, 2   |
+|                                       | stalls. Every sample delivered in order,  |                  |        |
+|                                       | ``SAMPLE_INDEX`` less ``UNDERFLOW_COUNT`` |                  |        |
+|                                       | equals the samples accepted               |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``swap`` (linear)                     | Three swaps per path with random terms,   | 4.4, 7, DR-7     | 1, 2   |
+|                                       | tables and boundary rules, both lanes     |                  |        |
+|                                       | bit-exact, ``SWAP_INDEX`` at the computed |                  |        |
+|                                       | boundary. A request performed in a        |                  |        |
+|                                       | boundary clock takes the next boundary    |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``swap_write_block`` (linear)         | Second ``SWAP_REQ``, term and LUT writes  | 4.4, 7, DR-12    | 1, 2   |
+|                                       | refused while armed and up to 15 clocks   |                  |        |
+|                                       | after the swap beat, accepted from 17     |                  |        |
+|                                       | clocks after it, ``DPD_LUT_STAGE`` always |                  |        |
+|                                       | accepted                                  |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``signed_readback``                   | Every signed field of sections 5.5 to 5.7 | 5.5, 5.6, 5.7,   | 1      |
+|                                       | at its reset value and with negative and  | DR-30            |        |
+|                                       | positive values, written or reached by    |                  |        |
+|                                       | legal stimulus (``MIN_SLACK`` below 0,    |                  |        |
+|                                       | ``LAST_NMSE`` of both signs, both vector  |                  |        |
+|                                       | windows), read back sign-extended         |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``swap_req_held_merge``               | A second write of 1 to ``SWAP_REQ`` three | 6.2, 7, DR-31    | 1      |
+|                                       | and four clocks after one that a capture  |                  |        |
+|                                       | holds is accepted, and one swap follows   |                  |        |
+|                                       | the handover. A second write while a swap |                  |        |
+|                                       | is armed is refused                       |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``reset_rstn`` (linear)               | ``rst_n`` in mid-traffic with a write     | 3.1, 5.1         | 1, 2   |
+|                                       | holding its address and a read waiting    |                  |        |
+|                                       | for ``rready``. Both dropped, a read, a   |                  |        |
+|                                       | write and a sample on every path accepted |                  |        |
+|                                       | in the first clock after it               |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``reset_path`` (linear)               | Path resets in mid-traffic, a read and a  | 3.1, 7           | 1, 2   |
+|                                       | sample in the first clock after each. A   |                  |        |
+|                                       | path reset cancels a pending commit and   |                  |        |
+|                                       | keeps the active pulse bank               |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``reset_swap_armed`` (linear)         | A path reset keeps an armed swap, which   | 3.1, 4.4, 7,     | 1, 2   |
+|                                       | takes the first boundary after it. A path | DR-6             |        |
+|                                       | reset in the drain clears the drain and   |                  |        |
+|                                       | keeps the bank                            |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``reset_one_clock_commit``            | A ``rst_n`` of one clock 100 clocks after | 3.1, DR-34       | 1      |
+|                                       | a carrier commit, and of two clocks in    |                  |        |
+|                                       | the same state. The commit is cancelled,  |                  |        |
+|                                       | registers read their reset values and an  |                  |        |
+|                                       | access in the first clock after the reset |                  |        |
+|                                       | is accepted, with no checker message      |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``reset_one_clock_states``            | A ``rst_n`` of one clock in a MONITOR     | 3.1, DR-34       | 1      |
+|                                       | capture beside a solve and load of an     |                  |        |
+|                                       | ADAPT path, with a swap armed and a path  |                  |        |
+|                                       | reset running, and again in an engine     |                  |        |
+|                                       | reset                                     |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``reset_short_ctrl``                  | Path and engine resets of three clocks,   | 3.1              | 1      |
+|                                       | the shortest that ``PATH_CTRL`` and       |                  |        |
+|                                       | ``CTRL`` give, in mid-traffic, with an    |                  |        |
+|                                       | access in the first clock after each      |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``isolation`` (linear)                | Path 0 with a constant latency and exact  | 3.1, 3.2         | 1      |
+|                                       | data while path 1 stalls, path 2 is reset |                  |        |
+|                                       | and path 3 is reloaded, swapped and       |                  |        |
+|                                       | committed                                 |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``obs`` (linear)                      | ``s_axis_obs_tready`` across engine       | 3.1, 3.4, 6.1    | 1      |
+|                                       | resets, ``obs_path_sel`` 0 with every     |                  |        |
+|                                       | path OFF, ``ENG_SLOT_INDEX`` restarted by |                  |        |
+|                                       | the engine reset, every engine register   |                  |        |
+|                                       | at its reset value, mode fields OFF       |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``cfr_commit_rules`` (linear)         | ``SWITCH_INDEX`` is the commit's          | 4.2, 7, DR-3     | 1      |
+|                                       | ``SAMPLE_INDEX`` plus 512, second commit  |                  |        |
+|                                       | and shadow writes refused while pending   |                  |        |
+|                                       | and unchanged, null banks for no carrier, |                  |        |
+|                                       | ``D <= 0`` and zero weight                |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``cfr_clip``                          | Full-scale burst on all paths exhausting  | 4.1, 5.4         | 1, 2   |
+|                                       | the pulse pool. Stage 1 pulse and clip    |                  |        |
+|                                       | counts equal an independent count from    |                  |        |
+|                                       | the input. ``CFR_CLIP`` alone and set     |                  |        |
+|                                       | again by clips after its clear            |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``cfr_counter_clear``                 | Each pulse and clip counter cleared in    | 5.2, 7           | 1, 2   |
+|                                       | the middle of a burst, read when quiet    |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``cfr_disable``                       | Carrier 1 disabled by a commit whose      | 4.2, 7           | 1, 2   |
+|                                       | switch falls inside a burst of peaks.     |                  |        |
+|                                       | Stage 1 counts equal the independent      |                  |        |
+|                                       | count                                     |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``cfr_retune``                        | Retune of both carriers in 18 shadow      | 4.2, 7, DR-3     | 1, 2   |
+|                                       | writes and one commit during traffic with |                  |        |
+|                                       | peaks, ``SWITCH_INDEX``, refusals while   |                  |        |
+|                                       | pending, a shadow write after the switch  |                  |        |
+|                                       | used by the next commit only              |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``papr_evm_narrow``                   | Two 40 MHz carriers (256QAM, QPSK). PAPR  | Targets, DR-8    | 1      |
+|                                       | at 0.01 % CCDF at most 7.5 dB, each       |                  |        |
+|                                       | carrier's EVM within its budget, on all   |                  |        |
+|                                       | four DAC outputs                          |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``papr_evm_wide``                     | A 100 MHz 256QAM and a 40 MHz QPSK        | Targets, DR-8    | 1      |
+|                                       | carrier, same limits                      |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``hb_saturation`` (linear)            | Full-scale samples of alternating sign    | 4.3              | 1, 2   |
+|                                       | with random phase flips on all paths.     |                  |        |
+|                                       | Both DAC lanes against the interpolator   |                  |        |
+|                                       | formula of section 4.3, computed in the   |                  |        |
+|                                       | test, and lane 1 saturated at least 100   |                  |        |
+|                                       | times high and 100 times low per path     |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``irq_sources`` (linear)              | UNDERFLOW, SWAP_DONE and CFR_SWITCH of    | 5.4, 7           | 1      |
+|                                       | every path alone, all twelve together,    |                  |        |
+|                                       | IRQ_STATUS masked by IRQ_ENABLE, a clear  |                  |        |
+|                                       | of flags that are not enabled             |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``boundary_armed`` (linear)           | Swap armed under a rule with no boundary, | 4.4, 5.5         | 1      |
+|                                       | stays armed, then a new BOUNDARY_PERIOD   |                  |        |
+|                                       | and BOUNDARY_OFFSET written while armed   |                  |        |
+|                                       | are taken by the swap, on every path      |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_regs`` (linear)                 | Every engine RW field with all-ones, zero | 5.2, 5.6, 5.7    | 1      |
+|                                       | and random data inside its stated range,  |                  |        |
+|                                       | RO registers and windows refuse writes,   |                  |        |
+|                                       | windows read OKAY, counters clear,        |                  |        |
+|                                       | coefficient store in OFF and in the       |                  |        |
+|                                       | engine reset                              |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_refresh``                       | Four healthy paths in ADAPT, 32 basis     | Targets, 6.1     | 1      |
+|                                       | functions, ``ENG_LAMBDA`` 64, default     |                  |        |
+|                                       | slot. Every interval between consecutive  |                  |        |
+|                                       | swaps of a path (``SWAP_INDEX``) at most  |                  |        |
+|                                       | 737,280 clocks (2 ms), no miss, no fault  |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_linearization``                 | Four paths in ADAPT on the GMP PAs at the | Targets, 6.9     | 1      |
+|                                       | mild operating point, with the            |                  |        |
+|                                       | recommended configuration of section 6.9  |                  |        |
+|                                       | (24 basis functions). After six refreshes |                  |        |
+|                                       | of each path, the ACLR of each PA output  |                  |        |
+|                                       | improved by at least 15 dB over the       |                  |        |
+|                                       | unpredistorted output, and the output     |                  |        |
+|                                       | NMSE at most 1 dB above that of           |                  |        |
+|                                       | ``HldEngineDouble`` run on the same       |                  |        |
+|                                       | captures of the engine with the same      |                  |        |
+|                                       | basis, mu and lambda                      |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_linearization_hard``            | Same at the hard operating point:         | Targets, 6.9     | 1      |
+|                                       | stimulus crest-limited to 5 dB, PA drive  |                  |        |
+|                                       | 2.6, ``GAIN_REF`` 1.122 times the latch   |                  |        |
+|                                       | value                                     |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_linearization_32``              | Same as ``eng_linearization`` with the    | Targets, 6.9     | 1      |
+|                                       | 32-entry set of section 6.9               |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_linearization_32_hard``         | Same as ``eng_linearization_hard`` with   | Targets, 6.9     | 1      |
+|                                       | the 32-entry set of section 6.9           |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_delay_hold``                    | Path 0 in MONITOR, capture every second   | 6.3              | 1      |
+|                                       | slot. ``ENG_DELAY`` set at the first      |                  |        |
+|                                       | capture and held over four captures and   |                  |        |
+|                                       | over a loop delay half a sample longer,   |                  |        |
+|                                       | acquired again after 4 more samples of    |                  |        |
+|                                       | cable delay, ``HELD`` cleared with ``DH`` |                  |        |
+|                                       | kept by ``QUARANTINE_CLEAR`` and by       |                  |        |
+|                                       | ``MODE`` OFF, both 0 in the engine reset  |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_lstsq``                         | First solved candidate. The normal        | 6.4, 6.5         | 1, 2   |
+|                                       | equations and ``cn`` read through the     |                  |        |
+|                                       | windows, checked by ``check_lstsq.py``    |                  |        |
+|                                       | against ``numpy.linalg.lstsq``, with      |                  |        |
+|                                       | ``ENG_LAMBDA`` 0 and 200                  |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_isolation``                     | Path 2 loses its feedback, saturates and  | 6.6, targets     | 1      |
+|                                       | changes PA. Against a second run without  |                  |        |
+|                                       | the faults, every DAC beat, swap and      |                  |        |
+|                                       | capture instant of the other paths is     |                  |        |
+|                                       | unchanged and none misses a deadline      |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_late_swap``                     | Path 1 swap delayed by a boundary period  | 6.1, DR-13       | 1      |
+|                                       | of 200,000 beats. Other paths bit-exact   |                  |        |
+|                                       | against a run without the delay, the late |                  |        |
+|                                       | completion counted as a miss, the next    |                  |        |
+|                                       | release dropped                           |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_settle``                        | Switch transient inside ``ENG_SETTLE``    | 6.2              | 1      |
+|                                       | with ``tvalid`` gaps: commits. Transient  |                  |        |
+|                                       | longer than the settle count: worse NMSE  |                  |        |
+|                                       | or faults                                 |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_feedback_faults``               | Feedback vanishing, saturating and a      | 6.2, 6.3, 6.7    | 1      |
+|                                       | missing beat in mid-capture, correlation  |                  |        |
+|                                       | below ``ENG_CORR_MIN``: outcomes 4, 5, 4, |                  |        |
+|                                       | 6, then a commit                          |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_swap_capture``                  | MONITOR path with a boundary every 400    | 6.2, 7           | 1      |
+|                                       | beats. ``SWAP_REQ`` performed in slot     |                  |        |
+|                                       | clocks 3 to 7 and from 2 before to 2      |                  |        |
+|                                       | after the capture start. Capture start    |                  |        |
+|                                       | and swap beat checked to the clock        |                  |        |
+|                                       | against section 6.2: a request up to      |                  |        |
+|                                       | clock 5 delays a capture behind its swap  |                  |        |
+|                                       | beat, a later one is handed over 7 clocks |                  |        |
+|                                       | after the last observed beat              |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_miss_overrun``                  | Negative slack (dropped, ``MIN_SLACK``    | 6.1, 6.7         | 1      |
+|                                       | -1), a period of one slot (dropped        |                  |        |
+|                                       | releases), a 2,000-clock slot (overrun)   |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_rollback_quarantine``           | Ceiling at -128 dB: rollbacks. Lost       | 6.6, 6.7         | 1      |
+|                                       | feedback: quarantine after three faults,  |                  |        |
+|                                       | no jobs in quarantine, jobs again after   |                  |        |
+|                                       | ``QUARANTINE_CLEAR``                      |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_load_step``                     | Input raised by 4 dB after convergence.   | DR-1             | 1      |
+|                                       | Commits follow, no quarantine             |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_low_bins``                      | Captures below bin 42: commits, no        | DR-2             | 1      |
+|                                       | conversion fault                          |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_mode_during_load``              | MODE OFF written in a solve slot. MODE    | 6.8, DR-5        | 1      |
+|                                       | stays ADAPT until the swap took effect    |                  |        |
+|                                       | and changes at a later slot boundary      |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_reset_swap_armed``              | Path reset while the engine swap waits    | 3.1, 7, DR-6     | 1      |
+|                                       | for its boundary. The swap survives and   |                  |        |
+|                                       | the job completes without a miss          |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_boundary_period``               | Boundary moved five slots away in a       | 6.1, DR-7        | 1      |
+|                                       | dispatch slot after its capture, so the   |                  |        |
+|                                       | swap of a commit or of a rollback waits   |                  |        |
+|                                       | past the deadline. Miss counted and       |                  |        |
+|                                       | raised                                    |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_gain_creep``                    | Seven refreshes with ``GAIN_REF`` fixed.  | 6.3, DR-9        | 1      |
+|                                       | Linear gain of the PA output within 0.5   |                  |        |
+|                                       | dB from the third refresh on              |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_bad_candidate``                 | Feedback saturates with a candidate       | 6.6, DR-10       | 1      |
+|                                       | applied: saturation outcome, swap back,   |                  |        |
+|                                       | quarantine with no swap armed             |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_low_then_full``                 | Low traffic for several refreshes, then   | DR-11            | 1      |
+|                                       | full traffic: commits, no conversion      |                  |        |
+|                                       | fault, no quarantine                      |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_write_block``                   | Engine swap armed: term, LUT, SWAP_REQ    | 4.4, 6.8, DR-12  | 1      |
+|                                       | and store writes refused, MODE stays      |                  |        |
+|                                       | ADAPT, all accepted in OFF after the      |                  |        |
+|                                       | drain                                     |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_mode_swap_edge``                | MODE changed from ADAPT to OFF or         | 6.1, 6.2, 6.8    | 1      |
+|                                       | MONITOR, from OFF to ADAPT or MONITOR and |                  |        |
+|                                       | to OFF with a job pending, while a swap   |                  |        |
+|                                       | beat of the same or another path falls in |                  |        |
+|                                       | the last clock of the slot before, in     |                  |        |
+|                                       | clock 0 or in clock 1, or a SWAP_REQ is   |                  |        |
+|                                       | performed in one of these clocks          |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_mode_swap_held``                | OFF to ADAPT with a SWAP_REQ in the last  | 6.1, 6.2, 6.7,   | 1      |
+|                                       | clock before the release slot or in its   | 6.8, 7           |        |
+|                                       | clock 0, its beat held back by a stopped  |                  |        |
+|                                       | boundary. A second path takes its beat in |                  |        |
+|                                       | the release slot. MONITOR to OFF with a   |                  |        |
+|                                       | SWAP_REQ in clock 5, 6 or 7 of a capture  |                  |        |
+|                                       | that gets no observed beat and overruns:  |                  |        |
+|                                       | a held request is handed over in clock 2, |                  |        |
+|                                       | and a boundary beat in clock 1, 2 or 3 of |                  |        |
+|                                       | that slot takes it only in clock 3. A     |                  |        |
+|                                       | request of clock 0 and a held request     |                  |        |
+|                                       | hold the change back until the slot after |                  |        |
+|                                       | the swap beat, so no load meets an armed  |                  |        |
+|                                       | software swap                             |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_mode_write_edge``               | ``SWAP_REQ`` in clock 0, 1 or 2 of the    | 6.2, 6.8, 7      | 1      |
+|                                       | slot in which OFF or MONITOR changes to   |                  |        |
+|                                       | ADAPT and ADAPT changes to MONITOR, and   |                  |        |
+|                                       | an inactive bank and a coefficient store  |                  |        |
+|                                       | write in the same clocks of a change to   |                  |        |
+|                                       | ADAPT, with a boundary on every beat.     |                  |        |
+|                                       | Response, slot of the change and          |                  |        |
+|                                       | ``JOB_STATUS`` checked against section    |                  |        |
+|                                       | 6.8 as well as the model: clock 0 is      |                  |        |
+|                                       | judged by the old mode and a request then |                  |        |
+|                                       | holds the change back one slot, clocks 1  |                  |        |
+|                                       | and 2 by the new mode                     |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_mode_held_edge``                | MONITOR to ADAPT pending while a MONITOR  | 6.2, 6.8, 7      | 1      |
+|                                       | capture holds a ``SWAP_REQ``. The capture |                  |        |
+|                                       | ends by a feedback loss placed so that    |                  |        |
+|                                       | the hand-over falls in the last two       |                  |        |
+|                                       | clocks of the slot or in clock 0, 1 or 2  |                  |        |
+|                                       | of the next, or it overruns. The swap     |                  |        |
+|                                       | beat follows the hand-over by one clock,  |                  |        |
+|                                       | the change comes at the first boundary    |                  |        |
+|                                       | after it, and no swap is taken in ADAPT   |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_window_read``                   | Last good window of the dispatched path   | 5.7, 6.6, 7      | 1      |
+|                                       | read through eight dispatch slots, by the |                  |        |
+|                                       | two-pass method of section 5.7 and pass   |                  |        |
+|                                       | by pass. Every agreeing pair is the whole |                  |        |
+|                                       | old or new vector of the model, every     |                  |        |
+|                                       | word is of one of them, and at least one  |                  |        |
+|                                       | single pass mixes both, which the method  |                  |        |
+|                                       | would not return                          |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_slot_len_write``                | ``ENG_SLOT_LEN`` written in the clock     | 6.1, 7           | 1      |
+|                                       | before the last of a slot, in its last    |                  |        |
+|                                       | clock and in clock 0 of the next.         |                  |        |
+|                                       | ``ENG_SLOT_INDEX`` sampled 5 clocks on    |                  |        |
+|                                       | both sides of the next four boundaries: a |                  |        |
+|                                       | write in slot ``t`` sets ``t + 1``, a     |                  |        |
+|                                       | write in clock 0 sets ``t + 2``           |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_short_slot``                    | A path in MONITOR released in slots of 64 | 6.1, 6.2, 6.7    | 1      |
+|                                       | clocks: each job ends in clock 7 of the   |                  |        |
+|                                       | next slot with the overrun outcome, and   |                  |        |
+|                                       | the third quarantines the path at a fault |                  |        |
+|                                       | limit of 3. Then ``ENG_SLOT_LEN`` written |                  |        |
+|                                       | with 0, 1, 34, 63, 64 and 65, each after  |                  |        |
+|                                       | slots of 100 clocks, in the last clock,   |                  |        |
+|                                       | in clock 0 of the next slot or mid-slot.  |                  |        |
+|                                       | ``ENG_SLOT_INDEX`` sampled in clock 3 and |                  |        |
+|                                       | in the last clock of the six slots after  |                  |        |
+|                                       | each write gives slots of                 |                  |        |
+|                                       | ``max(ENG_SLOT_LEN, 64)`` clocks, and the |                  |        |
+|                                       | register reads back the value written     |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``cfr_commit_switch``                 | ``CFR_COMMIT``, ``CFR_THRESH1`` and       | 4.2, 3.1, 7      | 1      |
+|                                       | ``CAR_WEIGHT`` written in the clock       |                  |        |
+|                                       | before the switch clock of a pending      |                  |        |
+|                                       | commit, in it and in the clock after:     |                  |        |
+|                                       | SLVERR and nothing changed, then OKAY     |                  |        |
+|                                       | with the new ``SWITCH_INDEX`` or value. A |                  |        |
+|                                       | commit in a path reset is accepted,       |                  |        |
+|                                       | leaves nothing pending and the active     |                  |        |
+|                                       | bank in place, ``SWITCH_INDEX`` 512       |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_config_take``                   | Three ADAPT paths, one dispatch in every  | 5.6, 6.4, 6.5, 7 | 1      |
+|                                       | slot. ``ENG_NUM_BASIS``, ``ENG_BASIS``,   |                  |        |
+|                                       | ``ENG_TERM_CFG``, ``ENG_MU``,             |                  |        |
+|                                       | ``ENG_LAMBDA``, ``ENG_NMSE_CEILING``,     |                  |        |
+|                                       | ``ENG_CORR_MIN`` and ``ENG_SETTLE`` each  |                  |        |
+|                                       | changed in clock 4, 5 or 6 of a dispatch  |                  |        |
+|                                       | slot and back inside the solve of the job |                  |        |
+|                                       | before. Solve window, status and every    |                  |        |
+|                                       | DAC beat against the model, whose jobs    |                  |        |
+|                                       | keep the values of clock 5 to their end   |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_good_window_modes``             | Last good window of path 0 from ADAPT to  | 5.7, 6.8, 7      | 1      |
+|                                       | MONITOR, OFF, an engine reset and ADAPT   |                  |        |
+|                                       | again, with a coefficient store write in  |                  |        |
+|                                       | MONITOR. 0 before the first load, the     |                  |        |
+|                                       | committed candidate kept unchanged until  |                  |        |
+|                                       | the new starting-vector load, then the    |                  |        |
+|                                       | new store vector                          |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_load_path_reset``               | Path reset beginning inside the engine    | 3.1, 6.1, 7      | 1      |
+|                                       | load, ending inside it, and held over the |                  |        |
+|                                       | whole load past the deadline. The load    |                  |        |
+|                                       | completes, the swap takes the first beat  |                  |        |
+|                                       | after the reset (``SWAP_INDEX``), the job |                  |        |
+|                                       | commits, two misses for the late case     |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_gain_ref_latch``                | ``GAIN_REF`` 0 at the capture start of    | 6.3, 7           | 1      |
+|                                       | three ADAPT paths. A value written in     |                  |        |
+|                                       | clock 4, 5 or 6 of the dispatch slot, 0   |                  |        |
+|                                       | written in the clock before the latch     |                  |        |
+|                                       | clock or in it, and a value written in    |                  |        |
+|                                       | the clock after it. ``GAIN_REF`` sampled  |                  |        |
+|                                       | in the clock after the latch and at the   |                  |        |
+|                                       | end, ``LAST_NMSE``, solve window and DAC  |                  |        |
+|                                       | beats against the model                   |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_delay_clear``                   | Three MONITOR paths holding their delay   | 6.3, 7           | 1      |
+|                                       | after a step of half a sample.            |                  |        |
+|                                       | ``QUARANTINE_CLEAR`` in the clock before, |                  |        |
+|                                       | in and after the held-delay decision      |                  |        |
+|                                       | clock and the write clock of a capture.   |                  |        |
+|                                       | ``ENG_DELAY`` sampled in the clock after  |                  |        |
+|                                       | the write: a clear before the decision    |                  |        |
+|                                       | acquires, one with or after the write     |                  |        |
+|                                       | leaves ``DH`` and ``HELD`` 0, and the     |                  |        |
+|                                       | next capture acquires                     |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_release_rule_write``            | MONITOR path with a period of two slots.  | 6.1, 7           | 1      |
+|                                       | ``JOB_PHASE`` written in clock 2 and in   |                  |        |
+|                                       | clock 3 of a slot, ``JOB_DEADLINE`` 1     |                  |        |
+|                                       | written in clock 1 and in clock 2 of a    |                  |        |
+|                                       | release slot. The slots whose job         |                  |        |
+|                                       | completes and the single miss of the      |                  |        |
+|                                       | release with negative slack checked       |                  |        |
+|                                       | against section 5.6                       |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``path_swap_beat_edge``               | Software swap on a path with a boundary   | 3.1, 4.4, 7      | 1      |
+|                                       | every 100 beats. ``PATH_CTRL.RESET`` and  |                  |        |
+|                                       | ``BOUNDARY_OFFSET`` written in the clock  |                  |        |
+|                                       | before the swap beat, in it and after it: |                  |        |
+|                                       | the beat of the write clock takes the     |                  |        |
+|                                       | swap, the reset clears its drain, a swap  |                  |        |
+|                                       | still armed takes the first boundary      |                  |        |
+|                                       | after the reset or of the new rule        |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_capture_path_reset``            | MONITOR capture of a path whose reset     | 3.1, 6.2, 7      | 1      |
+|                                       | begins before the first transmit clock,   |                  |        |
+|                                       | inside the transmit window, after it, or  |                  |        |
+|                                       | holds the path through the slot. Outcome, |                  |        |
+|                                       | ``CAPTURE_INDEX`` and counters against    |                  |        |
+|                                       | the model, capture-gap and overrun as the |                  |        |
+|                                       | specification fixes them                  |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_reset_arm_clock``               | ADAPT path 0 whose starting-vector load   | 3.1, 4.4, 6.1    | 1      |
+|                                       | ends in its solve slot, with an engine    |                  |        |
+|                                       | reset beginning in the clock before the   |                  |        |
+|                                       | arming clock of its swap, in it and in    |                  |        |
+|                                       | the clock after it. Armed state, bank     |                  |        |
+|                                       | select and ``DPD_TERM_CFG`` of the        |                  |        |
+|                                       | inactive bank in the reset, the inactive  |                  |        |
+|                                       | bank write and ``SWAP_REQ`` answer, the   |                  |        |
+|                                       | swap beat of the armed or software swap,  |                  |        |
+|                                       | ``JOB_STATUS`` and the counters against   |                  |        |
+|                                       | section 3.1 and the model, and the DAC    |                  |        |
+|                                       | beats of the loaded set                   |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_no_signal``                     | Zero-valued traffic: no-signal outcomes,  | 6.2, DR-14       | 1      |
+|                                       | no fault, commits when traffic returns    |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_monitor``                       | All paths MONITOR with ``GAIN_REF`` at    | 6.2, 6.6, 6.8    | 1      |
+|                                       | 0x8000: jobs complete, NMSE reported, no  |                  |        |
+|                                       | bank swapped, each capture starting       |                  |        |
+|                                       | ``ENG_SETTLE`` clocks after the switch    |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_monitor_fault``                 | Path 0 changed to MONITOR with a          | 6.6, 6.8         | 1      |
+|                                       | candidate applied, its MONITOR capture    |                  |        |
+|                                       | loses the feedback: no swap, bank and     |                  |        |
+|                                       | armed flag unchanged                      |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_reset_engine``                  | Engine reset beginning in settling,       | 3.1, 6.1, 6.2,   | 1      |
+|                                       | capture, alignment and accumulation of an | 6.3              |        |
+|                                       | ADAPT capture and in the first clock      |                  |        |
+|                                       | after each of them ends, placed from its  |                  |        |
+|                                       | capture end and the clocks of section     |                  |        |
+|                                       | 6.3, in the solve and the load (placed by |                  |        |
+|                                       | the solve busy bit, the conversion is not |                  |        |
+|                                       | placed), with a swap armed and with a     |                  |        |
+|                                       | software request held by a MONITOR        |                  |        |
+|                                       | capture. Every row of the engine reset    |                  |        |
+|                                       | table checked, a read and an observed     |                  |        |
+|                                       | beat accepted in the first clock after    |                  |        |
+|                                       | each reset, jobs resume                   |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_reset_solve_slot``              | Engine reset beginning in the conversion  | 3.1, 5.7, 6.1,   | 1      |
+|                                       | and the load of a starting vector, in     | 6.5              |        |
+|                                       | every clock in which its load can end,    |                  |        |
+|                                       | after the load and in the last clock of   |                  |        |
+|                                       | its slot, and in the solve, conversion    |                  |        |
+|                                       | and load of a refresh, after it and in    |                  |        |
+|                                       | the last clock of its slot. Placed by the |                  |        |
+|                                       | committed outcome of the starting vector, |                  |        |
+|                                       | the conversion fault of a starting vector |                  |        |
+|                                       | that overflows in bin 63 alone and the    |                  |        |
+|                                       | solve busy bit of the refresh. No         |                  |        |
+|                                       | outcome, count or armed swap for the cut  |                  |        |
+|                                       | job, bank and last good vector kept, the  |                  |        |
+|                                       | same clocks measured again after the      |                  |        |
+|                                       | resets                                    |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_reset_load_end``                | Engine reset cutting a new starting       | 3.1, 5.7, 6.6,   | 1      |
+|                                       | vector in every clock around its load     | 6.7              |        |
+|                                       | end. It shows the old vector up to the    |                  |        |
+|                                       | earliest measured load end and the new    |                  |        |
+|                                       | one after the latest, and changes once. A |                  |        |
+|                                       | conversion fault followed by a reset      |                  |        |
+|                                       | stays counted with its ``JOB_FAULT``      |                  |        |
+|                                       | flag, and a reset before the fault counts |                  |        |
+|                                       | nothing. The model is given the measured  |                  |        |
+|                                       | clocks of the load end and of the fault   |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_reset_rstn``                    | ``rst_n`` in a capture, a read and a      | 3.1              | 1      |
+|                                       | write in the first clock after it, engine |                  |        |
+|                                       | registers at reset, no bank valid         |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_align_end``                     | Capture without fault ending in the last  | 6.3, 6.7         | 1      |
+|                                       | clock that gives an outcome and in the    |                  |        |
+|                                       | clock after it: MONITOR (alignment only)  |                  |        |
+|                                       | and the first ADAPT capture, which also   |                  |        |
+|                                       | accumulates and latches ``GAIN_REF``.     |                  |        |
+|                                       | Outcome or overrun, ``JOB_FAULT`` in      |                  |        |
+|                                       | clock 0, ``LAST_NMSE``, ``GAIN_REF``, no  |                  |        |
+|                                       | swap armed, the next job                  |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_late_loss_monitor``             | MONITOR capture ended by a capture gap    | 3.1, 6.1, 6.2,   | 1      |
+|                                       | (DAC beat refused) or a missing observed  | 6.7              |        |
+|                                       | beat in each of the last eight clocks of  |                  |        |
+|                                       | its slot, a release in every slot, an     |                  |        |
+|                                       | engine reset between cases. Outcome,      |                  |        |
+|                                       | ``JOB_STATUS``, ``FAULT_COUNT``,          |                  |        |
+|                                       | ``CAPTURE_INDEX``, ``JOB_FAULT`` raised   |                  |        |
+|                                       | in step 1 or in clock 7 of the next slot, |                  |        |
+|                                       | the release of that slot dropped with one |                  |        |
+|                                       | miss when the checks drain past the       |                  |        |
+|                                       | boundary, the next job committed. An      |                  |        |
+|                                       | engine reset from clock 3 while the       |                  |        |
+|                                       | checks drain abandons the job             |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_late_checks_monitor``           | As ``eng_late_loss_monitor`` for a        | 6.1, 6.2, 6.6,   | 1      |
+|                                       | saturated first observed segment, with a  | 6.7, 6.8         |        |
+|                                       | fault limit of one so that the fault      |                  |        |
+|                                       | quarantines the path and with ``MODE``    |                  |        |
+|                                       | OFF pending, which a job ended in clock 7 |                  |        |
+|                                       | holds back one slot, and for a silent     |                  |        |
+|                                       | first transmit segment (no signal, no     |                  |        |
+|                                       | fault, consecutive count 0)               |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_late_gap_adapt``                | ADAPT capture with a candidate applied    | 6.1, 6.2, 6.6,   | 1      |
+|                                       | ended by a capture gap in each of the     | 6.7              |        |
+|                                       | last eight clocks of its slot, a boundary |                  |        |
+|                                       | on every beat. Outcome, counts,           |                  |        |
+|                                       | ``CAPTURE_INDEX``, ``JOB_FAULT``, the     |                  |        |
+|                                       | swap back taken in clock 1 after step 1   |                  |        |
+|                                       | or in clock 8 after a job ended in clock  |                  |        |
+|                                       | 7, and the next job, which judges the     |                  |        |
+|                                       | good set and applies a new candidate      |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_late_feedback_adapt``           | As ``eng_late_gap_adapt`` for a missing   | 6.1, 6.2, 6.6,   | 1      |
+|                                       | observed beat                             | 6.7              |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_late_saturate_adapt``           | As ``eng_late_gap_adapt`` for a saturated | 6.1, 6.2, 6.6,   | 1      |
+|                                       | first observed segment                    | 6.7              |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_late_silent_adapt``             | As ``eng_late_gap_adapt`` for a silent    | 6.2, 6.6, 6.7    | 1      |
+|                                       | first transmit segment: no-signal         |                  |        |
+|                                       | outcome, no fault, no swap, the candidate |                  |        |
+|                                       | stays applied for the next case           |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_overrun_keeps_good``            | ADAPT capture judging an applied          | 5.7, 6.6, 6.7    | 1, 2   |
+|                                       | candidate in a slot cut between its       |                  |        |
+|                                       | alignment end and its accumulation end,   |                  |        |
+|                                       | at 1, 5 and 8 basis functions. Overrun    |                  |        |
+|                                       | outcome, no swap back, and the last good  |                  |        |
+|                                       | window reads the candidate taken from the |                  |        |
+|                                       | solve window                              |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_random``                        | Four paths in ADAPT with carriers, one    | 6, 7             | 1 to 8 |
+|                                       | release per slot, random basis count,     |                  |        |
+|                                       | level, period, phases and deadlines. On   |                  |        |
+|                                       | one to three paths: feedback vanishing    |                  |        |
+|                                       | and saturating in mid-capture, a carrier  |                  |        |
+|                                       | disabled with pulses in flight, a path    |                  |        |
+|                                       | reset, a change to MONITOR, a swap        |                  |        |
+|                                       | request and DAC backpressure. An engine   |                  |        |
+|                                       | reset after the work of a slot in         |                  |        |
+|                                       | between. Every path against the model,    |                  |        |
+|                                       | every other path bit for bit and swap for |                  |        |
+|                                       | swap against a run with the engine reset  |                  |        |
+|                                       | alone                                     |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_work_slot_every_n``             | One job of path 0 per basis count in      | 6.3, 6.7         | 1      |
+|                                       | slots of the engine tests' length for     |                  |        |
+|                                       | that count, in ADAPT with the starting    |                  |        |
+|                                       | vector loaded first. The capture of slot  |                  |        |
+|                                       | 3 ends within the bound that sized the    |                  |        |
+|                                       | slot, its accumulation ends in the slot,  |                  |        |
+|                                       | and the job commits without a fault or a  |                  |        |
+|                                       | miss. The two slots without work last     |                  |        |
+|                                       | 1,000 clocks. The count 0 runs one        |                  |        |
+|                                       | MONITOR job, because in ADAPT its         |                  |        |
+|                                       | starting set enables no term. The counts  |                  |        |
+|                                       | run are 0 to 9, 15, 16, 23, 24, 31 and    |                  |        |
+|                                       | 32, because all 33 would take several     |                  |        |
+|                                       | times the run time of the others          |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_silent_path``                   | Path 3 fed with zero samples,             | 6.2, 6.6         | 1      |
+|                                       | ``ENG_OBS_OFFSET`` and ``ENG_SETTLE`` 0,  |                  |        |
+|                                       | a fault limit of 2 and a period of one    |                  |        |
+|                                       | slot, so the first transmit and observed  |                  |        |
+|                                       | segments end in the same clock. Eight     |                  |        |
+|                                       | slots in MONITOR, then ten in ADAPT after |                  |        |
+|                                       | the starting vector. Every capture ends   |                  |        |
+|                                       | with the no-signal outcome, with no       |                  |        |
+|                                       | fault, no consecutive fault and no        |                  |        |
+|                                       | quarantine                                |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_silent_path_healthy``           | Two silent paths, one in MONITOR and one  | 6.1, 6.2, 6.6    | 1      |
+|                                       | in ADAPT, beside two healthy paths in     |                  |        |
+|                                       | ADAPT, one release per slot. The silent   |                  |        |
+|                                       | captures run with ``ENG_OBS_OFFSET`` 0    |                  |        |
+|                                       | and settle past the cable delay.          |                  |        |
+|                                       | No-signal outcomes without a fault on the |                  |        |
+|                                       | silent paths, and at least four commits   |                  |        |
+|                                       | with no fault and no miss on the healthy  |                  |        |
+|                                       | ones                                      |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_silent_same_clock``             | Path 0 in MONITOR with traffic and        | 6.2              | 1      |
+|                                       | ``ENG_OBS_OFFSET`` 0. A first observed    |                  |        |
+|                                       | segment that saturates or carries no      |                  |        |
+|                                       | power, or an observed beat missing, ends  |                  |        |
+|                                       | in the clock of a transmit segment below  |                  |        |
+|                                       | ``ENG_TX_POWER_MIN`` 0xFFFF, and the      |                  |        |
+|                                       | outcome is no signal. With the reset      |                  |        |
+|                                       | value of ``ENG_TX_POWER_MIN`` the same    |                  |        |
+|                                       | segments and beat end with the saturation |                  |        |
+|                                       | and feedback-loss faults                  |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_silent_slot_end``               | Two silent paths, one in ADAPT and one in | 6.2, 6.7         | 1      |
+|                                       | MONITOR, in slots of 264 clocks, so every |                  |        |
+|                                       | first segment ends in clock ``L - 3`` and |                  |        |
+|                                       | the job ends in clock 7 of the next slot. |                  |        |
+|                                       | No-signal outcome, no fault, and at least |                  |        |
+|                                       | ten jobs each in 40 slots                 |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_start_vector_window``           | Path 1 converts its starting vector, then | 5.6, 5.7, 6.8    | 1      |
+|                                       | path 0 enters ADAPT and its               |                  |        |
+|                                       | starting-vector job is dispatched in slot |                  |        |
+|                                       | ``t``. Through slot ``t`` from clock 140  |                  |        |
+|                                       | the solve window reads the vector of path |                  |        |
+|                                       | 1 and ``ENG_STATUS[7:6]`` names path 1.   |                  |        |
+|                                       | In slot ``t + 1`` every word is of one of |                  |        |
+|                                       | the two vectors, and afterwards the solve |                  |        |
+|                                       | window and the last good window of path 0 |                  |        |
+|                                       | read its starting vector                  |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_start_vector_reset``            | As ``eng_start_vector_window`` with an    | 3.1, 5.7         | 1      |
+|                                       | engine reset in clock 2,000 of slot ``t`` |                  |        |
+|                                       | that also sets both paths to OFF. The     |                  |        |
+|                                       | solve window keeps the vector of path 1   |                  |        |
+|                                       | through the three slots after the reset   |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_start_pair_64``,                | Paths 1 and 2 enter ADAPT together with   | 5.6, 5.7, 6.1,   | 1      |
+| ``eng_start_pair_96``,                | their own starting vectors, periods of    | 6.8              |        |
+| ``eng_start_pair_128``                | three slots and phases 1 and 2, with      |                  |        |
+|                                       | slots 0 and 1 of 64, 96 or 128 clocks.    |                  |        |
+|                                       | The job of path 1 converts in slot 2, in  |                  |        |
+|                                       | which the job of path 2 is dispatched.    |                  |        |
+|                                       | Both last good windows read their own     |                  |        |
+|                                       | starting vectors, and path 1 commits its  |                  |        |
+|                                       | first candidate without a fault, its      |                  |        |
+|                                       | tables compared at the DAC with the model |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_solve_at_slot_end``             | A refresh of path 0 at 32 basis functions | 5.6, 5.7, 6.1,   | 1      |
+|                                       | solves in a slot that is cut to the work  | 6.7              |        |
+|                                       | of a 1-basis job of path 1, which solves  |                  |        |
+|                                       | in the next slot. A first run with a long |                  |        |
+|                                       | slot measures the solve busy stretches in |                  |        |
+|                                       | ``ENG_STATUS``. The stretch of path 0 is  |                  |        |
+|                                       | then placed to end 10 to 40 clocks before |                  |        |
+|                                       | the boundary, and 100 to 200 clocks       |                  |        |
+|                                       | before it as a control. Read while path 1 |                  |        |
+|                                       | solves, every word of the solve window    |                  |        |
+|                                       | equals the model's vector of path 0. Both |                  |        |
+|                                       | jobs commit, and no path faults or        |                  |        |
+|                                       | changes its last good window              |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_start_fault_small_0`` to        | Path q (period 3, phase 1) enters ADAPT   | 5.6, 5.7, 6.5,   | 1      |
+| ``eng_start_fault_small_3``           | in slot 0 at two basis functions with     | 6.7, 7           |        |
+|                                       | entry 0 of its starting vector at 2^23 -  |                  |        |
+|                                       | 1, so its conversion faults. The solve    |                  |        |
+|                                       | window is read back to back through the   |                  |        |
+|                                       | solve slots of its jobs. Each fault gives |                  |        |
+|                                       | outcome 8, one more ``FAULT_COUNT`` and   |                  |        |
+|                                       | ``ENG_STATUS[7:6]`` = q. The window then  |                  |        |
+|                                       | holds the starting vector, and the last   |                  |        |
+|                                       | good window reads 0 until a legal vector  |                  |        |
+|                                       | loads                                     |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_start_fault_keep``              | A faulting starting vector is copied over | 5.7, 6.8, 7      | 1      |
+|                                       | the candidate that the solve window       |                  |        |
+|                                       | shows, after the path left ADAPT and came |                  |        |
+|                                       | back. Each word read is of the candidate  |                  |        |
+|                                       | or of the starting vector, and after the  |                  |        |
+|                                       | job of the starting vector                |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_start_fault_bin1``,             | As ``eng_start_fault_small_0``, with the  | 5.7, 6.5         | 1      |
+| ``eng_start_fault_last``              | first overflowing table entry in bin 1 of |                  |        |
+|                                       | term 0, or in bin 63 of term 7 alone      |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_start_fault_reset``,            | Engine resets swept over every clock of   | 3.1, 5.7, 7      | 1      |
+| ``eng_start_fault_reset_32``          | the solve slot up to the measured         |                  |        |
+|                                       | conversion fault, and after a whole fault |                  |        |
+|                                       | and a whole load, at 2 and 32 basis       |                  |        |
+|                                       | functions. Before the fault the window    |                  |        |
+|                                       | keeps the old vector whole and no fault   |                  |        |
+|                                       | is counted, after it the window holds the |                  |        |
+|                                       | starting vector and the fault is counted  |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_start_fault_window_32``,        | Paths r and q (0 and 1, then 3 and 2) in  | 5.6, 5.7, 6.5, 7 | 1      |
+| ``eng_start_fault_window_32_reverse`` | ADAPT at 32 basis functions, periods of 8 |                  |        |
+|                                       | and phases 1 and 3, slots 0, 1 and 3 of   |                  |        |
+|                                       | 200 clocks and slots 2 and 4 of 60,000.   |                  |        |
+|                                       | Entry 0 of the starting vector of q is    |                  |        |
+|                                       | 2^23 - 1. From clock 30 of slot 4,        |                  |        |
+|                                       | entries 31 down to 16 of the solve window |                  |        |
+|                                       | are read back to back, and every word is  |                  |        |
+|                                       | of the vector of r or of q. q ends with   |                  |        |
+|                                       | outcome 8, and the window then holds its  |                  |        |
+|                                       | vector. Run on the behavioural and the    |                  |        |
+|                                       | macro-model build                         |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_start_window_copy_32``          | As ``eng_start_fault_window_32`` with a   | 5.7, 7           | 1      |
+|                                       | starting vector of q that converts. All   |                  |        |
+|                                       | 64 words are read in passes across the    |                  |        |
+|                                       | copy and the conversion, every word is of |                  |        |
+|                                       | either vector, and every word read after  |                  |        |
+|                                       | ``JOB_STATUS`` shows the committed        |                  |        |
+|                                       | outcome is of q                           |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_reset_save``                    | Engine resets after the end of a refresh  | 3.1, 5.7, 6.6, 7 | 1      |
+|                                       | of path 0 while its solved vector is      |                  |        |
+|                                       | stored, with the candidate before it      |                  |        |
+|                                       | rolled back, so the new one goes into the |                  |        |
+|                                       | set slot that the solve window shows.     |                  |        |
+|                                       | Resets 1 to 200 clocks after the end of   |                  |        |
+|                                       | the solve busy bit at 4 basis functions   |                  |        |
+|                                       | and 20 to 80 at 32, one held 400 clocks   |                  |        |
+|                                       | with window reads, one in the solve, one  |                  |        |
+|                                       | on path 3 and one with the candidate      |                  |        |
+|                                       | accepted. Two agreeing passes return the  |                  |        |
+|                                       | new vector whole (the old one for the     |                  |        |
+|                                       | reset in the solve), and every word read  |                  |        |
+|                                       | is of one of them                         |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_start_fault_random``            | Random starting vectors, faulting at a    | 5.6, 5.7, 6.5,   | 1, 2,  |
+|                                       | chosen table entry or converting, at 1 to | 6.7, 6.8         | 28,    |
+|                                       | 32 basis functions on 1 to 4 paths, in    |                  | 50, 53 |
+|                                       | solve slots down to 64 clocks, with MODE  |                  |        |
+|                                       | changes, coefficient store rewrites       |                  |        |
+|                                       | outside ADAPT, engine resets in a copy    |                  |        |
+|                                       | and solve window reads back to back or    |                  |        |
+|                                       | sparse. Each defined word read is of the  |                  |        |
+|                                       | old or the new vector, each outcome is    |                  |        |
+|                                       | the model's in slots that cover the work  |                  |        |
+|                                       | of a dispatch slot and a conversion fault |                  |        |
+|                                       | or an overrun otherwise, and each ended   |                  |        |
+|                                       | conversion leaves its vector in the       |                  |        |
+|                                       | window                                    |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_fault_count_modes``             | Path 0 with a starting vector whose       | 5.6, 6.1, 6.6,   | 1      |
+|                                       | conversion faults. Two faults, OFF and    | 6.8              |        |
+|                                       | back, a third, MONITOR and back, a        |                  |        |
+|                                       | fourth: ``JOB_STATUS`` counts 1 to 4      |                  |        |
+|                                       | across the changes and the quarantine     |                  |        |
+|                                       | with its ``QUARANTINE`` flag comes at the |                  |        |
+|                                       | fourth. The quarantined path runs no job  |                  |        |
+|                                       | through OFF, MONITOR and ADAPT until      |                  |        |
+|                                       | ``QUARANTINE_CLEAR``, then loads a legal  |                  |        |
+|                                       | starting vector                           |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_fault_limit_zero``              | Path 2 with ``ENG_FAULT_LIMIT`` 0 and a   | 5.6, 6.6         | 1      |
+|                                       | starting vector whose conversion faults.  |                  |        |
+|                                       | Six faults in a row count 1 to 6 in       |                  |        |
+|                                       | ``JOB_STATUS`` with ``JOB_FAULT`` and no  |                  |        |
+|                                       | quarantine                                |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_regs_read_all``                 | Every word of the engine register pages   | 5.1, 5.2, 5.6    | 1      |
+|                                       | 0x0100 to 0x02FF read after ``rst_n``     |                  |        |
+|                                       | against its reset value, then after two   |                  |        |
+|                                       | passes that write every RW field with     |                  |        |
+|                                       | each bit at both values, the reserved     |                  |        |
+|                                       | bits set and the signed fields negative.  |                  |        |
+|                                       | Signed fields read back sign-extended, RO |                  |        |
+|                                       | and unmapped words refuse the write,      |                  |        |
+|                                       | unmapped words read with SLVERR, and      |                  |        |
+|                                       | ``ENG_SLOT_INDEX`` follows short slots    |                  |        |
+|                                       | from an engine reset                      |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
 
 Every test also compares all four paths with the model in every clock, as
 section 1 describes. Every engine test also checks that ``obs_path_sel``
