@@ -1398,6 +1398,20 @@ void HldEngineModel::end_solve_slot(int path) {
   job.state = kWaitSwap;
 }
 
+// The store of a solved vector can still run through the reset, and its words can be read from either vector
+// until it ends (section 7). Its end is not specified, so the old words stay allowed until the window next
+// changes.
+void HldEngineModel::store_through_reset(Job& job, const SolveResult& result) {
+  solve_open_vector_.assign(cn_window_, cn_window_ + kHldEngMaxBasis);
+  for (HldEngCoef& c : cn_window_) c = HldEngCoef();
+  for (int j = 0; j < (int)result.cn.size(); j++) cn_window_[j] = result.cn[j];
+  solve_open_ = true;
+  if (job.record >= 0) {
+    jobs_[job.record].solved = true;
+    jobs_[job.record].cn = result.cn;
+  }
+}
+
 // First clock of an engine reset in a solve slot. Work that reached its outcome before this clock keeps it,
 // so a fault stays counted with its flag, a starting vector whose load ended is the last good vector and a
 // solved vector is stored whole for the solve window. No completion follows, because step 1 never comes. A
@@ -1428,17 +1442,7 @@ void HldEngineModel::cut_solve_slot(int path) {
                  std::to_string(path) + " may fall before or after its fault, which the model cannot place");
     if (!ended) return;
     if (job.kind == kStart && result.outcome == kHldOutConversion) show_start_vector(path, result.vector);
-    if (job.kind != kStart && result.solved && result.outcome != kHldOutSolver) {
-      // stored through the reset as below
-      solve_open_vector_.assign(cn_window_, cn_window_ + kHldEngMaxBasis);
-      for (HldEngCoef& c : cn_window_) c = HldEngCoef();
-      for (int j = 0; j < (int)result.cn.size(); j++) cn_window_[j] = result.cn[j];
-      solve_open_ = true;
-      if (job.record >= 0) {
-        jobs_[job.record].solved = true;
-        jobs_[job.record].cn = result.cn;
-      }
-    }
+    if (job.kind != kStart && result.solved && result.outcome != kHldOutSolver) store_through_reset(job, result);
     const Health& h = health_[path];
     const uint32_t limit = job_config(path).fault_limit;
     if (limit != 0 && h.consecutive + 1 >= limit && !h.quarantined) irq_events_ |= 1u << (20 + path);
@@ -1460,19 +1464,7 @@ void HldEngineModel::cut_solve_slot(int path) {
     for (int j = 0; j < (int)result.cn.size(); j++) solve_open_vector_[j] = result.cn[j];
   }
   if (!ended) return;
-  if (job.kind != kStart) {
-    // The store of the solved vector can still run through the reset, and its words can be read from either
-    // vector until it ends (section 7). Its end is not specified, so the old words stay allowed until the
-    // window next changes.
-    solve_open_vector_.assign(cn_window_, cn_window_ + kHldEngMaxBasis);
-    for (HldEngCoef& c : cn_window_) c = HldEngCoef();
-    for (int j = 0; j < (int)result.cn.size(); j++) cn_window_[j] = result.cn[j];
-    solve_open_ = true;
-    if (job.record >= 0) {
-      jobs_[job.record].solved = true;
-      jobs_[job.record].cn = result.cn;
-    }
-  }
+  if (job.kind != kStart) store_through_reset(job, result);
   load_tables(path, result.tables);
   if (job.kind == kStart) {
     show_start_vector(path, result.vector);

@@ -403,6 +403,7 @@ class HldEngineModel {
   void show_start_vector(int path, const std::vector<HldEngCoef>& vector);
   void end_solve_slot(int path);
   void cut_solve_slot(int path);
+  void store_through_reset(Job& job, const SolveResult& result);
   void end_drained_job(int path);
   void work_ends();
   void publish_capture(int path);

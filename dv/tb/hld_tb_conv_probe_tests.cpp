@@ -330,7 +330,6 @@ class Probe {
   void plan_length();
   void plan_paths();
   void plan_reads();
-  void follow_fault_counts();
   void plan_reset(int index);
   void feed();
   bool finished();
@@ -399,12 +398,6 @@ class Probe {
   ReadRequest read_now_;
   std::vector<std::pair<int64_t, std::function<void()>>> actions_;
   int planner_errors_ = 0;
-
-  // The model clears the consecutive-fault count when a path leaves ADAPT,
-  // which section 6.6 does not. The counts it drops are kept here.
-  uint32_t model_count_[kPaths] = {};
-  uint32_t model_outcome_[kPaths] = {};
-  uint32_t dropped_count_[kPaths] = {};
 };
 
 // ----------------------------------------------------------------------------
@@ -470,9 +463,8 @@ void Probe::setup() {
   length_value_ = random_length();
   env_.wr_ok(HLD_ENG_SLOT_LEN, length_value_);
   env_.wr_ok(HLD_ENG_NUM_BASIS, uint32_t(basis_.count));
-  // The model quarantines at every fault with ENG_FAULT_LIMIT 0, which
-  // section 5.6 defines as never, so the largest limit stands in for it.
-  env_.wr_ok(HLD_ENG_FAULT_LIMIT, 255);
+  // a limit of 0 never quarantines (section 5.6)
+  env_.wr_ok(HLD_ENG_FAULT_LIMIT, 0);
   for (int j = 0; j < basis_.count; j++) env_.wr_ok(HLD_ENG_BASIS(j), basis_word(basis_, j));
   for (int t = 0; t < kTerms; t++) env_.wr_ok(HLD_ENG_TERM_CFG(t), basis_.term_cfg[t]);
   for (int p = 0; p < kPaths; p++) {
@@ -627,7 +619,6 @@ void Probe::collect() {
       active_ = -1;
     }
     for (PathState& ps : paths_) ps.loaded = false;
-    for (int p = 0; p < kPaths; p++) model_count_[p] = model_outcome_[p] = dropped_count_[p] = 0;
     reset_op_.reset();
   }
   if (release_op_ && release_op_->perform >= 0 && now == release_op_->perform + 1) {
@@ -744,7 +735,6 @@ void Probe::slot_start(int64_t start) {
   uint32_t status = model_read(HLD_ENG_STATUS);
   if ((status >> 5) & 1) begin_conversion(int((status >> 3) & 3), start, ended_here);
   check_model_window();
-  follow_fault_counts();
 
   plan_length();
   plan_paths();
@@ -900,26 +890,6 @@ void Probe::plan_paths() {
   }
 }
 
-// A committed or no-signal outcome clears the count in both, and a path has
-// at most one outcome in a slot. A count that falls in clock 1 of a change
-// from ADAPT was dropped by the model alone.
-void Probe::follow_fault_counts() {
-  const int64_t start = slots_.back().start;
-  for (int p = 0; p < kPaths; p++) {
-    uint32_t status = model_read(HLD_JOB_STATUS(p)), outcome = status & 0xF;
-    bool clears = outcome == kHldOutCommitted || outcome == kHldOutNoSignal;
-    if (clears && outcome != model_outcome_[p]) dropped_count_[p] = 0;
-    model_outcome_[p] = outcome;
-    model_count_[p] = (status >> 8) & 0xFF;
-    if (effective_mode(p) != HLD_MODE_ADAPT) continue;
-    at(start + 2, [this, p]() {
-      uint32_t now = (model_read(HLD_JOB_STATUS(p)) >> 8) & 0xFF;
-      if (effective_mode(p) != HLD_MODE_ADAPT && now < model_count_[p]) dropped_count_[p] += model_count_[p] - now;
-      model_count_[p] = now;
-    });
-  }
-}
-
 // Reads run back to back near the copy and the end of a conversion and at
 // random bursts, and sparse otherwise.
 void Probe::plan_reads() {
@@ -1031,12 +1001,10 @@ void Probe::check_outcome(int index, uint32_t data, int64_t sampled) {
   if (!ok)
     env_.fail("outcome: " + conversion_text(index) + " read back as JOB_STATUS " + hld_hex(data) + " in " +
               slot_text(sampled) + ", outcome " + text + " expected");
-  uint32_t count = std::min<uint32_t>(255, ((model >> 8) & 0xFF) + dropped_count_[c.path]);
-  uint32_t expected = (model & 0xFFFF00F0u) | count << 8;
+  uint32_t expected = model & 0xFFFFFFF0u;
   if ((data & ~0xFu) != expected)
     env_.fail("outcome: " + conversion_text(index) + " JOB_STATUS " + hld_hex(data) + ", " + hld_hex(expected) +
-              " expected above the outcome (model " + hld_hex(model) + ", " + num(dropped_count_[c.path]) +
-              " faults before a change from ADAPT added)");
+              " expected above the outcome");
 }
 
 // ENG_STATUS[7:6], path of the last solve, where a starting-vector conversion

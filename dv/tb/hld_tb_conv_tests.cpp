@@ -13,14 +13,13 @@
 #include "hld_tb_engine_ref.h"
 #include "hld_tb_slot.h"
 #include "hld_tb_solve_watch.h"
+#include "hld_tb_bench.h"
 #include "hld_tb_tests.h"
 
 namespace {
 
 const int kPaths = 4;
 const int kEntries = kHldEngMaxBasis;
-const double kFsIn = 368.64e6;
-const int kRecordLen = 8192;
 const int64_t kLutMax = 131071;
 const int64_t kLutMin = -131072;
 const uint32_t kShortSlot = 64;
@@ -119,29 +118,10 @@ struct Bench {
   }
 };
 
-bool bench_ready(HldEnv& env) {
-  bool ok = env.check(env.engine_model(), "the engine model is not built into this testbench");
-  return env.check(env.obs.available(), "the PA model is not built into this testbench") && ok;
-}
-
 void write_store(HldEnv& env, int p, const Vector& v) {
   for (int j = 0; j < kEntries; j++) {
     env.wr_ok(HLD_COEF_STORE(p, j), uint32_t(v.re[size_t(j)]) & 0xFFFFFFu);
     env.wr_ok(HLD_COEF_STORE(p, j) + 4, uint32_t(v.im[size_t(j)]) & 0xFFFFFFu);
-  }
-}
-
-// multitone traffic on every path, so captures and the DAC comparison run
-void drive_paths(HldEnv& env) {
-  auto record = std::make_shared<std::vector<HldIq>>(hld_tb_multitone(env.seed * 7919 + 1, kRecordLen, kFsIn, 36e6, 8000.0));
-  env.obs.setup(true, 120.0);
-  for (int p = 0; p < kPaths; p++) {
-    auto next = std::make_shared<size_t>(size_t(p) * 1000);
-    env.tx[p].source = [record, next]() { return (*record)[(*next)++ % record->size()]; };
-    env.tx[p].enabled = true;
-    env.tx[p].gap = 0.0;
-    env.dac[p].ready = 1.0;
-    env.dac[p].stalled = false;
   }
 }
 
@@ -158,7 +138,7 @@ void restart(Bench& b, const std::function<void()>& in_reset) {
 void start(Bench& b) {
   HldEnv& env = b.env;
   if (b.slot_len == 0) b.slot_len = hld_work_slot(b.num_basis);
-  drive_paths(env);
+  hld_drive_multitone(env, 1000);
   restart(b, [&]() {
     env.wr_ok(HLD_ENG_SLOT_LEN, b.slot_len);
     env.wr_ok(HLD_ENG_NUM_BASIS, uint32_t(b.num_basis));
@@ -325,7 +305,7 @@ void check_stimulus(HldEnv& env, const Vector& v, int n, const uint32_t* basis, 
 // from the first in every word, faults with it in slot 11, leaves ADAPT for
 // slot 13 and loads a legal vector in slot 17.
 void start_fault_small(HldEnv& env, int q) {
-  if (!bench_ready(env)) return;
+  if (!hld_bench_ready(env)) return;
   Bench b(env);
   b.num_basis = 2;
   b.period[q] = 3;
@@ -417,7 +397,7 @@ void test_start_fault_small_3(HldEnv& env) { start_fault_small(env, 3); }
 // again, so its starting-vector job of slot 9 copies that vector over the
 // candidate in slot 10. The job of slot 12 converts it again in slot 13.
 void start_fault_keep(HldEnv& env, int q) {
-  if (!bench_ready(env)) return;
+  if (!hld_bench_ready(env)) return;
   Bench b(env);
   b.num_basis = 2;
   b.period[q] = 3;
@@ -502,7 +482,7 @@ struct LaterFault {
 };
 
 void start_fault_later(HldEnv& env, int q, const LaterFault& plan) {
-  if (!bench_ready(env)) return;
+  if (!hld_bench_ready(env)) return;
   Bench b(env);
   b.num_basis = 2;
   b.basis[1] = plan.basis1;
@@ -822,7 +802,7 @@ void reset_sweep(ResetRun& r, bool after_load) {
 }
 
 void start_fault_reset(HldEnv& env, int q, int n) {
-  if (!bench_ready(env)) return;
+  if (!hld_bench_ready(env)) return;
   Bench b(env);
   b.num_basis = n;
   b.slot_len = hld_work_slot(2);

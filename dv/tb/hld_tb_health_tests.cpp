@@ -8,6 +8,7 @@
 
 #include "hld_engine_model.h"
 #include "hld_tb_slot.h"
+#include "hld_tb_bench.h"
 #include "hld_tb_tests.h"
 
 namespace {
@@ -15,8 +16,6 @@ namespace {
 const int kPaths = 4;
 const int kEntries = kHldEngMaxBasis;
 const int kBasis = 2;
-const double kFsIn = 368.64e6;
-const int kRecordLen = 8192;
 const uint32_t kFaultLimit = 4;
 
 std::string num(int64_t v) { return std::to_string(v); }
@@ -56,27 +55,12 @@ void write_store(HldEnv& env, int p, const Vector& v) {
   }
 }
 
-// multitone traffic on every path, so the DAC comparison runs
-void drive_paths(HldEnv& env) {
-  auto record = std::make_shared<std::vector<HldIq>>(
-      hld_tb_multitone(env.seed * 7919 + 1, kRecordLen, kFsIn, 36e6, 8000.0));
-  env.obs.setup(true, 120.0);
-  for (int p = 0; p < kPaths; p++) {
-    auto next = std::make_shared<size_t>(size_t(p) * 1000);
-    env.tx[p].source = [record, next]() { return (*record)[(*next)++ % record->size()]; };
-    env.tx[p].enabled = true;
-    env.tx[p].gap = 0.0;
-    env.dac[p].ready = 1.0;
-    env.dac[p].stalled = false;
-  }
-}
-
 // The tested path alone in ADAPT, period 5 and phase 0, from an engine reset
 void start(Bench& b, const Vector& store) {
   HldEnv& env = b.env;
   const int q = b.path;
   b.slot_len = hld_work_slot(kBasis);
-  drive_paths(env);
+  hld_drive_multitone(env, 1000);
   env.wr_ok(HLD_CTRL, HLD_CTRL_ENGINE_RESET);
   env.wr_ok(HLD_ENG_SLOT_LEN, b.slot_len);
   env.wr_ok(HLD_ENG_NUM_BASIS, uint32_t(kBasis));

@@ -12,13 +12,12 @@
 #include "hld_engine_model.h"
 #include "hld_tb_slot.h"
 #include "hld_tb_solve_watch.h"
+#include "hld_tb_bench.h"
 #include "hld_tb_tests.h"
 
 namespace {
 
 const int kPaths = 4;
-const double kFsIn = 368.64e6;
-const int kRecordLen = 8192;
 
 const uint32_t kLambda = 64;
 
@@ -94,17 +93,6 @@ struct Bench {
   explicit Bench(HldEnv& e) : env(e) {}
   int64_t at(int slot, int64_t clock) const { return slot_start[slot] + clock; }
 };
-
-bool bench_ready(HldEnv& env) {
-  bool ok = true;
-  if (!env.engine_model()) ok = env.check(false, "the engine model is not built into this testbench");
-  if (!env.obs.available()) ok = env.check(false, "the PA model is not built into this testbench") && ok;
-  return ok;
-}
-
-void run_until(HldEnv& env, int64_t clock) {
-  if (clock > env.now()) env.run(clock - env.now());
-}
 
 // term t: power p of basis j = 4t + p, delays as in the engine tests
 uint32_t basis_word(int j) { return uint32_t(j / 4) | uint32_t(j % 4) << 3; }
@@ -227,20 +215,6 @@ Words model_solution(HldEnv& env, int basis, int path, bool* fault) {
 // ============================================================================
 // Pass set-up
 // ============================================================================
-void bench_traffic(Bench& b) {
-  HldEnv& env = b.env;
-  auto record = std::make_shared<std::vector<HldIq>>(hld_tb_multitone(env.seed * 7919 + 1, kRecordLen, kFsIn, 36e6, 8000.0));
-  env.obs.setup(true, 120.0);
-  for (int p = 0; p < kPaths; p++) {
-    auto next = std::make_shared<size_t>(0);
-    env.tx[p].source = [record, next]() { return (*record)[(*next)++ % record->size()]; };
-    env.tx[p].enabled = true;
-    env.tx[p].gap = 0.0;
-    env.dac[p].ready = 1.0;
-    env.dac[p].stalled = false;
-  }
-}
-
 void plan_slots(Bench& b, bool accepted) {
   const uint32_t w = hld_work_slot(b.basis), s = solve_slot_len(b.basis), i = kIdleSlot;
   const uint32_t rollback[kPlanSlots] = {i, s, i, w, s, i, w, i, i, w, s};
@@ -290,7 +264,7 @@ void enter_slot(Bench& b, int slot, uint32_t next_length) {
     env.check(false, "slot " + num(slot) + " of the plan entered late, at clock " + num(env.now() - b.slot_start[slot]));
     return;
   }
-  run_until(env, aim - 4);
+  hld_run_until(env, aim - 4);
   auto write = env.post_write(HLD_ENG_SLOT_LEN, next_length, aim, true);
   env.wait(write);
   env.check(write->perform >= b.slot_start[slot] && write->perform < b.slot_start[slot + 1],
@@ -426,14 +400,14 @@ void run_pass(Bench& b, const Pass& pass) {
   const int64_t clock = pass.early ? (end_last - ends.start_last) / 2 : end_last + pass.delay;
   const int64_t aim = b.at(solve_slot, clock);
   if (pass.delay >= 20) {
-    run_until(env, b.at(solve_slot, end_first - 40));
+    hld_run_until(env, b.at(solve_slot, end_first - 40));
     EventRange seen = poll_solve_end(b, solve_slot, p, clock - 20);
     env.check(seen.last >= 0 && seen.first <= end_last && seen.last >= end_first && seen.last < clock,
               tag + "solve end in clock " + range_text(seen) + " of this pass, " + range_text({end_first, end_last}) +
                   " measured first, reset in clock " + num(clock));
   }
   if (!env.check(env.now() < aim - 12, tag + "window reads ran past the reset clock")) return;
-  run_until(env, aim - 12);
+  hld_run_until(env, aim - 12);
   auto assert_reset = env.post_write(HLD_CTRL, HLD_CTRL_ENGINE_RESET, aim - 2, true);
   auto status = env.post_read(HLD_ENG_STATUS, aim - 2, true);
   env.wait(assert_reset);
@@ -491,9 +465,9 @@ void run_pass(Bench& b, const Pass& pass) {
 // clocks after the real end. The store of a solved vector grows with the
 // basis count, so the later resets are repeated at 32 basis functions.
 void test_eng_reset_save(HldEnv& env) {
-  if (!bench_ready(env)) return;
+  if (!hld_bench_ready(env)) return;
   Bench b(env);
-  bench_traffic(b);
+  hld_drive_multitone(env, 0);
 
   const std::vector<Pass> passes = {
       {"4 functions, A accepted, reset 1 clock after the solve end of C",    4,  0, true,  false, 1,   4,   false},

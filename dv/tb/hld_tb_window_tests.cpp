@@ -10,14 +10,13 @@
 
 #include "hld_engine_model.h"
 #include "hld_tb_solve_watch.h"
+#include "hld_tb_bench.h"
 #include "hld_tb_tests.h"
 
 namespace {
 
 const int kPaths = 4;
 const int kBasis = 32;
-const double kFsIn = 368.64e6;
-const int kRecordLen = 8192;
 
 // slots 0, 1 and 3 short, the solve slots 2 and 4 long
 const uint32_t kShortSlot = 200;
@@ -135,17 +134,6 @@ struct Bench {
   int64_t at(int slot, int64_t clock) const { return slot_start[slot] + clock; }
 };
 
-bool bench_ready(HldEnv& env) {
-  bool ok = true;
-  if (!env.engine_model()) ok = env.check(false, "the engine model is not built into this testbench");
-  if (!env.obs.available()) ok = env.check(false, "the PA model is not built into this testbench") && ok;
-  return ok;
-}
-
-void run_until(HldEnv& env, int64_t clock) {
-  if (clock > env.now()) env.run(clock - env.now());
-}
-
 void write_store(HldEnv& env, int p, const StartVector& v) {
   for (int j = 0; j < kBasis; j++) {
     env.wr_ok(HLD_COEF_STORE(p, j), uint32_t(v.re[j]) & 0xFFFFFFu);
@@ -176,7 +164,7 @@ std::string differs(const std::vector<uint32_t>& words, const StartVector* v) {
 void write_slot_len(Bench& b, int slot, uint32_t length) {
   HldEnv& env = b.env;
   const int64_t aim = b.at(slot, 20);
-  run_until(env, aim - 10);
+  hld_run_until(env, aim - 10);
   auto write = env.post_write(HLD_ENG_SLOT_LEN, length, aim, true);
   env.wait(write);
   const int64_t end = b.slot_start[slot + 1];
@@ -190,16 +178,7 @@ void write_slot_len(Bench& b, int slot, uint32_t length) {
 void bench_start(Bench& b) {
   HldEnv& env = b.env;
   const std::vector<BasisEntry> set = basis_set();
-  auto record = std::make_shared<std::vector<HldIq>>(hld_tb_multitone(env.seed * 7919 + 1, kRecordLen, kFsIn, 36e6, 8000.0));
-  env.obs.setup(true, 120.0);
-  for (int p = 0; p < kPaths; p++) {
-    auto next = std::make_shared<size_t>(0);
-    env.tx[p].source = [record, next]() { return (*record)[(*next)++ % record->size()]; };
-    env.tx[p].enabled = true;
-    env.tx[p].gap = 0.0;
-    env.dac[p].ready = 1.0;
-    env.dac[p].stalled = false;
-  }
+  hld_drive_multitone(env, 0);
 
   env.wr_ok(HLD_CTRL, HLD_CTRL_ENGINE_RESET);
   env.wr_ok(HLD_ENG_SLOT_LEN, kShortSlot);
@@ -230,7 +209,7 @@ void old_vector_in_window(Bench& b) {
   HldEnv& env = b.env;
   write_slot_len(b, 1, kLongSlot);
 
-  run_until(env, b.at(2, 10));
+  hld_run_until(env, b.at(2, 10));
   HldSolveWatch load;
   while (env.now() < b.at(2, kLongSlot - 2000) && load.status_new < 0) {
     HldSampled job = hld_sample(env, HLD_JOB_STATUS(b.old_path));
@@ -245,12 +224,12 @@ void old_vector_in_window(Bench& b) {
   write_slot_len(b, 2, kShortSlot);
 
   write_slot_len(b, 3, kLongSlot);
-  run_until(env, b.at(3, 60));
+  hld_run_until(env, b.at(3, 60));
   uint32_t status = env.rd(HLD_ENG_STATUS);
   env.check(int((status >> 6) & 3) == b.old_path, "slot 3: ENG_STATUS " + hld_hex(status) + ", last solve of " +
                                                       path_name(b.old_path) + " expected");
 
-  run_until(env, b.at(4, 5));
+  hld_run_until(env, b.at(4, 5));
   uint32_t slot = env.rd(HLD_ENG_SLOT_INDEX);
   env.check(slot == 4, "ENG_SLOT_INDEX reads " + num(slot) + " in clock 5 of slot 4 of the plan");
 }
@@ -258,7 +237,7 @@ void old_vector_in_window(Bench& b) {
 // After slot 4: the new path's job outcome and both windows of each path
 void after_new_job(Bench& b, int outcome) {
   HldEnv& env = b.env;
-  run_until(env, b.at(5, 100));
+  hld_run_until(env, b.at(5, 100));
   uint32_t job = env.rd(HLD_JOB_STATUS(b.new_path));
   env.check(int(job & 0xF) == outcome, path_name(b.new_path) + ": JOB_STATUS " + hld_hex(job) + ", outcome " +
                                             num(outcome) + " expected");
@@ -300,7 +279,7 @@ void stop_traffic(HldEnv& env) {
 // clock 30 of slot 4 entries 31 down to 16 are read back to back, the part
 // of the window that the copy writes around the conversion start.
 void fault_window(HldEnv& env, int r, int q) {
-  if (!bench_ready(env)) return;
+  if (!hld_bench_ready(env)) return;
   Bench b(env, r, q, true);
   env.check(converts(b.old_words), "the old starting vector does not convert by section 6.5");
   env.check(!converts(b.new_words), "the new starting vector converts by section 6.5, a fault is intended");
@@ -349,7 +328,7 @@ void test_eng_start_fault_window_32_reverse(HldEnv& env) { fault_window(env, 3, 
 // committed outcome. A word is of either
 // vector throughout, and of the new one once the load has ended.
 void test_eng_start_window_copy_32(HldEnv& env) {
-  if (!bench_ready(env)) return;
+  if (!hld_bench_ready(env)) return;
   Bench b(env, 0, 1, false);
   env.check(converts(b.old_words) && converts(b.new_words), "a starting vector does not convert by section 6.5");
   bench_start(b);
@@ -362,7 +341,7 @@ void test_eng_start_window_copy_32(HldEnv& env) {
   int64_t first_new = -1, last_old = -1;
   std::vector<bool> seen_new(size_t(words), false);
   std::string wrong_text;
-  run_until(env, b.at(4, kReadFrom - 10));
+  hld_run_until(env, b.at(4, kReadFrom - 10));
   bool last_pass = false;
   while (!last_pass && env.now() < stop) {
     last_pass = committed >= 0;
