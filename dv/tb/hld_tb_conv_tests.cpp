@@ -296,6 +296,18 @@ void check_stimulus(HldEnv& env, const Vector& v, int n, const uint32_t* basis, 
                 ", " + num(count) + " planned");
 }
 
+// Quarantine clear, OFF from the given slot, a new starting vector written
+// there and ADAPT requested again
+void store_in_off(Bench& b, int q, int slot, const Vector& vector) {
+  HldEnv& env = b.env;
+  env.wr_ok(HLD_QUARANTINE_CLEAR(q), 1);
+  env.wr_ok(HLD_MODE(q), HLD_MODE_OFF);
+  b.run_to(slot, 200);
+  check_mode(env, q, HLD_MODE_OFF, "slot " + num(slot));
+  write_store(env, q, vector);
+  env.wr_ok(HLD_MODE(q), HLD_MODE_ADAPT);
+}
+
 // ============================================================================
 // Small set, entry 0 at 2^23 - 1
 // ============================================================================
@@ -351,12 +363,7 @@ void start_fault_small(HldEnv& env, int q) {
 
   // QUARANTINE_CLEAR restarts the consecutive-fault count before the path
   // leaves ADAPT, so the third fault counts one
-  env.wr_ok(HLD_QUARANTINE_CLEAR(q), 1);
-  env.wr_ok(HLD_MODE(q), HLD_MODE_OFF);
-  b.run_to(7, 200);
-  check_mode(env, q, HLD_MODE_OFF, "slot 7");
-  write_store(env, q, second);
-  env.wr_ok(HLD_MODE(q), HLD_MODE_ADAPT);
+  store_in_off(b, q, 7, second);
 
   // third fault with the second vector
   watch_solve_slot(b, 11, &first, second, "slot 11");
@@ -365,12 +372,7 @@ void start_fault_small(HldEnv& env, int q) {
   x.consecutive = 1;
   x.window = second;
   check_outcome(b, q, x, "third fault");
-  env.wr_ok(HLD_QUARANTINE_CLEAR(q), 1);
-  env.wr_ok(HLD_MODE(q), HLD_MODE_OFF);
-  b.run_to(13, 200);
-  check_mode(env, q, HLD_MODE_OFF, "slot 13");
-  write_store(env, q, legal);
-  env.wr_ok(HLD_MODE(q), HLD_MODE_ADAPT);
+  store_in_off(b, q, 13, legal);
 
   // legal vector loaded
   watch_solve_slot(b, 17, &second, legal, "slot 17");
