@@ -38,14 +38,11 @@ The main settings are given in the table below.
 +------------------------+---------------------------------------------------+
 
 The whole design (``hld_dfe_top``) is synthesized in one run by
-``make synth``. Sections 2 and 3 were measured on the RTL before the
-later changes to the pulse builder, the scheduler and its coefficient
-store, the solver's datapath and control and the engine registers, and
-``make synth`` was not run again after them. Section 4 gives the figures of those units on this
-release's RTL. On the 8-core machine, shared with two layout runs and
-the CI run, the Yosys step took 37 minutes and 2.3 GB of memory. The
-timing report on the flattened netlist takes about 11 GB, so it was held
-until the CI run had ended and then took about 5 minutes. ``make synth`` fails when the Yosys log reports an
+``make synth``. Sections 2 and 3 were measured by ``make synth`` on this
+release's RTL. On the 8-core machine, shared with the CI run for its last
+part, the run took 35 minutes, of which the Yosys step took 31 minutes and
+2.3 GB of memory, and the timing report on the flattened netlist about 11
+GB. ``make synth`` fails when the Yosys log reports an
 undriven net. ``HLD_TOP`` still selects a unit for a shorter run.
 
 Timing is checked by OpenSTA on the synthesized netlist. The paths from
@@ -56,64 +53,64 @@ placement.
 =================
 
 The cells and area of the whole design and of its units are given in the
-table below, measured by ``make synth`` on the earlier RTL. A unit's figure
-includes its submodules and macros (275.2 um^2 for each table macro, 3,368
-um^2 for each engine buffer macro), counted from the per-module statistics
-of the run. The design totals 2,777,178 cells and 386,978.9 um^2.
+table below, measured by ``make synth`` on this release's RTL. A unit's
+figure includes its submodules and macros (275.2 um^2 for each table macro,
+3,368 um^2 for each engine buffer macro), counted from the per-module
+statistics of the run. The design totals 2,785,224 cells and 387,459.4 um^2.
 
 +--------------------------------------------+-----------+-------------+
 | Unit                                       | Cells     | Area (um^2) |
 +============================================+===========+=============+
-| Whole design (``hld_dfe_top``)             | 2,777,178 | 386,978.9   |
+| Whole design (``hld_dfe_top``)             | 2,785,224 | 387,459.4   |
 +--------------------------------------------+-----------+-------------+
-| Four transmit paths                        | 1,974,260 | 265,377.6   |
+| Four transmit paths                        | 1,982,060 | 265,821.5   |
 +--------------------------------------------+-----------+-------------+
-| One transmit path (``hld_tx_path``)        | 493,565   | 66,344.4    |
+| One transmit path (``hld_tx_path``)        | 495,515   | 66,455.4    |
 +--------------------------------------------+-----------+-------------+
-| CFR stage, each of two                     | 137,709   | 17,104.9    |
+| CFR stage, each of two                     | 138,609   | 17,158.4    |
 +--------------------------------------------+-----------+-------------+
-| Pulse generator, each of 8 per stage       | 12,817    | 1,541.4     |
+| Pulse generator, each of 8 per stage       | 12,874    | 1,546.1     |
 +--------------------------------------------+-----------+-------------+
-| CORDIC, one per stage                      | 16,098    | 1,921.7     |
+| CORDIC, one per stage                      | 16,694    | 1,961.8     |
 +--------------------------------------------+-----------+-------------+
-| Pulse pool, one per stage                  | 7,436     | 1,002.2     |
+| Pulse pool, one per stage                  | 7,274     | 978.1       |
 +--------------------------------------------+-----------+-------------+
-| Pulse builder                              | 31,066    | 4,357.8     |
+| Pulse builder                              | 31,171    | 4,361.9     |
 +--------------------------------------------+-----------+-------------+
 | Half-band interpolator                     | 17,783    | 2,247.6     |
 +--------------------------------------------+-----------+-------------+
-| DPD actuator, with 16 table macros         | 167,752   | 25,280.6    |
+| DPD actuator, with 16 table macros         | 167,790   | 25,280.6    |
 +--------------------------------------------+-----------+-------------+
 | Complex multiplier, each of 16             | 8,593     | 1,048.4     |
 +--------------------------------------------+-----------+-------------+
 | Input and output slices                    | 800       | 131.2       |
 +--------------------------------------------+-----------+-------------+
-| Adaptation engine (``hld_engine``), with   | 767,869   | 117,104.9   |
+| Adaptation engine (``hld_engine``), with   | 769,613   | 117,255.4   |
 | five buffer macros                         |           |             |
 +--------------------------------------------+-----------+-------------+
-| Alignment                                  | 224,405   | 27,784.2    |
+| Alignment                                  | 224,018   | 27,714.1    |
 +--------------------------------------------+-----------+-------------+
-| Lag correlator of the alignment            | 136,920   | 16,869.1    |
+| Lag correlator of the alignment            | 136,411   | 16,794.7    |
 +--------------------------------------------+-----------+-------------+
-| Capture                                    | 18,127    | 2,252.6     |
+| Capture                                    | 18,114    | 2,251.4     |
 +--------------------------------------------+-----------+-------------+
-| Correlation accumulator, with the          | 367,861   | 46,977.3    |
+| Correlation accumulator, with the          | 368,123   | 46,998.6    |
 | normal-equation macro                      |           |             |
 +--------------------------------------------+-----------+-------------+
 | Basis generators (32)                      | 152,096   | 17,121.4    |
 +--------------------------------------------+-----------+-------------+
 | Multiply-accumulators (16)                 | 163,392   | 19,899.0    |
 +--------------------------------------------+-----------+-------------+
-| Solver                                     | 104,617   | 16,362.6    |
+| Solver                                     | 104,721   | 16,264.6    |
 +--------------------------------------------+-----------+-------------+
-| Scheduler and coefficient store            | 39,533    | 8,564.4     |
+| Scheduler and coefficient store            | 42,098    | 8,919.0     |
 +--------------------------------------------+-----------+-------------+
-| Engine registers, with the per-job         | 11,807    | 1,553.2     |
+| Engine registers, with the per-job         | 11,010    | 1,497.0     |
 | configuration                              |           |             |
 +--------------------------------------------+-----------+-------------+
 | Four capture buffer macros                 | 160       | 13,472.3    |
 +--------------------------------------------+-----------+-------------+
-| Register file (``hld_regfile``)            | 34,134    | 4,448.1     |
+| Register file (``hld_regfile``)            | 33,063    | 4,334.1     |
 +--------------------------------------------+-----------+-------------+
 
 The 16 pulse generators take 42 % of a transmit path's cells and the 16
@@ -127,9 +124,9 @@ been made.
 =========
 
 No setup path fails at the WC corner before placement. The worst setup
-slack of the whole design is 873.8 ps, and the total negative slack is 0.
+slack of the whole design is 934.7 ps, and the total negative slack is 0.
 The worst setup slack of each unit is given in the table below, measured
-by ``make synth`` on the earlier RTL (report ``synth_unit_slack.rpt``). Each
+by ``make synth`` on this release's RTL (report ``synth_unit_slack.rpt``). Each
 row holds the endpoints inside the unit and not inside a unit listed below
 it, and the four paths share their rows.
 
@@ -137,71 +134,71 @@ it, and the four paths share their rows.
 | Unit (endpoints inside it)                  | Worst slack     |
 |                                             | (ps)            |
 +=============================================+=================+
-| Top-level outputs                           | 1395.7          |
+| Top-level outputs                           | 1393.4          |
 +---------------------------------------------+-----------------+
 | CFR stage, own logic                        | 1430.7          |
 +---------------------------------------------+-----------------+
-| CFR stage, pulse generators                 | 1233.3          |
+| CFR stage, pulse generators                 | 1209.8          |
 +---------------------------------------------+-----------------+
-| CFR stage, CORDIC                           | 1336.9          |
+| CFR stage, CORDIC                           | 1313.4          |
 +---------------------------------------------+-----------------+
-| CFR stage, pulse pool                       | 1672.7          |
+| CFR stage, pulse pool                       | 1296.0          |
 +---------------------------------------------+-----------------+
-| Pulse builder, own logic                    | 1421.2          |
+| Pulse builder, own logic                    | 1355.8          |
 +---------------------------------------------+-----------------+
 | Pulse builder, tap pipeline                 | 1297.2          |
 +---------------------------------------------+-----------------+
-| Pulse builder, dividers                     | 1985.4          |
+| Pulse builder, dividers                     | 1972.2          |
 +---------------------------------------------+-----------------+
 | Half-band interpolator                      | 1390.8          |
 +---------------------------------------------+-----------------+
-| DPD actuator, own logic                     | 1199.8          |
+| DPD actuator, own logic                     | 1272.0          |
 +---------------------------------------------+-----------------+
-| DPD actuator, magnitude root                | 873.8           |
+| DPD actuator, magnitude root                | 946.0           |
 +---------------------------------------------+-----------------+
-| DPD actuator, term sums                     | 933.9           |
+| DPD actuator, term sums                     | 1006.1          |
 +---------------------------------------------+-----------------+
-| DPD actuator, complex multipliers           | 937.4           |
+| DPD actuator, complex multipliers           | 1009.6          |
 +---------------------------------------------+-----------------+
-| DPD actuator, table macros                  | 1095.2          |
+| DPD actuator, table macros                  | 1167.4          |
 +---------------------------------------------+-----------------+
-| Input and output slices                     | 1366.6          |
+| Input and output slices                     | 1366.9          |
 +---------------------------------------------+-----------------+
-| Transmit path, own logic                    | 2107.7          |
+| Transmit path, own logic                    | 2174.4          |
 +---------------------------------------------+-----------------+
-| Engine, own logic and capture buffer macros | 1599.9          |
+| Engine, own logic and capture buffer macros | 1623.2          |
 +---------------------------------------------+-----------------+
-| Alignment, lag correlator                   | 921.1           |
+| Alignment, lag correlator                   | 934.7           |
 +---------------------------------------------+-----------------+
-| Alignment, other parts                      | 1090.1          |
+| Alignment, other parts                      | 1112.7          |
 +---------------------------------------------+-----------------+
 | Capture                                     | 1214.0          |
 +---------------------------------------------+-----------------+
 | Correlation accumulator                     | 1141.0          |
 +---------------------------------------------+-----------------+
-| Solver, front end                           | 914.2           |
+| Solver, front end                           | 1029.5          |
 +---------------------------------------------+-----------------+
-| Solver, other parts                         | 957.9           |
+| Solver, other parts                         | 1182.1          |
 +---------------------------------------------+-----------------+
-| Scheduler and coefficient store             | 1563.2          |
+| Scheduler and coefficient store             | 1481.8          |
 +---------------------------------------------+-----------------+
-| Engine registers, per-job configuration and | 1574.2          |
+| Engine registers, per-job configuration and | 1550.2          |
 | counters                                    |                 |
 +---------------------------------------------+-----------------+
-| Register file                               | 1426.8          |
+| Register file                               | 1428.2          |
 +---------------------------------------------+-----------------+
 
-The worst path of the design (873.8 ps) ends at the actuator's magnitude
-root in each transmit path. It starts at the count of the output slice,
-which decodes the advance enable that loads every register of the path.
-Before placement its buffer trees are the ones Yosys builds inside each
-module, so these are left to the buffering of placement. The worst engine
-path runs from the shift amount register to the exponent register of the
-solver's front end (914.2 ps). The refusal of a register write, from the
-scheduler's mode change through ``engine_owns_next`` to the AXI4-Lite write
-response, ends at ``bresp_reg`` of the AXI4-Lite slave, whose endpoints
-have at least 1474.7 ps of slack, so it needs no pipeline stage. The worst
-path of each unit is written to ``synth_unit_paths.rpt``.
+The worst path of the design (934.7 ps) is in the lag correlator of the
+alignment. It runs from a transmit sample register through the six buffers
+that fan the sample out to the lag products, then through a product and its
+accumulation to a lag register. Before placement its buffer trees are the
+ones Yosys builds inside each module, so these are left to the buffering of
+placement. The next are the actuator's magnitude root in each transmit path
+(946.0 ps) and the solver's front end (1029.5 ps). The refusal of a register
+write, from the scheduler's mode change through ``engine_owns_next`` to the
+AXI4-Lite write response, ends at ``bresp_reg`` of the AXI4-Lite slave,
+whose endpoints have at least 1461.5 ps of slack, so it needs no pipeline
+stage. The worst path of each unit is written to ``synth_unit_paths.rpt``.
 
 Before clock tree synthesis one hold check fails, by 1.0 ps, at the write
 enable of the normal-equation macro, which its store now drives straight
@@ -278,26 +275,26 @@ unless defines are given.
 +=====================+=============================+============================+=========+================================+
 | ``halfband``        | ``hld_halfband``            | none                       | 17,783  | Full size                      |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``capture``         | ``hld_eng_capture``         | none                       | 18,127  | Full size                      |
+| ``capture``         | ``hld_eng_capture``         | none                       | 18,114  | Full size                      |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``builder``         | ``hld_pulse_builder``       | none                       | 31,066  | Full size                      |
+| ``builder``         | ``hld_pulse_builder``       | none                       | 31,171  | Full size                      |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``sched``           | ``hld_eng_sched``           | none                       | 39,533  | Full size, with the health     |
+| ``sched``           | ``hld_eng_sched``           | none                       | 42,098  | Full size, with the health     |
 |                     |                             |                            |         | monitor and the coefficient    |
 |                     |                             |                            |         | store                          |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``regfile``         | ``hld_regfile``             | none                       | 34,134  | Full size, apart from the      |
+| ``regfile``         | ``hld_regfile``             | none                       | 33,063  | Full size, apart from the      |
 |                     |                             |                            |         | engine registers               |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``eng_regs``        | ``hld_eng_regs``            | none                       | 11,807  | Full size                      |
+| ``eng_regs``        | ``hld_eng_regs``            | none                       | 11,010  | Full size                      |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
 | ``actuator``        | ``hld_dpd_actuator``        | ``HLD_DPD_NUM_TERMS=1``,   | 32,993  | 1 of 8 terms, with 2 table     |
 |                     |                             | ``HLD_DPD_TERM_W=1``       |         | macros                         |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``cfr_gen``         | ``hld_cfr_gen``             | none                       | 12,817  | Stage split, one pulse         |
+| ``cfr_gen``         | ``hld_cfr_gen``             | none                       | 12,874  | Stage split, one pulse         |
 |                     |                             |                            |         | generator on a 20 % core       |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``cfr_cordic``      | ``hld_cfr_cordic``          | none                       | 16,098  | Stage split, its CORDIC        |
+| ``cfr_cordic``      | ``hld_cfr_cordic``          | none                       | 16,694  | Stage split, its CORDIC        |
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
 | ``cfr_pool``        | ``hld_cfr_pool``            | none                       | 7,166   | Stage split, pulse pool        |
 |                     |                             |                            |         | (allocation and contribution   |
@@ -363,10 +360,8 @@ unless defines are given.
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
 
 The cells of the first nine units apart from ``actuator`` were measured by
-``make synth`` on the earlier RTL (section 2); the figures after routing on
-this release's RTL are in section 4.3. The counts of ``builder``,
-``sched``, ``eng_regs`` and ``solver_datapath`` in this table are those of
-the earlier RTL. The others were measured by a
+``make synth`` on this release's RTL (section 2). The count of
+``solver_datapath`` is that of the earlier RTL. The others were measured by a
 synthesis-only run of the flow with the settings of ``make
 pnr``, each with its submodules. ``actuator``, ``cfr_pool``,
 ``cfr_stage``, ``corr_ne``, ``solver_datapath`` and ``align_lag`` were
@@ -582,8 +577,6 @@ The following steps have not been run:
 
 * floorplan to routing of the whole design in one piece, and of the units
   marked ``not run`` or ``failed`` in section 4.3;
-* ``make synth`` on this release's RTL (sections 2 and 3 give the earlier
-  RTL);
 * simulation of the whole-design netlist, which exceeds the memory of the
   build machine (verification plan, section 11); the gate-level checks ran
   on the routed netlists of the laid-out units.
