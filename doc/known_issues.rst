@@ -183,14 +183,14 @@ them without failing.
 +------------------------------------+----------------+------------------------------------------+
 | CI run time on two cores           | Not measured   | A run on two cores has not been measured |
 |                                    |                | on this release. On eight cores, beside  |
-|                                    |                | one layout run for most of its time,     |
+|                                    |                | the end of a whole-design synthesis,     |
 |                                    |                | ``.ci/run`` passed on a clean clone with |
-|                                    |                | an empty HOME in 1,636 s with 7,318 s of |
-|                                    |                | processor time (coverage 6,173 s,        |
-|                                    |                | mutants 903 s, formal 203 s, lint with   |
-|                                    |                | elaboration 39 s). Divided over two      |
+|                                    |                | an empty HOME in 1,076 s with 7,123 s of |
+|                                    |                | processor time (coverage 6,058 s,        |
+|                                    |                | mutants 831 s, formal 192 s, lint with   |
+|                                    |                | elaboration 42 s). Divided over two      |
 |                                    |                | cores that processor time alone is about |
-|                                    |                | 61 minutes, an estimate and not a        |
+|                                    |                | 59 minutes, an estimate and not a        |
 |                                    |                | measurement, within the CI limit of 120  |
 |                                    |                | minutes                                  |
 +------------------------------------+----------------+------------------------------------------+

@@ -1354,9 +1354,10 @@ select, or the default of a state case that only an unused encoding
 reaches. A point that is merely hard to reach gets a test.
 
 The figures below were measured by ``make coverage`` as ``.ci/run`` calls
-it, with ``JOBS=8`` on an 8-core machine that was also running two layouts.
-The suite took 1,634 s on eight cores, every test passed except those of the
-known-failing list, and all 63 cover points were reached. The figures per
+it, with ``JOBS=8`` on an 8-core machine that was also finishing a
+whole-design synthesis in the first minutes. The suite took 1,066 s on eight
+cores, every test passed except those of the known-failing list, and all 63
+cover points were reached. The figures per
 unit folder are given in the table below, and those per file in
 ``build/coverage/report.txt``.
 
@@ -1365,7 +1366,7 @@ unit folder are given in the table below, and those per file in
 +=================+==========================+==========================+
 | ``rtl/common``  | 14 of 14 (100.0 %)       | 26 of 26 (100.0 %)       |
 +-----------------+--------------------------+--------------------------+
-| ``rtl/engine``  | 1,094 of 1,105 (99.0 %)  | 911 of 924 (98.6 %)      |
+| ``rtl/engine``  | 1,101 of 1,108 (99.4 %)  | 906 of 918 (98.7 %)      |
 +-----------------+--------------------------+--------------------------+
 | ``rtl/regs``    | 111 of 111 (100.0 %)     | 78 of 78 (100.0 %)       |
 +-----------------+--------------------------+--------------------------+
@@ -1373,10 +1374,10 @@ unit folder are given in the table below, and those per file in
 +-----------------+--------------------------+--------------------------+
 | ``rtl/tx``      | 412 of 412 (100.0 %)     | 254 of 254 (100.0 %)     |
 +-----------------+--------------------------+--------------------------+
-| Total           | 1,631 of 1,642 (99.3 %)  | 1,283 of 1,296 (99.0 %)  |
+| Total           | 1,638 of 1,645 (99.6 %)  | 1,278 of 1,290 (99.1 %)  |
 +-----------------+--------------------------+--------------------------+
 
-Seven points were excluded, all case defaults of the kinds above. The 24
+Seven points were excluded, all case defaults of the kinds above. The 19
 points missed are listed in the table below.
 
 +--------------------------------------+--------+--------------------------------------+
@@ -1392,17 +1393,13 @@ points missed are listed in the table below.
 | ``hld_eng_align_seq.v``,             |        | parabola denominator) and the        |
 | ``hld_eng_align_log.v``              |        | logarithm of zero                    |
 +--------------------------------------+--------+--------------------------------------+
-| ``hld_fd_table.v``                   | 7      | Fractional delays never estimated    |
+| ``hld_fd_table.v``                   | 4      | Fractional delays never estimated    |
 +--------------------------------------+--------+--------------------------------------+
 | ``hld_eng_solver_datapath.v``,       | 3      | A zero coefficient shifted left by   |
 | ``hld_eng_solver_control.v``         |        | more than 23, a substitution         |
 |                                      |        | numerator past its width and a       |
 |                                      |        | coefficient past its width in the    |
 |                                      |        | conversion shift                     |
-+--------------------------------------+--------+--------------------------------------+
-| ``hld_eng_regs_window.v``            | 2      | A store answer with no read waiting  |
-|                                      |        | or a stale read, and the default of  |
-|                                      |        | the port state case                  |
 +--------------------------------------+--------+--------------------------------------+
 | ``hld_eng_corr_ne.v``                | 1      | A clock of the issue stage with      |
 |                                      |        | nothing to issue and no write grant  |
