@@ -416,4 +416,8 @@ them without failing.
 |                                    |                | against a conversion fault, and runs no  |
 |                                    |                | refresh                                  |
 +------------------------------------+----------------+------------------------------------------+
-
+| Unwritten coefficient store words  | Weakness       | The specification-only reference accepts |
+| in the specification-only          |                | any value for a word of the coefficient  |
+| reference                          |                | store that has not been written since    |
+|                                    |                | ``rst_n``, although section 5.7 gives 0  |
++------------------------------------+----------------+------------------------------------------+
