@@ -648,11 +648,19 @@ module hld_eng_sched_path (
     // Swaps already armed on the path outlive the engine reset
     always @(posedge clk) begin
         if (!rst_n) begin
-            armed_reg      <= 1'b0;
+            armed_reg <= 1'b0;
+        end else begin
+            armed_reg <= armed_next;
+        end
+    end
+
+    // The last good slot outlives the engine reset and holds in each of its
+    // clocks, since a job end or a judgment in its first clock is abandoned.
+    always @(posedge clk) begin
+        if (!rst_n) begin
             good_slot_reg  <= 1'b0;
             good_valid_reg <= 1'b0;
-        end else begin
-            armed_reg      <= armed_next;
+        end else if (!clear) begin
             good_slot_reg  <= good_slot_next;
             good_valid_reg <= good_valid_next;
         end
