@@ -607,6 +607,40 @@ module hld_eng_config_chk #(
 
 endmodule
 
+// ----------------------------------------------------------------------------
+// Path state through the engine reset
+// ----------------------------------------------------------------------------
+module hld_eng_reset_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    input logic [`HLD_NUM_PATHS-1:0] good_slot,
+    input logic [`HLD_NUM_PATHS-1:0] good_valid,
+    input logic [`HLD_NUM_PATHS-1:0] arm_req
+);
+
+    localparam int NUM_PATHS = `HLD_NUM_PATHS;
+
+    // A register written at the end of a reset clock shows at the sample
+    // after the one that sees the reset, so the reset is taken one sample back.
+    for (genvar p = 0; p < NUM_PATHS; p++) begin : g_good
+        a_good_held_in_reset :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            $past(rst_n) && $past(clear) |-> $stable(good_slot[p]) && $stable(good_valid[p]))
+        else
+            $error(
+                "hld_eng_reset_chk: last good slot or valid flag of path %0d changed in an engine reset",
+                p
+            );
+    end
+
+    a_no_arm_in_reset :
+    assert property (@(posedge clk) disable iff (!rst_n) clear |-> arm_req == '0)
+    else $error("hld_eng_reset_chk: engine swap armed in an engine reset (paths 0b%b)", arm_req);
+
+endmodule
+
 /* verilator lint_on DECLFILENAME */
 
 // ----------------------------------------------------------------------------
@@ -718,4 +752,13 @@ bind hld_engine hld_eng_config_chk u_hld_eng_config_chk (
     .good_slot       (u_sched.good_slot),
     .good_valid      (u_sched.good_valid),
     .mode            (mode)
+);
+
+bind hld_eng_sched hld_eng_reset_chk u_hld_eng_reset_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (clear),
+    .good_slot (good_slot),
+    .good_valid(good_valid),
+    .arm_req   (arm_req)
 );

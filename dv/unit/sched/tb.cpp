@@ -107,7 +107,34 @@ struct Model {
     bool late_dispatch = false;
     std::vector<int> release_drops, slack_drops;
 
+    // An engine reset abandons work in flight from its first clock (section
+    // 3.1), so a job event in that clock or later moves nothing. The
+    // directed cases give the clocks, and the schedules place no reset
+    // among their jobs.
+    long reset_first = -1;
+    bool before_reset(long clock) const { return reset_first < 0 || clock < reset_first; }
+    Vec window{};  // solve window, kept by the directed cases only
+
     bool cand_applied(const PathModel& m) const { return m.has_good && m.bank != m.good_bank; }
+
+    // set moves of sections 5.7 and 6.6
+    void copy_start(PathModel& m) { m.slot[!m.good_slot] = m.start; }
+    void take_start(PathModel& m) { m.good_slot = !m.good_slot; m.good_valid = true; }
+    void promote(PathModel& m) {
+        m.good_slot = !m.good_slot;
+        m.good_bank = m.bank;
+        m.good_bin = m.cand_bin;
+    }
+
+    // starting-vector load end and candidate judgment in a known clock
+    void end_load(int i, long clock) {
+        if (!before_reset(clock)) return;
+        window = p[i].start;
+        take_start(p[i]);
+    }
+    void judge_good(int i, long clock) {
+        if (before_reset(clock)) promote(p[i]);
+    }
 
     // Only ADAPT swaps back, software owns the bank in the other modes
     void fault(PathModel& m, int code, bool rollback) {
@@ -222,23 +249,25 @@ struct Model {
             dispatched = best;
         }
         // clock 7, jobs cut in capture end with their drained result
-        for (int i = 0; i < kPaths; ++i) {
-            PathModel& m = p[i];
-            if (!m.cut) continue;
-            m.cut = false;
-            int code = m.script.late_result;
-            bool capture_fault = code == O_GAP || code == O_FEEDBACK || code == O_SAT;
-            if (code == O_NOSIG) clean(m, O_NOSIG);
-            else fault(m, code == O_NONE ? O_OVERRUN : code, capture_fault);
-            if (capture_fault && m.arm_pending) {
-                m.state = S_SWAP; m.armed = true; m.arm_pending = false;
-                late_arms.push_back(i);
-            } else if (m.arm_pending) {
-                m.state = S_ENDED;
-            } else {
-                m.state = S_IDLE;
-                complete(m);
-            }
+        for (int i = 0; i < kPaths; ++i)
+            if (p[i].cut) end_cut(i);
+    }
+
+    void end_cut(int i) {
+        PathModel& m = p[i];
+        m.cut = false;
+        int code = m.script.late_result;
+        bool capture_fault = code == O_GAP || code == O_FEEDBACK || code == O_SAT;
+        if (code == O_NOSIG) clean(m, O_NOSIG);
+        else fault(m, code == O_NONE ? O_OVERRUN : code, capture_fault);
+        if (capture_fault && m.arm_pending) {
+            m.state = S_SWAP; m.armed = true; m.arm_pending = false;
+            late_arms.push_back(i);
+        } else if (m.arm_pending) {
+            m.state = S_ENDED;
+        } else {
+            m.state = S_IDLE;
+            complete(m);
         }
     }
 
@@ -260,7 +289,7 @@ struct Model {
         PathModel& m = p[front];
         Script& s = m.script;
         if (m.kind == J_CONVERT) {
-            m.slot[!m.good_slot] = m.start;
+            copy_start(m);
             return;
         }
         int used = 5 + s.cap_delay;
@@ -280,7 +309,7 @@ struct Model {
         bool diverged = (s.nmse - m.ref > margin) || (s.nmse > ceiling);
         if (cand && diverged) { m.state = S_ENDED; fault(m, O_ROLLED, true); return; }
         m.ref = s.nmse;
-        if (cand) { m.good_slot = !m.good_slot; m.good_bank = m.bank; m.good_bin = m.cand_bin; }
+        if (cand) promote(m);
         used += 2 + s.acc_delay;
         if (used > budget) return;
         m.state = S_READY;
@@ -300,7 +329,7 @@ struct Model {
             m.state = S_SOLVED;
             clean(m, O_COMMITTED);
             // a starting vector is the last good vector from the end of its load
-            if (m.kind == J_CONVERT) { m.good_slot = !m.good_slot; m.good_valid = true; }
+            if (m.kind == J_CONVERT) take_start(m);
         } else {
             m.state = S_ENDED;
             fault(m, s.sol_result, false);
@@ -509,6 +538,10 @@ class Bench {
 
     void tick() {
         drive_units();
+        edge();
+    }
+
+    void edge() {
         dut->clk = 0;
         dut->eval();
         observe();
@@ -2899,6 +2932,199 @@ class Bench {
         directed = false;
         fault_path = -1;
     }
+
+    // ------------------------------------------------------------------------
+    // Engine reset in the clock of a set change
+    // ------------------------------------------------------------------------
+    // Clocks up to the first in which `event` holds for the stub outputs, then
+    // `offset` more, and the engine reset from there, held on return. The
+    // stub units are cleared with the engine after its first clock.
+    template <typename Event>
+    long reset_after(Event event, int offset, long limit) {
+        long at = -1;
+        while (cycle < limit) {
+            drive_units();
+            if (at < 0 && event()) at = cycle;
+            dut->clear = at >= 0 && cycle >= at + offset;
+            const bool first = dut->clear;
+            edge();
+            if (first) break;
+        }
+        cap = align = acc = sol = Unit();
+        drain_at = -1;
+        index_at = -1;
+        return at;
+    }
+
+    // Whole windows of path 0 against the model, read in the reset
+    void check_windows_in_reset(const std::string& tag) {
+        const PathModel& m = model.p[0];
+        const Vec zero{};
+        std::vector<int> all(2 * kBasis);
+        for (int k = 0; k < 2 * kBasis; ++k) all[k] = k;
+        check(dut->clear, tag + "windows read in the engine reset");
+        check(words_are(0xA800u, m.good_valid ? m.slot[m.good_slot] : zero, all),
+              tag + "last good window as the model gives");
+        check(words_are(0xA400u, model.window, all), tag + "solve window as the model gives");
+    }
+
+    // The load end of a starting vector and the judgment of an applied
+    // candidate meet the first clock of an engine reset (offset 0), which
+    // abandons them, or the clock before it (offset 1). The first load after
+    // rst_n tests the valid flag, a load after an earlier one and the
+    // judgment the slot pointer.
+    enum SetChange { C_FIRST_LOAD, C_NEXT_LOAD, C_JUDGMENT };
+
+    void test_reset_at_set_change() {
+        const char* names[] = {"first load", "load after a load", "judgment of a candidate"};
+        for (int change : {C_FIRST_LOAD, C_NEXT_LOAD, C_JUDGMENT}) {
+            for (int offset : {0, 1}) {
+                const std::string tag = std::string("engine reset ") + (offset == 0 ? "in" : "one clock after") +
+                                        " the " + names[change] + ": ";
+                reset_at_set_change(change, offset, tag);
+            }
+        }
+    }
+
+    void reset_at_set_change(int change, int offset, const std::string& tag) {
+        constexpr int kPath = 0;
+        const uint32_t base = 0x200u + 0x40u * kPath;
+        start_directed();
+        PathModel& m = model.p[kPath];
+        Script& s = m.script;
+        const Vec first = random_vector(), second = random_vector();
+        s.cap_delay = 100; s.align_delay = 60; s.acc_delay = 60; s.sol_delay = 300;
+        s.sol_bin = 63; s.swap_delay = 10; s.nmse = -0x2000; s.expect_gain_ref = 0x8000;
+        s.solved = second;
+        s.expect_acc = first;
+        write_start(kPath, first);
+        m.start = first;
+        reg_write(base, M_ADAPT);
+        reg_write(0x100, kSlotLen);
+        dut->clear = 1;
+        tick();
+        dut->clear = 0;
+        long start = cycle;
+        auto run_to = [&](int slot, long clock) {
+            while (cycle < start + slot * kSlotLen + clock) tick();
+        };
+        auto load_done = [&]() { return dut->sol_done != 0; };
+
+        // slot 1 copies and loads the starting vector
+        model.copy_start(m);
+        if (change != C_FIRST_LOAD) {
+            sol_done_at = -1;
+            run_to(2, 100);
+            model.end_load(kPath, sol_done_at);
+            check(sol_done_at >= 0 && words_are(0xA800u, first, {0, 63}), tag + "first vector loaded");
+        }
+
+        long at = -1;
+        if (change == C_FIRST_LOAD) {
+            run_to(1, 0);
+            at = reset_after(load_done, offset, start + 2L * kSlotLen);
+            model.reset_first = at + offset;
+            model.end_load(kPath, at);
+        } else if (change == C_NEXT_LOAD) {
+            // second vector written in a reset, loaded in slot 1 after it
+            dut->clear = 1;
+            for (int c = 0; c < 4; ++c) tick();
+            write_start(kPath, second);
+            m.start = second;
+            s.expect_acc = second;
+            tick();
+            dut->clear = 0;
+            start = cycle;
+            model.copy_start(m);
+            run_to(1, 0);
+            at = reset_after(load_done, offset, start + 2L * kSlotLen);
+            model.reset_first = at + offset;
+            model.end_load(kPath, at);
+        } else {
+            // slot 4 takes the reference, slot 5 solves the candidate that
+            // slot 6 applies, slot 8 judges it good
+            run_to(6, 10);
+            m.slot[!m.good_slot] = second;
+            model.window = second;
+            check(words_are(0xA400u, second, {0, 63}), tag + "candidate solved");
+            s.expect_acc = second;
+            run_to(8, 0);
+            at = reset_after([&]() { return dut->align_done != 0; }, offset, start + 9L * kSlotLen);
+            model.reset_first = at + offset;
+            model.judge_good(kPath, at);
+        }
+        check(at >= 0, tag + "event reached before the reset");
+        std::printf("   %sevent in clock %ld of its slot, reset from clock %ld\n", tag.c_str(),
+                    at < 0 ? -1 : (at - start) % kSlotLen, at < 0 ? -1 : (model.reset_first - start) % kSlotLen);
+        for (int c = 0; c < 4; ++c) tick();
+        check_windows_in_reset(tag);
+        dut->clear = 0;
+        reset();
+        cap = align = acc = sol = Unit();
+    }
+
+    // A capture gap of a job cut at the boundary, with a candidate applied,
+    // arms the swap back in clock 7 of the next slot, unless an engine reset
+    // begins in that clock.
+    void test_reset_at_cut_end() {
+        const Plan plan = {{4, 4, 4, 4}, {4, 4, 4, 4}, {0, 1, 2, 3}, {M_ADAPT, M_OFF, M_OFF, M_OFF}, -1};
+        directed = true;
+        for (int offset : {0, 1}) {
+            label = std::string("engine reset ") + (offset == 0 ? "in" : "one clock after") +
+                    " clock 7 of a job cut in capture";
+            const std::string tag = label + ": ";
+            start_plan(plan);
+            for (long t = 0; t < 8; ++t) {
+                run_slot(t, false);
+                tick();
+            }
+            PathModel& m = model.p[0];
+            check(model.cand_applied(m), tag + "candidate applied before slot 8");
+
+            // slot 8 capture cut, its gap reported in clock 4 of slot 9
+            Script late;
+            late.path = 0;
+            late.cap_delay = kSlotLen + 300;
+            late.late_result = O_GAP;
+            late.late_clock = 4;
+            late.swap_delay = 400;
+            late.expect_gain_ref = 0x8000;
+            m.script = late;
+            const long s9 = cycle + kSlotLen;
+            while (cycle < s9 + 7) tick();
+
+            drive_units();
+            dut->clear = offset == 0;
+            dut->clk = 0;
+            dut->eval();
+            const bool armed = dut->arm_req & 1u;
+            edge();
+            dut->clear = 1;
+            uint32_t in_reset = 0;
+            for (int c = 0; c < 20; ++c) {
+                drive_units();
+                dut->clk = 0;
+                dut->eval();
+                in_reset |= dut->arm_req;
+                edge();
+            }
+
+            model.late_arms.clear();
+            m.state = S_FRONT;
+            m.kind = J_ADAPT;
+            m.cut = true;
+            model.reset_first = s9 + 7 + offset;
+            if (model.before_reset(s9 + 7)) model.end_cut(0);
+            const bool want = !model.late_arms.empty();
+            check(armed == want, tag + (want ? "swap back armed in clock 7" : "no swap back armed in clock 7"));
+            check(in_reset == 0, tag + "no swap armed in the reset");
+            dut->clear = 0;
+            reset();
+            cap = align = acc = sol = Unit();
+        }
+        directed = false;
+        label = "schedule";
+    }
 };
 
 }  // namespace
@@ -2943,6 +3169,9 @@ int main(int argc, char** argv) {
             &Bench::test_drop_schedule);
     section("capture cut in slots of the smallest length", &Bench::test_short_slot_capture);
     section("releases in slots of a length below the smallest", &Bench::test_short_length_release);
+    section("engine reset in the clock of a load end or a health judgment",
+            &Bench::test_reset_at_set_change);
+    section("engine reset in clock 7 of a job cut in capture", &Bench::test_reset_at_cut_end);
 #if VM_COVERAGE
     context->coveragep()->write();
 #endif
