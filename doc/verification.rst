@@ -923,6 +923,21 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                                       | nothing. The model is given the measured  |                  |        |
 |                                       | clocks of the load end and of the fault   |                  |        |
 +---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_reset_load_end_windows``        | Each path in turn alone in ADAPT with     | 3.1, 5.7, 6.8    | 1      |
+|                                       | period 1 and one basis function, a        |                  |        |
+|                                       | 64-clock slot 0 and a 6,000-clock solve   |                  |        |
+|                                       | slot. Two whole loads of a starting       |                  |        |
+|                                       | vector bound its load end by              |                  |        |
+|                                       | ``JOB_STATUS``, then engine resets begin  |                  |        |
+|                                       | in every clock from 6 before to 6 after   |                  |        |
+|                                       | that range, each writing the next vector. |                  |        |
+|                                       | Read in the reset, the solve and last     |                  |        |
+|                                       | good windows hold the same vector whole,  |                  |        |
+|                                       | the old one up to the earliest load end   |                  |        |
+|                                       | and the new one after the latest, and     |                  |        |
+|                                       | they change once. Run on the behavioural  |                  |        |
+|                                       | and the macro-model build                 |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
 | ``eng_reset_rstn``                    | ``rst_n`` in a capture, a read and a      | 3.1              | 1      |
 |                                       | write in the first clock after it, engine |                  |        |
 |                                       | registers at reset, no bank valid         |                  |        |

@@ -234,6 +234,8 @@ run_top() {
 # The coverage figures are those of the behavioural memories, and the
 # report gave the same figures with and without this build's data.
 MACRO_TESTS=(swap eng_regs eng_start_fault_window_32 eng_start_fault_window_32_reverse eng_start_window_copy_32)
+# The solve and last good windows read in an engine reset at the load end
+MACRO_TESTS+=(eng_reset_load_end_windows)
 
 run_macros() {
     local build=build/tb_macros name
