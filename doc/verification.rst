@@ -1210,6 +1210,23 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                                       | ``ENG_SLOT_INDEX`` follows short slots    |                  |        |
 |                                       | from an engine reset                      |                  |        |
 +---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_reset_judge``                   | Path 0 in ADAPT with a candidate applied  | 3.1, 5.7, 6.3,   | 1      |
+|                                       | that the capture of its next job judges   | 6.6              |        |
+|                                       | good. A pass without a reset dates the    |                  |        |
+|                                       | judgement at its alignment end, from      |                  |        |
+|                                       | ``CAPTURE_INDEX`` against                 |                  |        |
+|                                       | ``SAMPLE_INDEX`` and the clocks of        |                  |        |
+|                                       | section 6.3, and polls ``LAST_NMSE``      |                  |        |
+|                                       | around it. Engine resets then begin in    |                  |        |
+|                                       | every clock from two before to two after  |                  |        |
+|                                       | the judgement and the ``LAST_NMSE``       |                  |        |
+|                                       | change, and 1,000 clocks either side. Two |                  |        |
+|                                       | agreeing passes after each reset read the |                  |        |
+|                                       | old vector whole for a reset up to the    |                  |        |
+|                                       | judgement clock and the candidate whole   |                  |        |
+|                                       | after it, and the solve window keeps the  |                  |        |
+|                                       | candidate                                 |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
 
 Every test also compares all four paths with the model in every clock, as
 section 1 describes. Every engine test also checks that ``obs_path_sel``
