@@ -1547,6 +1547,7 @@ const std::vector<HldTestInfo>& hld_tests() {
     hld_add_health_tests(&list);
     hld_add_regread_tests(&list);
     hld_add_load_end_tests(&list);
+    hld_add_judge_reset_tests(&list);
     return list;
   }();
   return tests;

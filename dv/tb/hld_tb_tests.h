@@ -54,5 +54,7 @@ void hld_add_health_tests(std::vector<HldTestInfo>* list);
 void hld_add_regread_tests(std::vector<HldTestInfo>* list);
 // engine resets around the load end of a starting vector, appended to the list
 void hld_add_load_end_tests(std::vector<HldTestInfo>* list);
+// engine reset around the judgement of a candidate, appended to the list
+void hld_add_judge_reset_tests(std::vector<HldTestInfo>* list);
 
 #endif
