@@ -224,9 +224,13 @@ transmit paths never see it.
 |                                  | next boundary beat. The engine does not      |
 |                                  | count it as a completion                     |
 +----------------------------------+----------------------------------------------+
-| Swap that step 1 of section 6.1  | Not armed. The inactive bank keeps the       |
-| would arm in the first clock of  | loaded set, and software owns it while the   |
-| the reset                        | effective mode is OFF                        |
+| Swap that step 1 of section 6.1, | Not armed. The inactive bank keeps its set,  |
+| or the end of a job in clock 7   | and software owns it while the effective     |
+| of section 6.2, would arm in the | mode is OFF                                  |
+| first clock of the reset         |                                              |
++----------------------------------+----------------------------------------------+
+| Load end or health judgment in   | Abandoned. The last good vector of the path  |
+| the first clock of the reset     | is unchanged (section 5.7)                   |
 +----------------------------------+----------------------------------------------+
 | Software swap request held by a  | Handed to the path at the clock that section |
 | capture                          | 6.2 gives for an engine reset                |

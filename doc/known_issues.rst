@@ -383,21 +383,6 @@ them without failing.
 |                                    |                | agreeing passes return the new vector    |
 |                                    |                | whole                                    |
 +------------------------------------+----------------+------------------------------------------+
-| Path state at a job end in the     | Weakness       | By reading of the RTL, not by a test: a  |
-| first clock of an engine reset     |                | starting-vector load that ends in the    |
-|                                    |                | first clock of an engine reset still     |
-|                                    |                | makes its vector the last good one,      |
-|                                    |                | because the set slot pointer of the path |
-|                                    |                | outlives the reset, while the solve      |
-|                                    |                | window stays on the old vector and the   |
-|                                    |                | outcome is cleared. Section 3.1 keeps    |
-|                                    |                | only the work that ended before the      |
-|                                    |                | reset. ``eng_reset_load_end`` sweeps a   |
-|                                    |                | reset over every clock around the load   |
-|                                    |                | end and accepts one change of the last   |
-|                                    |                | good window, so it does not tell this    |
-|                                    |                | clock apart                              |
-+------------------------------------+----------------+------------------------------------------+
 | Window read sampling clock         | Weakness       | The specification does not give the      |
 |                                    |                | clock in which a read of the solve       |
 |                                    |                | window samples the store within its 2 to |
