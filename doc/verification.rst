@@ -988,6 +988,18 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                                       | window reads the candidate taken from the |                  |        |
 |                                       | solve window                              |                  |        |
 +---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_reset_late_end``                | ADAPT capture judging an applied          | 3.1, 6.1, 6.2    | 1      |
+|                                       | candidate, ended by a capture gap in      |                  |        |
+|                                       | clock L-3, so that its job ends in clock  |                  |        |
+|                                       | 7 of the next slot with the swap back. An |                  |        |
+|                                       | engine reset from clock 7 abandons the    |                  |        |
+|                                       | job: ``JOB_STATUS`` 0, no fault, no       |                  |        |
+|                                       | completion, no swap armed, and the        |                  |        |
+|                                       | candidate still applied 400 clocks later. |                  |        |
+|                                       | A reset from clock 8 finds the fault      |                  |        |
+|                                       | counted and the swap back armed, which    |                  |        |
+|                                       | takes effect in the reset                 |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
 | ``eng_random``                        | Four paths in ADAPT with carriers, one    | 6, 7             | 1 to 8 |
 |                                       | release per slot, random basis count,     |                  |        |
 |                                       | level, period, phases and deadlines. On   |                  |        |

@@ -52,5 +52,7 @@ void hld_add_conv_probe_tests(std::vector<HldTestInfo>* list);
 void hld_add_health_tests(std::vector<HldTestInfo>* list);
 // read-back of every engine register word, appended to the list
 void hld_add_regread_tests(std::vector<HldTestInfo>* list);
+// engine reset at a job end in clock 7, appended to the list
+void hld_add_reset_audit_tests(std::vector<HldTestInfo>* list);
 
 #endif
