@@ -1548,6 +1548,7 @@ const std::vector<HldTestInfo>& hld_tests() {
     hld_add_regread_tests(&list);
     hld_add_load_end_tests(&list);
     hld_add_judge_reset_tests(&list);
+    hld_add_reset_audit_tests(&list);
     return list;
   }();
   return tests;

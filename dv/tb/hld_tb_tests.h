@@ -56,5 +56,7 @@ void hld_add_regread_tests(std::vector<HldTestInfo>* list);
 void hld_add_load_end_tests(std::vector<HldTestInfo>* list);
 // engine reset around the judgement of a candidate, appended to the list
 void hld_add_judge_reset_tests(std::vector<HldTestInfo>* list);
+// engine reset at a job end in clock 7, appended to the list
+void hld_add_reset_audit_tests(std::vector<HldTestInfo>* list);
 
 #endif
