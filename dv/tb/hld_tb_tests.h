@@ -58,5 +58,7 @@ void hld_add_load_end_tests(std::vector<HldTestInfo>* list);
 void hld_add_judge_reset_tests(std::vector<HldTestInfo>* list);
 // engine reset at a job end in clock 7, appended to the list
 void hld_add_reset_audit_tests(std::vector<HldTestInfo>* list);
+// engine reset at the clock-7 swap back of a late capture, appended to the list
+void hld_add_late_reset_tests(std::vector<HldTestInfo>* list);
 
 #endif
