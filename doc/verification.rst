@@ -193,10 +193,12 @@ The same rule applies to every unit testbench.
 
 ``HLD_TB_MACROS=1`` builds the testbench on the ASAP7 memory macro branch
 (``HLD_ASAP7_MACROS``) with the macro models of ``dv/models``. ``make test``
-builds it under ``build/tb_macros`` and runs ``swap`` and ``eng_regs`` on it
-with seed 1, reported as ``hld_tb_macros/<test>``. The first reaches the
-actuator tables through ``hld_ram_1r1w``, the second the engine stores
-through ``hld_ram_sp``.
+builds it under ``build/tb_macros`` and runs the tests of ``MACRO_TESTS`` in
+``scripts/run_tests.sh`` on it with seed 1, reported as
+``hld_tb_macros/<test>``. ``swap`` reaches the actuator tables through
+``hld_ram_1r1w``, and ``eng_regs``, the starting-vector window tests and
+``eng_reset_load_end_windows`` reach the engine stores through
+``hld_ram_sp``.
 
 The crest factor tests call ``dv/scripts/gen_waves.py`` and
 ``dv/scripts/metrics.py`` and write their waveforms and DAC records under
@@ -1015,6 +1017,20 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                                       | counted and the swap back armed, which    |                  |        |
 |                                       | takes effect in the reset                 |                  |        |
 +---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_reset_late_swap``               | ADAPT path with an unjudged candidate     | 3.1, 6.2, 6.6    | 1      |
+|                                       | applied, whose next capture loses a beat  |                  |        |
+|                                       | in clock L-3 and ends its job in clock 7  |                  |        |
+|                                       | of the next slot with a feedback-loss     |                  |        |
+|                                       | fault. A reset-free pass measures the     |                  |        |
+|                                       | clock of the swap back. Engine resets     |                  |        |
+|                                       | from clocks 6 and 7 abandon the job: no   |                  |        |
+|                                       | swap armed at the next boundary beat,     |                  |        |
+|                                       | candidate bank kept, job registers at     |                  |        |
+|                                       | their reset values and no count. A reset  |                  |        |
+|                                       | from clock 8 keeps the armed swap back,   |                  |        |
+|                                       | which takes the beat inside the reset     |                  |        |
+|                                       | with no completion counted                |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
 | ``eng_random``                        | Four paths in ADAPT with carriers, one    | 6, 7             | 1 to 8 |
 |                                       | release per slot, random basis count,     |                  |        |
 |                                       | level, period, phases and deadlines. On   |                  |        |
@@ -1256,9 +1272,10 @@ covers. Tests marked "linear" also run the specification-only reference.
 +---------------------------------------+-------------------------------------------+------------------+--------+
 
 Every test also compares all four paths with the model in every clock, as
-section 1 describes. Every engine test also checks that ``obs_path_sel``
-changes only in clock 6 of a slot, or to 0 in an engine reset, and that
-``ENG_SLOT_INDEX`` follows the slot count from the engine reset. The crest factor tests drive 60,000 samples of the
+section 1 describes. In every engine test the harness compares
+``obs_path_sel`` with the engine reference in every clock, so it may change
+only in clock 6 of a slot or to 0 in an engine reset, and compares every
+read of ``ENG_SLOT_INDEX`` with the reference's slot count. The crest factor tests drive 60,000 samples of the
 case, one per clock with the DAC always ready and the predistortion bank
 not valid, and pass the DAC record to ``metrics.py``.
 
