@@ -67,7 +67,7 @@ A second reading of the plan and the requirements found the cases below.
 Each held for the plan and changed the specification. Rows DR-18 to
 DR-26 come from a later reading of every register, bank and store that
 software and the engine both reach, and of the job timing. Rows DR-30 to
-DR-38 are defects found at the top level with legal input, each fixed in
+DR-40 are defects found at the top level with legal input, each fixed in
 the design or its checkers.
 
 +-------+---------------------------------+--------------+---------------------------------+--------------------------------+
@@ -279,6 +279,28 @@ the design or its checkers.
 |       | words of both when the new      |              | that first clock is not stored  |                                |
 |       | vector went into the slot that  |              | (sections 3.1 and 5.7)          |                                |
 |       | the window showed               |              |                                 |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-39 | A starting-vector load that     | Data         | The last good slot and its      | ``eng_reset_judge``,           |
+|       | ended in the first clock of an  | corruption   | valid flag of each path hold in | ``unit/sched``, checker        |
+|       | engine reset, or a health       |              | every clock of an engine reset  | ``a_good_held_in_reset``,      |
+|       | judgment of a candidate in that |              | (sections 3.1 and 5.7)          | ``eng_reset_load_end_windows`` |
+|       | clock, still moved the last     |              |                                 |                                |
+|       | good vector of its path, while  |              |                                 |                                |
+|       | the reset cleared the job's     |              |                                 |                                |
+|       | outcome and held the solve      |              |                                 |                                |
+|       | window. The last good window    |              |                                 |                                |
+|       | then showed the new vector and  |              |                                 |                                |
+|       | the solve window the old one    |              |                                 |                                |
++-------+---------------------------------+--------------+---------------------------------+--------------------------------+
+| DR-40 | A job cut in capture that ended | Wrong bank   | The clock-7 end of a job is     | ``eng_reset_late_swap``,       |
+|       | in clock 7 of the next slot     | on air       | abandoned in the first clock of | ``eng_reset_late_end``,        |
+|       | with a capture fault still      |              | an engine reset and arms        | ``unit/sched``, checker        |
+|       | armed its swap back when an     |              | nothing (sections 3.1 and 6.2)  | ``a_no_arm_in_reset``          |
+|       | engine reset began in that      |              |                                 |                                |
+|       | clock. The armed swap outlived  |              |                                 |                                |
+|       | the reset and took the next     |              |                                 |                                |
+|       | boundary beat, while the job's  |              |                                 |                                |
+|       | outcome and fault were cleared  |              |                                 |                                |
 +-------+---------------------------------+--------------+---------------------------------+--------------------------------+
 
 3. Engine invariants and corner cases
