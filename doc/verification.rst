@@ -1210,6 +1210,30 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                                       | ``ENG_SLOT_INDEX`` follows short slots    |                  |        |
 |                                       | from an engine reset                      |                  |        |
 +---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_reset_late_end``                | ADAPT path 0 whose capture judging a      | 3.1, 6.1, 6.2,   | 1      |
+|                                       | candidate loses one observed beat in      | 6.6              |        |
+|                                       | clock L - 4, so its feedback-loss fault   |                  |        |
+|                                       | ends the job in clock 7 of the next slot. |                  |        |
+|                                       | An engine reset beginning in clock 8      |                  |        |
+|                                       | keeps the fault count, ``JOB_FAULT`` and  |                  |        |
+|                                       | the swap back armed in clock 7, which     |                  |        |
+|                                       | takes the first beat of the reset. One    |                  |        |
+|                                       | beginning in clock 7 abandons the job     |                  |        |
+|                                       | with its fault and its swap back, and the |                  |        |
+|                                       | bank stays on the candidate               |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_reset_swap_beat``               | Starting vector of path 0 with a deadline | 3.1, 6.1         | 1      |
+|                                       | of two slots and a period of three, its   |                  |        |
+|                                       | swap held by ``BOUNDARY_PERIOD`` to a     |                  |        |
+|                                       | beat in clock 1 or 2 of slot 3, where the |                  |        |
+|                                       | path releases again. Engine reset         |                  |        |
+|                                       | beginning in clock 2, 3 or 4 of slot 3.   |                  |        |
+|                                       | ``MISS_COUNT``, ``COMPLETE_COUNT``,       |                  |        |
+|                                       | ``FAULT_COUNT`` and ``DEADLINE_MISS``     |                  |        |
+|                                       | count the late completion and the dropped |                  |        |
+|                                       | release exactly when they come before the |                  |        |
+|                                       | first clock of the reset                  |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
 
 Every test also compares all four paths with the model in every clock, as
 section 1 describes. Every engine test also checks that ``obs_path_sel``

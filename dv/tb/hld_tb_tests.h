@@ -52,5 +52,7 @@ void hld_add_conv_probe_tests(std::vector<HldTestInfo>* list);
 void hld_add_health_tests(std::vector<HldTestInfo>* list);
 // read-back of every engine register word, appended to the list
 void hld_add_regread_tests(std::vector<HldTestInfo>* list);
+// engine reset beside a job end, appended to the list
+void hld_add_reset_hold_tests(std::vector<HldTestInfo>* list);
 
 #endif
