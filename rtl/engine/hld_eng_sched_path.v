@@ -610,9 +610,7 @@ module hld_eng_sched_path (
             last_nmse_reg     <= {NMSE_W{1'b0}};
             capture_index_reg <= {INDEX_W{1'b0}};
             ev_fault_reg      <= 1'b0;
-            ev_miss_reg       <= 1'b0;
             miss_owed_reg     <= 1'b0;
-            ev_complete_reg   <= 1'b0;
             ev_quarantine_reg <= 1'b0;
         end else begin
             state_reg         <= state_next;
@@ -638,10 +636,28 @@ module hld_eng_sched_path (
             last_nmse_reg     <= last_nmse_next;
             capture_index_reg <= capture_index_next;
             ev_fault_reg      <= ev_fault_next;
-            ev_miss_reg       <= ev_miss_next;
             miss_owed_reg     <= miss_owed_next;
-            ev_complete_reg   <= ev_complete_next;
             ev_quarantine_reg <= ev_quarantine_next;
+        end
+    end
+
+    // A swap beat reaches the job one clock late, and a second miss of a
+    // clock waits one clock. Both still count when an engine reset begins in
+    // the clock after their event.
+    wire swap_completed;
+
+    assign swap_completed = ev_swap_done && armed_reg && (state_reg == ST_SWAP);
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ev_miss_reg     <= 1'b0;
+            ev_complete_reg <= 1'b0;
+        end else if (clear) begin
+            ev_miss_reg     <= miss_owed_reg || (swap_completed && late);
+            ev_complete_reg <= swap_completed;
+        end else begin
+            ev_miss_reg     <= ev_miss_next;
+            ev_complete_reg <= ev_complete_next;
         end
     end
 
