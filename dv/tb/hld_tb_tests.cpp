@@ -1550,6 +1550,7 @@ const std::vector<HldTestInfo>& hld_tests() {
     hld_add_judge_reset_tests(&list);
     hld_add_reset_audit_tests(&list);
     hld_add_late_reset_tests(&list);
+    hld_add_reset_hold_tests(&list);
     return list;
   }();
   return tests;

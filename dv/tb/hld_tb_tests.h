@@ -60,5 +60,7 @@ void hld_add_judge_reset_tests(std::vector<HldTestInfo>* list);
 void hld_add_reset_audit_tests(std::vector<HldTestInfo>* list);
 // engine reset at the clock-7 swap back of a late capture, appended to the list
 void hld_add_late_reset_tests(std::vector<HldTestInfo>* list);
+// engine reset beside a job end, appended to the list
+void hld_add_reset_hold_tests(std::vector<HldTestInfo>* list);
 
 #endif
