@@ -323,11 +323,10 @@ module hld_eng_sched (
     // A capture cut by the boundary reports its last in-slot checks up to
     // clock 6, apart from the next job's capture. Its job ends in clock 7
     // whatever the clock of the result. A result in clock 0 still ends the
-    // job in step 1. An engine reset from clock 7 abandons the job, and its
-    // swap back must not reach the path, whose armed flag outlives the reset.
+    // job in step 1.
     assign cap_late = stage_end && (front_reg == FRONT_CAP) && !cap_done;
     assign late_now = stage_end && (front_reg == FRONT_CAP) && cap_done;
-    assign late_final = late_job_reg && !clear && (count_reg == CLOCK_LATE);
+    assign late_final = late_job_reg && !stage_end && (count_reg == CLOCK_LATE);
     assign late_event = late_now || late_final;
     assign late_path = stage_end ? front_path_reg : late_path_reg;
     assign late_code = stage_end ? cap_result : late_code_reg;

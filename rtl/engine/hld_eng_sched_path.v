@@ -294,11 +294,14 @@ module hld_eng_sched_path (
     assign fault_quarantine = (fault_limit != LIMIT_OFF) && (fault_count >= fault_limit) &&
         !quarantined_reg;
 
-    // capture checks reported after the end of the dispatch slot
+    // Capture checks reported after the end of the dispatch slot. A job end
+    // in clock 7 is abandoned in the first clock of an engine reset, so it
+    // arms no swap back. The reset is applied here, next to arm_req, to keep
+    // it off the longer path through the late result of the scheduler.
     assign late_fault = (late_code >= OUT_CAPTURE_GAP) && (late_code <= OUT_SATURATION);
     assign late_back = late_fault && swap_back_allowed;
     assign late_now = stage_end && (state_reg == ST_FRONT) && late_end && (late_code != OUT_NONE);
-    assign late_last = !stage_end && (state_reg == ST_FRONT) && late_end && late_reg;
+    assign late_last = !clear && !stage_end && (state_reg == ST_FRONT) && late_end && late_reg;
 
     // A fault raises the consecutive count and may quarantine the path. A
     // quarantine with an unjudged candidate applied swaps back to the last
