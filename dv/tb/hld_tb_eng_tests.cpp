@@ -2215,10 +2215,13 @@ void solve_slot_reset(Eng& e, const ResetPoint& point, int busy) {
 
 struct GoodWord {
   int32_t re, im;
+  // entry 0 of the solve window, read in the same reset
+  int32_t solve_re, solve_im;
 };
 
 // Engine reset placed to begin in the given clock of slot 1, with the words
-// of basis 0 of the last good window of path 0 read while it is held
+// of basis 0 of the last good window of path 0 and of the solve window read
+// while it is held
 GoodWord reset_in_load_slot(Eng& e, int64_t clock) {
   HldEnv& env = e.env;
   const int64_t aim = e.slot_start(1) + clock;
@@ -2229,7 +2232,8 @@ GoodWord reset_in_load_slot(Eng& e, int64_t clock) {
   env.check(reset_first == aim, "reset in slot 1 clock " + num(clock) + " began " + num(reset_first - aim) +
                                     " clocks from its aim");
   env.run(20);
-  GoodWord word{int32_t(env.rd(HLD_GOOD_WINDOW(0, 0))), int32_t(env.rd(HLD_GOOD_WINDOW(0, 0) + 4))};
+  GoodWord word{int32_t(env.rd(HLD_GOOD_WINDOW(0, 0))), int32_t(env.rd(HLD_GOOD_WINDOW(0, 0) + 4)),
+                int32_t(env.rd(HLD_SOLVE_WINDOW(0))), int32_t(env.rd(HLD_SOLVE_WINDOW(0) + 4))};
   auto release = env.post_write(HLD_CTRL, 0);
   env.wait(release);
   e.resets.push_back({reset_first, release->perform + 1});
@@ -2244,6 +2248,13 @@ GoodWord reset_in_load_slot(Eng& e, int64_t clock) {
 // load end is known to lie in first .. last, so each reset up to first must
 // show the old vector, each one after last the new, and the window may
 // change exactly once across the clocks in between.
+//
+// The load carries the converted set, so it never ends before the
+// conversion that moves the solve window. Section 3.1 abandons a load still
+// in flight in the first clock of the reset, so after every reset the last
+// good window may show the new vector only where the solve window shows it
+// too. This tells the load-end clock apart, which the single change of the
+// last good window cannot.
 void check_load_end_vector(Eng& e, int64_t first, int64_t last) {
   HldEnv& env = e.env;
   const int32_t old_vector = 65536, new_vector = 60000;
@@ -2253,16 +2264,24 @@ void check_load_end_vector(Eng& e, int64_t first, int64_t last) {
 
   int64_t switched = -1;
   bool reverted = false;
-  std::string seen;
+  std::string seen, solve_seen;
   for (int64_t clock : clocks) {
     reset_and_write(e, {{HLD_COEF_STORE(0, 0), uint32_t(old_vector)}});
     run_to(e, 2, 100);
     env.check(env.rd(HLD_GOOD_WINDOW(0, 0)) == uint32_t(old_vector), "starting vector 65536 not the last good vector");
+    env.check(env.rd(HLD_SOLVE_WINDOW(0)) == uint32_t(old_vector), "starting vector 65536 not in the solve window");
     reset_and_write(e, {{HLD_COEF_STORE(0, 0), uint32_t(new_vector)}});
     GoodWord word = reset_in_load_slot(e, clock);
     seen += " " + num(clock) + ":" + num(word.re);
+    solve_seen += " " + num(clock) + ":" + num(word.solve_re);
     env.check(word.im == 0 && (word.re == old_vector || word.re == new_vector),
               "last good vector " + num(word.re) + "," + num(word.im) + " after a reset in slot 1 clock " + num(clock));
+    env.check(word.solve_im == 0 && (word.solve_re == old_vector || word.solve_re == new_vector),
+              "solve window " + num(word.solve_re) + "," + num(word.solve_im) + " after a reset in slot 1 clock " +
+                  num(clock));
+    env.check(word.re != new_vector || word.solve_re == new_vector,
+              "reset in slot 1 clock " + num(clock) + ": last good window " + num(word.re) + ", solve window " +
+                  num(word.solve_re) + ", the load ended without its conversion");
     // the reset begins in clock r, so a load that ends in clock r is cut
     if (clock <= first) env.check(word.re == old_vector, "reset in clock " + num(clock) + ", before the load end, took the new vector");
     if (clock > last) env.check(word.re == new_vector, "reset in clock " + num(clock) + ", after the load end, kept the old vector");
@@ -2270,6 +2289,7 @@ void check_load_end_vector(Eng& e, int64_t first, int64_t last) {
     if (word.re == old_vector && switched >= 0) reverted = true;
   }
   env.note("last good vector after a reset at slot-1 clock:" + seen);
+  env.note("solve window after a reset at slot-1 clock:" + solve_seen);
   env.check(switched >= 0 && !reverted, "last good vector did not change exactly once across the load end");
   if (switched >= 0) env.note("starting-vector load ends in slot-1 clock " + num(switched - 1));
 
