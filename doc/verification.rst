@@ -916,12 +916,15 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                                       | vector in every clock around its load     | 6.7              |        |
 |                                       | end. It shows the old vector up to the    |                  |        |
 |                                       | earliest measured load end and the new    |                  |        |
-|                                       | one after the latest, and changes once. A |                  |        |
-|                                       | conversion fault followed by a reset      |                  |        |
-|                                       | stays counted with its ``JOB_FAULT``      |                  |        |
-|                                       | flag, and a reset before the fault counts |                  |        |
-|                                       | nothing. The model is given the measured  |                  |        |
-|                                       | clocks of the load end and of the fault   |                  |        |
+|                                       | one after the latest, and changes once.   |                  |        |
+|                                       | After each reset the last good window     |                  |        |
+|                                       | shows the new vector only where the solve |                  |        |
+|                                       | window shows it too. A conversion fault   |                  |        |
+|                                       | followed by a reset stays counted with    |                  |        |
+|                                       | its ``JOB_FAULT`` flag, and a reset       |                  |        |
+|                                       | before the fault counts nothing. The      |                  |        |
+|                                       | model is given the measured clocks of the |                  |        |
+|                                       | load end and of the fault                 |                  |        |
 +---------------------------------------+-------------------------------------------+------------------+--------+
 | ``eng_reset_rstn``                    | ``rst_n`` in a capture, a read and a      | 3.1              | 1      |
 |                                       | write in the first clock after it, engine |                  |        |
@@ -1180,6 +1183,23 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                                       | or an overrun otherwise, and each ended   |                  |        |
 |                                       | conversion leaves its vector in the       |                  |        |
 |                                       | window                                    |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_reset_window_random``           | Random engine resets on one random path   | 3.1, 5.7, 6.5,   | 1 to 5 |
+|                                       | at 1 to 4 basis functions, each round     | 6.6, 6.8         |        |
+|                                       | with a new starting vector that converts  |                  |        |
+|                                       | or faults, written word by word in the    |                  |        |
+|                                       | reset. Resets near the load end or the    |                  |        |
+|                                       | fault measured on path 0, in the copy,    |                  |        |
+|                                       | anywhere in the solve slot, before and    |                  |        |
+|                                       | after it, in a refresh and near the       |                  |        |
+|                                       | alignment end of the capture that judges  |                  |        |
+|                                       | it, held from a few clocks to past the    |                  |        |
+|                                       | window reads. After each reset            |                  |        |
+|                                       | ``JOB_STATUS`` reads 0, each window shows |                  |        |
+|                                       | one whole vector that it held, the last   |                  |        |
+|                                       | good window moves only with the solve     |                  |        |
+|                                       | window, and an outcome polled before the  |                  |        |
+|                                       | reset stays                               |                  |        |
 +---------------------------------------+-------------------------------------------+------------------+--------+
 | ``eng_fault_count_modes``             | Path 0 with a starting vector whose       | 5.6, 6.1, 6.6,   | 1      |
 |                                       | conversion faults. Two faults, OFF and    | 6.8              |        |

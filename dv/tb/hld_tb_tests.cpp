@@ -1546,6 +1546,7 @@ const std::vector<HldTestInfo>& hld_tests() {
     hld_add_conv_probe_tests(&list);
     hld_add_health_tests(&list);
     hld_add_regread_tests(&list);
+    hld_add_reset_probe_tests(&list);
     return list;
   }();
   return tests;

@@ -52,5 +52,7 @@ void hld_add_conv_probe_tests(std::vector<HldTestInfo>* list);
 void hld_add_health_tests(std::vector<HldTestInfo>* list);
 // read-back of every engine register word, appended to the list
 void hld_add_regread_tests(std::vector<HldTestInfo>* list);
+// random engine resets against the solve and last good windows, appended to the list
+void hld_add_reset_probe_tests(std::vector<HldTestInfo>* list);
 
 #endif
