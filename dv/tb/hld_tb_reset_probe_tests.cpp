@@ -37,7 +37,7 @@ const uint32_t kMeasureSolve = 8000;
 // clock of each slot in which the length of the next one is written
 const int64_t kLengthClock = 8;
 
-const int kRounds = 36;
+const int kRounds = 48;
 const int kRefreshRounds = 3;
 
 std::string num(int64_t v) { return std::to_string(v); }
@@ -218,6 +218,9 @@ class ResetProbe {
   // good rounds reset near the load end that kept both windows and that moved both
   int load_end_kept_ = 0;
   int load_end_moved_ = 0;
+
+  // last conversion that got far ended in a fault, a guess at the load end
+  bool after_fault_seen_ = false;
 
   int refresh_rounds_ = 0;
   int outside_ = 0;
@@ -558,10 +561,12 @@ void ResetProbe::choose_target(Round* r) {
     if (clock <= fault_.first || clock > fault_.last) return clock;
     return rng_.chance(0.5) ? fault_.first : fault_.last + 1;
   };
-  // The load end depends on the job before, so one of the measured ranges
-  // is aimed at, at times with a few clocks either side.
+  // The load end depends on the job before, so the measured range of the
+  // job the rounds before suggest is aimed at, mostly, at times with a few
+  // clocks either side.
   auto near_end = [&](int64_t offset) {
-    const EndRange& range = rng_.chance(0.5) ? after_load_ : after_fault_;
+    const bool fault_side = rng_.chance(0.8) ? after_fault_seen_ : !after_fault_seen_;
+    const EndRange& range = fault_side ? after_fault_ : after_load_;
     const int spread = rng_.chance(0.25) ? 3 : 0;
     return rng_.range(int(range.first + offset) - spread, int(range.last + offset) + spread);
   };
@@ -815,6 +820,10 @@ void ResetProbe::check_round(const Round& r, int64_t reset_first, const std::map
   else if (solve_moved) tally.solve_only++;
   else tally.good_only++;
 
+  const bool converted = r.reset_slot > r.solve_slot() || r.reset_clock > 2 * basis_ + 80;
+  if (r.kind == kFault && solve_moved) after_fault_seen_ = true;
+  else if (r.kind != kFault && converted) after_fault_seen_ = false;
+
   solve_old_ = solve;
   solve_old_.resize(kWords);
   good_old_ = good;
@@ -851,7 +860,8 @@ void ResetProbe::run() {
   basis_ = rng_.range(1, 4);
   term_cfg_ = uint32_t(rng_.range(0, 3)) << 1 | uint32_t(rng_.range(0, 3)) << 3;
   path_ = rng_.range(0, kPaths - 1);
-  fault_entry_ = rng_.range(0, basis_ - 1);
+  // power 0 faults in every bin, a higher power in bin 63 alone
+  fault_entry_ = basis_ > 1 && rng_.chance(0.5) ? rng_.range(1, basis_ - 1) : 0;
   fault_part_ = rng_.range(0, 1);
   fault_negative_ = rng_.chance(0.5);
   work_slot_ = hld_work_slot(basis_);
