@@ -62,5 +62,7 @@ void hld_add_reset_audit_tests(std::vector<HldTestInfo>* list);
 void hld_add_late_reset_tests(std::vector<HldTestInfo>* list);
 // engine reset beside a job end, appended to the list
 void hld_add_reset_hold_tests(std::vector<HldTestInfo>* list);
+// random engine resets against the solve and last good windows, appended to the list
+void hld_add_reset_probe_tests(std::vector<HldTestInfo>* list);
 
 #endif
