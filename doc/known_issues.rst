@@ -383,6 +383,34 @@ them without failing.
 |                                    |                | agreeing passes return the new vector    |
 |                                    |                | whole                                    |
 +------------------------------------+----------------+------------------------------------------+
+| Load end of a starting vector in   | Weakness       | The specification gives no clock for the |
+| the reset tests                    |                | load end of a starting vector, so        |
+|                                    |                | ``eng_reset_load_end``,                  |
+|                                    |                | ``eng_reset_load_end_windows`` and       |
+|                                    |                | ``eng_reset_window_random`` date it by   |
+|                                    |                | passes without a reset. At two basis     |
+|                                    |                | functions it falls about 3,100 clocks    |
+|                                    |                | into the solve slot after a load and     |
+|                                    |                | 3,232 after a conversion fault. The      |
+|                                    |                | model allows either vector for a reset   |
+|                                    |                | inside the measured range, where only    |
+|                                    |                | the tests' own check that both windows   |
+|                                    |                | show one vector decides, and             |
+|                                    |                | ``eng_reset_load_end_windows`` assumes   |
+|                                    |                | every pass takes the same clocks         |
++------------------------------------+----------------+------------------------------------------+
+| Random reset probe of the windows  | Weakness       | ``eng_reset_window_random`` places no    |
+|                                    |                | reset inside a conversion fault, because |
+|                                    |                | the model cannot place one against it,   |
+|                                    |                | and reaches the load-end clock itself in |
+|                                    |                | some seeds only. After a reset on either |
+|                                    |                | side of a load end the model keeps one   |
+|                                    |                | other vector per window, so in 2 to 39   |
+|                                    |                | of 48 rounds per seed a window is        |
+|                                    |                | checked against the vector the probe     |
+|                                    |                | last read whole rather than against the  |
+|                                    |                | model                                    |
++------------------------------------+----------------+------------------------------------------+
 | Window read sampling clock         | Weakness       | The specification does not give the      |
 |                                    |                | clock in which a read of the solve       |
 |                                    |                | window samples the store within its 2 to |
