@@ -94,7 +94,9 @@ them without failing.
 |                                    |                | ``align_seq``. The detailed routing of   |
 |                                    |                | ``sched`` was stopped by the kernel at   |
 |                                    |                | 12.8 GB beside another layout and the    |
-|                                    |                | CI, which is no result. The run of       |
+|                                    |                | CI, and its run on this release's RTL    |
+|                                    |                | had not ended at the release, so it has  |
+|                                    |                | no result. The run of                    |
 |                                    |                | ``align_divider`` stopped in clock tree  |
 |                                    |                | synthesis (hold repair reached the       |
 |                                    |                | buffer limit of the resizer, RSZ-0060)   |

@@ -552,17 +552,18 @@ its logic. A scan of the other units with Yosys found such paths of at most
 14 generic gate levels (in the scheduler), against 20 on the read path that
 failed.
 
-``sched`` was started, but the kernel stopped its detailed routing at 12.8
-GB while another layout and the CI ran on the 24 GB machine, so it has no
-result. Eleven units, ``sched`` among them, were not laid out for lack of
+``sched`` has no result. One run was stopped by the kernel at 12.8 GB in
+detailed routing while another layout and the CI ran on the 24 GB machine,
+and the run on this release's RTL had not ended when the release was made.
+Eleven units, ``sched`` among them, were not laid out for lack of
 time on the shared machine: ``sched``, ``cfr_pool``, ``cfr_stage``, ``corr_target``, ``corr_mac``, ``corr_gen``,
 ``corr_stream``, ``align_error``, ``align_peak``, ``align_gain`` and
 ``align_seq``.
 
 Every unit in the table was laid out from RTL that this release leaves
-unchanged, apart from ``eng_regs``, whose read path changed and which was
-laid out again on it. The other change of this release is in the
-coefficient store of the scheduler, which no laid-out unit holds. The units laid out before the last change to the
+unchanged. The change of this release is in the path state of the
+scheduler (``hld_eng_sched_path.v``), which no laid-out unit holds. The
+units laid out before the last change to the
 shared header lack the smallest slot length there, and ``halfband``,
 ``cfr_gen`` and ``cfr_cordic`` also the size macro of the lag correlator.
 None of them uses either macro.
