@@ -185,16 +185,19 @@ them without failing.
 +------------------------------------+----------------+------------------------------------------+
 | CI run time on two cores           | Not measured   | A run on two cores has not been measured |
 |                                    |                | on this release. On eight cores, beside  |
-|                                    |                | the end of a whole-design synthesis,     |
-|                                    |                | ``.ci/run`` passed on a clean clone with |
-|                                    |                | an empty HOME in 1,076 s with 7,123 s of |
-|                                    |                | processor time (coverage 6,058 s,        |
-|                                    |                | mutants 831 s, formal 192 s, lint with   |
-|                                    |                | elaboration 42 s). Divided over two      |
-|                                    |                | cores that processor time alone is about |
-|                                    |                | 59 minutes, an estimate and not a        |
-|                                    |                | measurement, within the CI limit of 120  |
-|                                    |                | minutes                                  |
+|                                    |                | a whole-design synthesis, ``.ci/run``    |
+|                                    |                | passed on a clean clone with an empty    |
+|                                    |                | HOME in 2,582 s with 16,350 s of         |
+|                                    |                | processor time (coverage 14,264 s,       |
+|                                    |                | mutants 1,654 s, formal 371 s, lint with |
+|                                    |                | elaboration 61 s), against 7,123 s on    |
+|                                    |                | the previous release without the         |
+|                                    |                | synthesis beside it. Divided over two    |
+|                                    |                | cores that processor time is about 136   |
+|                                    |                | minutes, above the CI limit of 120       |
+|                                    |                | minutes. How much of the rise comes from |
+|                                    |                | the shared machine and how much from the |
+|                                    |                | new tests was not measured               |
 +------------------------------------+----------------+------------------------------------------+
 | Mutant m09 waived                  | Weakness       | The fault changes a reset value that     |
 |                                    |                | only empty beats read, so no test can    |

@@ -53,7 +53,7 @@ placement.
 =================
 
 The cells and area of the whole design and of its units are given in the
-table below, measured by ``make synth`` on this release's RTL. A unit's
+table below, measured by ``make synth`` on the previous release's RTL, which differs from this release in ``hld_eng_sched_path.v`` alone. On this release's RTL ``make synth`` gives 2,778,484 cells, about 387,000 um^2 and a worst setup slack of 928.2 ps. A unit's
 figure includes its submodules and macros (275.2 um^2 for each table macro,
 3,368 um^2 for each engine buffer macro), counted from the per-module
 statistics of the run. The design totals 2,785,224 cells and 387,459.4 um^2.
@@ -124,9 +124,9 @@ been made.
 =========
 
 No setup path fails at the WC corner before placement. The worst setup
-slack of the whole design is 934.7 ps, and the total negative slack is 0.
+slack of the whole design was 934.7 ps on that RTL, and the total negative slack is 0.
 The worst setup slack of each unit is given in the table below, measured
-by ``make synth`` on this release's RTL (report ``synth_unit_slack.rpt``). Each
+by ``make synth`` on the previous release's RTL (report ``synth_unit_slack.rpt``). Each
 row holds the endpoints inside the unit and not inside a unit listed below
 it, and the four paths share their rows.
 

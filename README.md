@@ -23,7 +23,7 @@ runs on one 368.64 MHz clock and targets the ASAP7 PDK.
 
 This release is not yet 1.0. Every feature is built and tested at the top
 level. `make synth` times the whole design of this release with no failing
-setup path before placement (worst slack 934.7 ps). The layout
+setup path before placement (worst slack 928.2 ps). The layout
 has not passed: `make pnr` defines 31 units on ASAP7, of which 18 pass on
 RTL that this release leaves unchanged (`eng_regs` by 0.5 ps of setup
 slack), `regfile` misses setup
@@ -80,10 +80,10 @@ after six refreshes.
 | RTL line and branch coverage | at least 90 % each | 99.6 % of line points, 99.1 % of branch points, 63 of 63 cover points, with the runs marked `plain` in `dv/tb/long_runs.txt` built without counters | `make coverage` |
 | Formal proofs | every proof passes | 19 of 19 tasks pass (k-induction or proof where the table of the verification plan says so, the scheduler bounded at 24 clocks) | `make formal` |
 | Mutants run in CI | every row killed, proved equivalent or waived (at most two) | 36 rows of 9 units: 31 killed (m25 by `make lint`), 4 proved equivalent by proofs that the target runs, 1 waived (m09); m28 left the table because synthesis refuses it | `make mutants` as `.ci/run` calls it |
-| Whole-design synthesis at the WC corner | no failing setup path before placement | worst setup slack 934.7 ps, 2,785,224 cells, 387,459 um^2 | `make synth` |
+| Whole-design synthesis at the WC corner | no failing setup path before placement | worst setup slack 928.2 ps, 2,778,484 cells, 387,000 um^2 (as the report rounds it) | `make synth` |
 | Layout after routing: every net routed, no router violation, no negative setup or hold slack at WC and BC | every unit | 18 of 31 units laid out and passing, `eng_regs` with +0.5 ps setup slack at WC; `regfile` -0.9 ps setup at WC in its first layout; `align_divider` stopped in clock tree synthesis; the others not run | `make pnr PNR_UNITS=...` |
 | Routed netlists against the RTL and from X | bit-exact outputs, control outputs known from reset | the routed netlists of 17 units (every passing unit but `align_mul`): no mismatch on seed 1 (`builder` on seeds 1 to 3), every control output known from the first clock | `make gls GLS_UNIT=...`, `make gls-reset GLS_UNIT=...` |
-| CI run time, eight cores | about half an hour | 1,076 s (18 min), passed, on a clean clone with an empty HOME, beside the end of a whole-design synthesis | `env -i HOME=... PATH=... CI=true bash .ci/run` |
+| CI run time, eight cores | about half an hour | 2,582 s (43 min), passed, on a clean clone with an empty HOME, beside a whole-design synthesis | `env -i HOME=... PATH=... CI=true bash .ci/run` |
 | CI run time, two cores | under 75 minutes (CI limit 120) | not measured on this release (see the known issues) | the same command under `taskset -c 0,1` |
 
 ## Use
