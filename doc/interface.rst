@@ -1030,9 +1030,10 @@ Each path has a period ``T``, a relative deadline ``D`` and a phase ``P``
 in slots (``JOB_PERIOD``, ``JOB_DEADLINE``, ``JOB_PHASE``). A path whose
 effective mode is MONITOR or ADAPT and which is not quarantined releases a
 job at every slot ``t = P + k*T`` (``k = 0, 1, ...``) with absolute
-deadline ``d = t + D``. The release test of slot 0 takes ``JOB_PHASE`` in
-the last clock of the reset, so slot 0 releases the paths whose phase is
-then 0. At each slot boundary the scheduler acts in this order:
+deadline ``d = t + D``. A period of 0 releases a job in slot ``P`` only.
+The release test of slot 0 takes ``JOB_PHASE`` in the last clock of the
+reset, so slot 0 releases the paths whose phase is then 0. At each slot
+boundary the scheduler acts in this order:
 
 1. Jobs end. Work of the previous slot that is unfinished is aborted as an
    overrun (section 6.7). A job whose capture checks are still in flight is
