@@ -1925,6 +1925,56 @@ when the run fails.
 |       | the same path                       | short-deadline schedules     |           |
 +-------+-------------------------------------+------------------------------+-----------+
 
+Two directed cases follow the rule of section 6.1 of the interface
+specification that a period of 0 releases a job in slot ``P`` only. All
+four paths run MONITOR jobs with a deadline of 4 slots for 24 slots, and no
+two paths release in the same slot. Every release is therefore dispatched
+in its own slot, and a release in any other slot would be dispatched as
+well. ``JOB_PERIOD`` and ``JOB_PHASE`` are written in a given clock of a
+slot. The reference takes a write made up to clock 2 of slot ``t`` at the
+boundary of slot ``t + 1`` and a later one at the boundary of slot
+``t + 2``, as sections 5.6 and 7 state. In every slot the releases of the
+reference and the captured path of the design are checked against the
+release slots given in the table below, which were worked out from section
+6.1, and the reference is compared with the design as in the random
+schedules. After the last slot each path must read a committed
+``JOB_STATUS``, a ``MISS_COUNT`` of 0 and one completion per release.
+
++-------------------------+------+-----------------------------------+-------------------+
+| Case                    | Path | Period, phase and writes          | Release slots     |
++=========================+======+===================================+===================+
+| ``period_zero_reset``   | 0    | Period 0, phase 0                 | 0                 |
+|                         +------+-----------------------------------+-------------------+
+|                         | 1    | Period 0, phase 3                 | 3                 |
+|                         +------+-----------------------------------+-------------------+
+|                         | 2    | Period 4, phase 1. Period 0       | 1, 5              |
+|                         |      | written in clock 2 of slot 8      |                   |
+|                         +------+-----------------------------------+-------------------+
+|                         | 3    | Period 4, phase 2. Period 0       | 2, 6, 10          |
+|                         |      | written in clock 3 of slot 9      |                   |
++-------------------------+------+-----------------------------------+-------------------+
+| ``period_zero_running`` | 0    | Period 3, phase 9. Period 0       | 9                 |
+|                         |      | written in clock 100 of slot 4    |                   |
+|                         +------+-----------------------------------+-------------------+
+|                         | 1    | Period 2, phase 0. Period 0 and   | 0, 2, 4, 6, 8, 11 |
+|                         |      | phase 11 written in clocks 100    |                   |
+|                         |      | and 101 of slot 7                 |                   |
+|                         +------+-----------------------------------+-------------------+
+|                         | 2    | Period 0, phase 1. Period 5       | 1, 16, 21         |
+|                         |      | written in clock 100 of slot 12   |                   |
+|                         +------+-----------------------------------+-------------------+
+|                         | 3    | Period 1, phase 13. Period 0      | 13, 14            |
+|                         |      | written in clock 3 of slot 13     |                   |
++-------------------------+------+-----------------------------------+-------------------+
+
+A release test fault that inverts the comparison of the slot with the
+phase for a period of 0 (``exact_next`` in ``hld_eng_sched_release``) was
+applied to a copy of the tree, never to the product sources. The bench as
+it was before these cases passed on the copy. With these cases the run
+stops on ``a_dispatch_candidate`` of ``hld_sched_chk`` in slot 1 of
+``period_zero_reset``. With that checker left out of the build, the checks
+of each case fail on their own, from slot 1 on.
+
 The ``sched`` bench also runs the starting vectors of two paths in
 consecutive slots of 64 clocks, a starting vector loaded into the set slot
 that the solve window shows, and an engine reset inside the second copy.

@@ -2248,6 +2248,22 @@ class Bench {
     int fault_path = -1;
     int adapt_share = 70;  // percent of MODE writes that ask for ADAPT
 
+    // JOB_PERIOD and JOB_PHASE writes of the directed cases, made in a given
+    // clock of a given slot
+    struct RuleWrite {
+        long slot;
+        int clock;
+        int path;
+        uint32_t offset;  // 0x04 JOB_PERIOD, 0x0C JOB_PHASE
+        int value;
+    };
+    std::vector<RuleWrite> rule_writes;
+
+    // The release test takes the rule in clock 3, so a write up to clock 2 of
+    // slot t counts from the boundary of slot t + 1, a later one from t + 2
+    static constexpr int kRuleTake = 3;
+    static long rule_taken(const RuleWrite& w) { return w.slot + (w.clock < kRuleTake ? 1 : 2); }
+
     void make_script(int i) {
         PathModel& m = model.p[i];
         Script s;
@@ -2402,6 +2418,11 @@ class Bench {
                 model.swap_done(i);
             }
         }
+        for (const RuleWrite& w : rule_writes) {
+            if (rule_taken(w) != t) continue;
+            PathModel& m = model.p[w.path];
+            (w.offset == 0x04 ? m.period : m.phase) = w.value;
+        }
         model.boundary(t);
         if (model.dispatched >= 0) {
             make_script(model.dispatched);
@@ -2438,6 +2459,13 @@ class Bench {
         // applies them in that order
         int write_at = writes ? pick(kSlotLen - 100, kSlotLen - 60) : -1;
         for (int c = 0; c < kSlotLen - 1; ++c) {
+            const auto rule = std::find_if(rule_writes.begin(), rule_writes.end(),
+                                           [&](const RuleWrite& w) { return w.slot == t && w.clock == c; });
+            if (rule != rule_writes.end()) {
+                check(reg_write(0x200u + 0x40u * rule->path + rule->offset, static_cast<uint32_t>(rule->value)),
+                      "JOB_PERIOD or JOB_PHASE write");
+                continue;
+            }
             if (c == write_at && pick(0, 99) < 12) {
                 int i = pick(0, kPaths - 1);
                 int r = pick(0, 99);
@@ -3125,6 +3153,91 @@ class Bench {
         directed = false;
         label = "schedule";
     }
+
+    // ------------------------------------------------------------------------
+    // Job period 0, directed
+    // ------------------------------------------------------------------------
+    // Every path runs MONITOR jobs and no two paths release in one slot, so
+    // each release is dispatched in its own slot and a release in any other
+    // slot would be dispatched too.
+    struct PeriodCase {
+        const char* name;
+        Plan plan;
+        std::vector<RuleWrite> writes;
+        std::vector<long> releases[kPaths];
+    };
+
+    void test_period_zero() {
+        constexpr long kRunSlots = 24;
+        const int mon = M_MONITOR;
+        const std::vector<PeriodCase> cases = {
+            // Paths 0 and 1 hold period 0 from the reset. Paths 2 and 3 take
+            // it after their phase, written in clock 2 of slot 8 and in clock
+            // 3 of slot 9, so path 2 has no release in slot 9 and path 3 a
+            // last one in slot 10.
+            {"period_zero_reset",
+             {{0, 0, 4, 4}, {4, 4, 4, 4}, {0, 3, 1, 2}, {mon, mon, mon, mon}, -1},
+             {{8, 2, 2, 0x04, 0}, {9, 3, 3, 0x04, 0}},
+             {{0}, {3}, {1, 5}, {2, 6, 10}}},
+            // Path 0 takes period 0 ahead of its phase. Path 1 takes period 0
+            // and phase 11 after releases from slot 0. Path 2 leaves period 0
+            // for period 5 and releases again in slots 1 + 5k. Path 3 takes
+            // period 0 in clock 3 of its phase slot, which still releases
+            // the slot after.
+            {"period_zero_running",
+             {{3, 2, 0, 1}, {4, 4, 4, 4}, {9, 0, 1, 13}, {mon, mon, mon, mon}, -1},
+             {{4, 100, 0, 0x04, 0}, {7, 100, 1, 0x04, 0}, {7, 101, 1, 0x0C, 11}, {12, 100, 2, 0x04, 5},
+              {13, 3, 3, 0x04, 0}},
+             {{9}, {0, 2, 4, 6, 8, 11}, {1, 16, 21}, {13, 14}}},
+        };
+
+        char name[160];
+        directed = true;
+        fault_path = -1;
+        for (const PeriodCase& c : cases) {
+            label = c.name;
+            start_plan(c.plan);
+            rule_writes = c.writes;
+
+            for (long t = 0; t < kRunSlots; ++t) {
+                run_slot(t, false);
+
+                // releases by hand, in the reference and in the design
+                int want = -1;
+                for (int i = 0; i < kPaths; ++i) {
+                    const std::vector<long>& list = c.releases[i];
+                    const bool due = std::find(list.begin(), list.end(), t) != list.end();
+                    if (due) want = i;
+                    std::snprintf(name, sizeof name, "%s slot %ld path %d: reference %s, expected %s", c.name, t,
+                                  i, model.p[i].released ? "releases" : "holds",
+                                  due ? "a release" : "no release");
+                    check(model.p[i].released == due, name);
+                }
+                std::snprintf(name, sizeof name, "%s slot %ld: capture of path %d, path %d released", c.name, t,
+                              seen_cap_path, want);
+                check(seen_cap_path == want, name);
+                tick();
+            }
+
+            // every job completed, none missed
+            for (int i = 0; i < kPaths; ++i) {
+                const uint32_t base = 0x200u + 0x40u * i;
+                uint32_t status = 0, misses = 0, completes = 0;
+                reg_peek(base + 0x10, status);
+                reg_peek(base + 0x18, misses);
+                reg_peek(base + 0x30, completes);
+                const size_t jobs = c.releases[i].size();
+                std::snprintf(name, sizeof name,
+                              "%s path %d: JOB_STATUS 0x%x, MISS_COUNT %u, COMPLETE_COUNT %u, committed, 0 and %zu "
+                              "expected",
+                              c.name, i, status, misses, completes, jobs);
+                check((status & 0xFu) == O_COMMITTED && misses == 0 && completes == jobs, name);
+            }
+        }
+        rule_writes.clear();
+        directed = false;
+        label = "schedule";
+    }
 };
 
 }  // namespace
@@ -3172,6 +3285,7 @@ int main(int argc, char** argv) {
     section("engine reset in the clock of a load end or a health judgment",
             &Bench::test_reset_at_set_change);
     section("engine reset in clock 7 of a job cut in capture", &Bench::test_reset_at_cut_end);
+    section("job period 0 from the reset and written while running, directed", &Bench::test_period_zero);
 #if VM_COVERAGE
     context->coveragep()->write();
 #endif
