@@ -1967,13 +1967,12 @@ schedules. After the last slot each path must read a committed
 |                         |      | written in clock 3 of slot 13     |                   |
 +-------------------------+------+-----------------------------------+-------------------+
 
-A release test fault that inverts the comparison of the slot with the
-phase for a period of 0 (``exact_next`` in ``hld_eng_sched_release``) was
-applied to a copy of the tree, never to the product sources. The bench as
-it was before these cases passed on the copy. With these cases the run
-stops on ``a_dispatch_candidate`` of ``hld_sched_chk`` in slot 1 of
-``period_zero_reset``. With that checker left out of the build, the checks
-of each case fail on their own, from slot 1 on.
+The cases catch a release test fault, applied to a copy of the tree, that
+inverts the comparison of the slot with the phase for a period of 0
+(``exact_next`` in ``hld_eng_sched_release``). The run stops on
+``a_dispatch_candidate`` of ``hld_sched_chk`` in slot 1 of
+``period_zero_reset``, and with that checker left out of the build the
+checks of each case fail from slot 1 on.
 
 The ``sched`` bench also runs the starting vectors of two paths in
 consecutive slots of 64 clocks, a starting vector loaded into the set slot
