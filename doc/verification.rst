@@ -198,7 +198,8 @@ builds it under ``build/tb_macros`` and runs the tests of ``MACRO_TESTS`` in
 ``hld_tb_macros/<test>``. ``swap`` reaches the actuator tables through
 ``hld_ram_1r1w``, and ``eng_regs``, the starting-vector window tests and
 ``eng_reset_load_end_windows`` reach the engine stores through
-``hld_ram_sp``.
+``hld_ram_sp``. ``eng_period_zero`` loads the actuator tables of its
+ADAPT jobs through ``hld_ram_1r1w``.
 
 The crest factor tests call ``dv/scripts/gen_waves.py`` and
 ``dv/scripts/metrics.py`` and write their waveforms and DAC records under
@@ -840,6 +841,23 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                                       | completes and the single miss of the      |                  |        |
 |                                       | release with negative slack checked       |                  |        |
 |                                       | against section 5.6                       |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_period_zero``                   | Job periods of 0 with other paths in the  | 5.6, 6.1         | 1      |
+|                                       | slots between. A MONITOR path with phase  |                  |        |
+|                                       | 3, an ADAPT path with phase 5, a MONITOR  |                  |        |
+|                                       | path with phase 0 from the engine reset,  |                  |        |
+|                                       | and a period of 0 written to running      |                  |        |
+|                                       | paths in clock 2 and in clock 3 of a      |                  |        |
+|                                       | slot, one of them with a phase written    |                  |        |
+|                                       | ahead. Early and late in every slot,      |                  |        |
+|                                       | ``COMPLETE_COUNT``, ``MISS_COUNT``,       |                  |        |
+|                                       | ``CAPTURE_INDEX`` and ``JOB_STATUS``      |                  |        |
+|                                       | against the jobs of section 6.1, and the  |                  |        |
+|                                       | slots in which ``obs_path_sel`` moves.    |                  |        |
+|                                       | With slots of 64 clocks no release        |                  |        |
+|                                       | follows in the 297 slots after phase 3.   |                  |        |
+|                                       | Run on the behavioural and the            |                  |        |
+|                                       | macro-model build                         |                  |        |
 +---------------------------------------+-------------------------------------------+------------------+--------+
 | ``path_swap_beat_edge``               | Software swap on a path with a boundary   | 3.1, 4.4, 7      | 1      |
 |                                       | every 100 beats. ``PATH_CTRL.RESET`` and  |                  |        |

@@ -236,6 +236,8 @@ run_top() {
 MACRO_TESTS=(swap eng_regs eng_start_fault_window_32 eng_start_fault_window_32_reverse eng_start_window_copy_32)
 # The solve and last good windows read in an engine reset at the load end
 MACRO_TESTS+=(eng_reset_load_end_windows)
+# Job periods of 0, with ADAPT loads into the actuator tables
+MACRO_TESTS+=(eng_period_zero)
 
 run_macros() {
     local build=build/tb_macros name

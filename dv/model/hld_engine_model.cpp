@@ -1544,8 +1544,9 @@ void HldEngineModel::boundary(int next_slot) {
 void HldEngineModel::release_jobs() {
   for (int p = 0; p < kHldEngPaths; p++) {
     if (mode_[p] == 0 || health_[p].quarantined) continue;
-    uint32_t period = period_taken_[p] == 0 ? 1 : period_taken_[p];
-    if (slot_ < phase_taken_[p] || (slot_ - phase_taken_[p]) % period != 0) continue;
+    uint32_t period = period_taken_[p], phase = phase_taken_[p];
+    bool due = period == 0 ? slot_ == phase : slot_ >= phase && (slot_ - phase) % period == 0;
+    if (!due) continue;
     // a dropped release still closes the slot to older pending jobs
     released_ = true;
     if (busy_at_release_[p] || job_[p].state != kIdle) {

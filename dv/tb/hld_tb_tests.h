@@ -64,5 +64,7 @@ void hld_add_late_reset_tests(std::vector<HldTestInfo>* list);
 void hld_add_reset_hold_tests(std::vector<HldTestInfo>* list);
 // random engine resets against the solve and last good windows, appended to the list
 void hld_add_reset_probe_tests(std::vector<HldTestInfo>* list);
+// job period of 0, appended to the list
+void hld_add_period_tests(std::vector<HldTestInfo>* list);
 
 #endif
