@@ -184,20 +184,17 @@ them without failing.
 |                                    |                | the Verilog models                       |
 +------------------------------------+----------------+------------------------------------------+
 | CI run time on two cores           | Not measured   | A run on two cores has not been measured |
-|                                    |                | on this release. On eight cores, beside  |
-|                                    |                | a whole-design synthesis, ``.ci/run``    |
-|                                    |                | passed on a clean clone with an empty    |
-|                                    |                | HOME in 2,582 s with 16,350 s of         |
-|                                    |                | processor time (coverage 14,264 s,       |
-|                                    |                | mutants 1,654 s, formal 371 s, lint with |
-|                                    |                | elaboration 61 s), against 7,123 s on    |
-|                                    |                | the previous release without the         |
-|                                    |                | synthesis beside it. Divided over two    |
-|                                    |                | cores that processor time is about 136   |
-|                                    |                | minutes, above the CI limit of 120       |
-|                                    |                | minutes. How much of the rise comes from |
-|                                    |                | the shared machine and how much from the |
-|                                    |                | new tests was not measured               |
+|                                    |                | on this release. On eight cores with     |
+|                                    |                | nothing else running, ``.ci/run`` passed |
+|                                    |                | on a clean clone with an empty HOME in   |
+|                                    |                | 1,662 s with 12,366 s of processor time  |
+|                                    |                | (coverage 10,567 s, mutants 1,391 s,     |
+|                                    |                | formal 345 s, lint with elaboration 58   |
+|                                    |                | s). Divided over two cores that          |
+|                                    |                | processor time is about 103 minutes,     |
+|                                    |                | below the CI limit of 120 minutes but    |
+|                                    |                | above the target of 75, and the stages   |
+|                                    |                | would not share two cores perfectly      |
 +------------------------------------+----------------+------------------------------------------+
 | Mutant m09 waived                  | Weakness       | The fault changes a reset value that     |
 |                                    |                | only empty beats read, so no test can    |

@@ -1477,19 +1477,18 @@ select, or the default of a state case that only an unused encoding
 reaches. A point that is merely hard to reach gets a test.
 
 The figures below were measured by ``make coverage`` as ``.ci/run`` calls
-it, with ``JOBS=8`` on an 8-core machine that was also finishing a
-whole-design synthesis in the first minutes. The suite took 1,066 s on eight
-cores, every test passed except those of the known-failing list, and all 63
-cover points were reached. The figures per
-unit folder are given in the table below, and those per file in
-``build/coverage/report.txt``.
+it, with ``JOBS=8`` on an 8-core machine that ran nothing else. The target
+took 1,659 s beside the other stages of ``.ci/run``, every test passed
+except those of the known-failing list, and all 63 cover points were
+reached. The figures per unit folder are given in the table below, and
+those per file in ``build/coverage/report.txt``.
 
 +-----------------+--------------------------+--------------------------+
 | Unit folder     | Line points hit          | Branch points hit        |
 +=================+==========================+==========================+
 | ``rtl/common``  | 14 of 14 (100.0 %)       | 26 of 26 (100.0 %)       |
 +-----------------+--------------------------+--------------------------+
-| ``rtl/engine``  | 1,101 of 1,108 (99.4 %)  | 906 of 918 (98.7 %)      |
+| ``rtl/engine``  | 1,108 of 1,114 (99.5 %)  | 909 of 920 (98.8 %)      |
 +-----------------+--------------------------+--------------------------+
 | ``rtl/regs``    | 111 of 111 (100.0 %)     | 78 of 78 (100.0 %)       |
 +-----------------+--------------------------+--------------------------+
@@ -1497,26 +1496,25 @@ unit folder are given in the table below, and those per file in
 +-----------------+--------------------------+--------------------------+
 | ``rtl/tx``      | 412 of 412 (100.0 %)     | 254 of 254 (100.0 %)     |
 +-----------------+--------------------------+--------------------------+
-| Total           | 1,638 of 1,645 (99.6 %)  | 1,278 of 1,290 (99.1 %)  |
+| Total           | 1,645 of 1,651 (99.6 %)  | 1,281 of 1,292 (99.1 %)  |
 +-----------------+--------------------------+--------------------------+
 
-Seven points were excluded, all case defaults of the kinds above. The 19
+Seven points were excluded, all case defaults of the kinds above. The 17
 points missed are listed in the table below.
 
 +--------------------------------------+--------+--------------------------------------+
 | File                                 | Points | Condition not reached                |
 +======================================+========+======================================+
-| ``hld_eng_sched_path.v``,            | 7      | A saturated fault count or deadline  |
-| ``hld_eng_sched_release.v``,         |        | counter, a quarantine while an       |
-| ``hld_eng_sched_store.v``            |        | unjudged candidate is applied, a     |
-|                                      |        | period of 0 and the default of the   |
-|                                      |        | store's task case                    |
+| ``hld_eng_sched_path.v``,            | 6      | A saturated fault count or deadline  |
+| ``hld_eng_sched_store.v``            |        | counter, a quarantine while an       |
+|                                      |        | unjudged candidate is applied and    |
+|                                      |        | the default of the store's task case |
 +--------------------------------------+--------+--------------------------------------+
 | ``hld_eng_align.v``,                 | 4      | A flat correlation peak (zero        |
 | ``hld_eng_align_seq.v``,             |        | parabola denominator) and the        |
 | ``hld_eng_align_log.v``              |        | logarithm of zero                    |
 +--------------------------------------+--------+--------------------------------------+
-| ``hld_fd_table.v``                   | 4      | Fractional delays never estimated    |
+| ``hld_fd_table.v``                   | 3      | Fractional delays never estimated    |
 +--------------------------------------+--------+--------------------------------------+
 | ``hld_eng_solver_datapath.v``,       | 3      | A zero coefficient shifted left by   |
 | ``hld_eng_solver_control.v``         |        | more than 23, a substitution         |
