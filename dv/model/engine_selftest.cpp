@@ -512,6 +512,46 @@ void test_edf() {
   }
 }
 
+// A period of 0 releases in the phase slot alone. Paths 2 and 3 get it while
+// they run, in the middle of slots 6 and 7, so it rules the releases from
+// slots 8 and 9 on, and path 3 gets phase 11 with it.
+void test_period_zero() {
+  Bench bench;
+  for (int p = 0; p < 4; p++) bench.feed[p] = false;
+  setup_monitor(bench, 2000);
+  bench.engine->set_engine_reset(true);
+  const uint32_t period[4] = {0, 0, 4, 4};
+  const uint32_t phase[4] = {0, 3, 1, 2};
+  for (int p = 0; p < 4; p++) {
+    bench.write(path_reg(p, kJobPeriod), period[p]);
+    bench.write(path_reg(p, kJobPhase), phase[p]);
+    bench.write(path_reg(p, kMode), 1);
+  }
+  bench.run(100);
+  bench.engine->set_engine_reset(false);
+
+  bench.run_to_slot(6);
+  bench.run(1000);
+  bench.write(path_reg(2, kJobPeriod), 0);
+  bench.run_to_slot(7);
+  bench.run(1000);
+  bench.write(path_reg(3, kJobPeriod), 0);
+  bench.write(path_reg(3, kJobPhase), 11);
+  bench.run_to_slot(16);
+  bench.run(100);
+
+  const std::vector<std::vector<int>> expected = {{0}, {3}, {1, 5}, {2, 6, 11}};
+  for (int p = 0; p < 4; p++) {
+    std::vector<int> slots;
+    for (const auto& job : bench.engine->jobs())
+      if (job.path == p && job.slot >= 0) slots.push_back(job.slot);
+    std::string text;
+    for (int slot : slots) text += fmt(" %.0f", slot);
+    check(slots == expected[(size_t)p], fmt("path %.0f dispatched in its release slots only,", p) + text);
+    check(bench.read(path_reg(p, kMissCount)) == 0, fmt("no miss of path %.0f with a period of 0", p));
+  }
+}
+
 // ============================================================================
 // Starting vector, engine reset, drops and the swap hold
 // ============================================================================
@@ -1986,6 +2026,7 @@ int main(int argc, char** argv) {
   test_register_map();
   test_default_schedule();
   test_edf();
+  test_period_zero();
   test_capture_start();
   test_starting_vector_select();
   test_engine_reset_schedule();
