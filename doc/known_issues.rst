@@ -401,6 +401,13 @@ them without failing.
 |                                    |                | ``eng_reset_load_end_windows`` assumes   |
 |                                    |                | every pass takes the same clocks         |
 +------------------------------------+----------------+------------------------------------------+
+| Release test at the wrap of the    | Weakness       | ``ENG_SLOT_INDEX`` is 32 bits, and the   |
+| slot count                         |                | interface specification gives no release |
+|                                    |                | outcome once the slot count passes 2^32  |
+|                                    |                | - 1, which slots of the 64-clock minimum |
+|                                    |                | reach about 745 s after the engine       |
+|                                    |                | reset. No test runs that long            |
++------------------------------------+----------------+------------------------------------------+
 | Random reset probe of the windows  | Weakness       | ``eng_reset_window_random`` places no    |
 |                                    |                | reset inside a conversion fault, because |
 |                                    |                | the model cannot place one against it,   |
