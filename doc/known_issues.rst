@@ -187,11 +187,11 @@ them without failing.
 |                                    |                | on this release. On eight cores with     |
 |                                    |                | nothing else running, ``.ci/run`` passed |
 |                                    |                | on a clean clone with an empty HOME in   |
-|                                    |                | 1,662 s with 12,366 s of processor time  |
-|                                    |                | (coverage 10,567 s, mutants 1,391 s,     |
-|                                    |                | formal 345 s, lint with elaboration 58   |
+|                                    |                | 1,522 s with 11,755 s of processor time  |
+|                                    |                | (coverage 10,182 s, mutants 1,237 s,     |
+|                                    |                | formal 276 s, lint with elaboration 55   |
 |                                    |                | s). Divided over two cores that          |
-|                                    |                | processor time is about 103 minutes,     |
+|                                    |                | processor time is about 98 minutes,      |
 |                                    |                | below the CI limit of 120 minutes but    |
 |                                    |                | above the target of 75, and the stages   |
 |                                    |                | would not share two cores perfectly      |

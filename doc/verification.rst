@@ -1478,7 +1478,7 @@ reaches. A point that is merely hard to reach gets a test.
 
 The figures below were measured by ``make coverage`` as ``.ci/run`` calls
 it, with ``JOBS=8`` on an 8-core machine that ran nothing else. The target
-took 1,659 s beside the other stages of ``.ci/run``, every test passed
+took 1,520 s beside the other stages of ``.ci/run``, every test passed
 except those of the known-failing list, and all 63 cover points were
 reached. The figures per unit folder are given in the table below, and
 those per file in ``build/coverage/report.txt``.

@@ -83,7 +83,7 @@ after six refreshes.
 | Whole-design synthesis at the WC corner | no failing setup path before placement | worst setup slack 928.2 ps, 2,778,484 cells, 387,000 um^2 (as the report rounds it) | `make synth` |
 | Layout after routing: every net routed, no router violation, no negative setup or hold slack at WC and BC | every unit | 18 of 31 units laid out and passing, `eng_regs` with +0.5 ps setup slack at WC; `regfile` -0.9 ps setup at WC in its first layout; `align_divider` stopped in clock tree synthesis; the others not run | `make pnr PNR_UNITS=...` |
 | Routed netlists against the RTL and from X | bit-exact outputs, control outputs known from reset | the routed netlists of 17 units (every passing unit but `align_mul`): no mismatch on seed 1 (`builder` on seeds 1 to 3), every control output known from the first clock | `make gls GLS_UNIT=...`, `make gls-reset GLS_UNIT=...` |
-| CI run time, eight cores | about half an hour | 1,662 s (28 min), passed, on a clean clone with an empty HOME, with nothing else running | `env -i HOME=... PATH=... CI=true bash .ci/run` |
+| CI run time, eight cores | about half an hour | 1,522 s (25 min), passed, on a clean clone with an empty HOME, with nothing else running | `env -i HOME=... PATH=... CI=true bash .ci/run` |
 | CI run time, two cores | under 75 minutes (CI limit 120) | not measured on this release (see the known issues) | the same command under `taskset -c 0,1` |
 
 ## Use
