@@ -155,4 +155,8 @@ PNR_TOP_align_log    := hld_eng_align_log
 PNR_DEFINES_align_log :=
 PNR_TOP_align_divider := hld_seq_divider
 PNR_DEFINES_align_divider :=
-PNR_VARS_align_divider := VERILOG_TOP_PARAMS="DIVIDEND_W 58 DIVISOR_W 55 QUOTIENT_W 5"
+# Its operand inputs load flops directly, and their hold padding takes more
+# buffers than the resizer's default cap (syn/hold_buffers.tcl).
+PNR_VARS_align_divider = VERILOG_TOP_PARAMS="DIVIDEND_W 58 DIVISOR_W 55 QUOTIENT_W 5" \
+                         PRE_CTS_TCL=$(PNR_WORK)/$(PNR_UNIT)/src/syn/hold_buffers.tcl \
+                         HLD_MAX_BUFFER_PERCENT=40
