@@ -19,6 +19,7 @@ rtl/engine/hld_eng_align_gain.v
 rtl/engine/hld_eng_align_error.v
 rtl/engine/hld_eng_align_log.v
 rtl/engine/hld_eng_align_seq.v
+rtl/engine/hld_eng_align_buffer.v
 rtl/engine/hld_eng_align.v
 rtl/engine/hld_eng_corr_gen.v
 rtl/engine/hld_eng_corr_mac.v

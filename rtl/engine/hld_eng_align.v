@@ -45,13 +45,9 @@ module hld_eng_align (
     // Widths and constants
     // ------------------------------------------------------------------------
 
-    localparam ADDR_W = `HLD_BUF_ADDR_W;
-    localparam DATA_W = `HLD_BUF_DATA_W;
     localparam IQ_W = `HLD_IQ_W;
-    localparam NUM_SLOTS = `HLD_BUF_SLOTS;
     localparam GAIN_REF_W = `HLD_GAIN_W;
     localparam FRAC_W = `HLD_FRAC_W;
-    localparam INDEX_W = ADDR_W + 1;
     localparam STEP_W = 12;
     localparam LAG_W = `HLD_LAG_W;
     localparam GROUP_W = 3;
@@ -76,19 +72,6 @@ module hld_eng_align (
 
     localparam NUM_GROUP_LAGS = 16;
     localparam GROUP_SHIFT = 4;
-    localparam [GROUP_W-1:0] TX_ENERGY_GROUP = 0;
-    localparam integer OBS_ENERGY_INDEX = 32 / NUM_GROUP_LAGS;
-    localparam [GROUP_W-1:0] OBS_ENERGY_GROUP = OBS_ENERGY_INDEX[GROUP_W-1:0];
-    localparam [STEP_W-1:0] LAG_PRIME = NUM_GROUP_LAGS - 1;
-    localparam [STEP_W-1:0] FILTER_PRIME = 7;
-    localparam [STEP_W-1:0] FILTER_BACK = 3;
-    localparam SLOPE_SHIFT = 6;
-    localparam [QUOTIENT_W-1:0] FRAC_LIMIT = 5'd16;
-
-    localparam SLOT_TX0 = 0;
-    localparam SLOT_TX1 = 1;
-    localparam SLOT_OBS0 = 2;
-    localparam SLOT_OBS1 = 3;
 
     // ------------------------------------------------------------------------
     // Sequencer outputs and unit results
@@ -125,6 +108,19 @@ module hld_eng_align (
     wire        [     DELAY_W-1:0] delay_used;
     wire                           gain_start;
     wire                           log_start;
+
+    wire        [        IQ_W-1:0] obs_sample;
+    wire        [        IQ_W-1:0] tx_sample;
+    wire                           lag_shift;
+    wire                           pass_shift;
+    wire                           pair_valid;
+    wire                           tx_energy_valid;
+    wire                           obs_energy_valid;
+    wire        [  DIVIDEND_W-1:0] frac_dividend;
+    wire        [   DIVISOR_W-1:0] frac_divisor;
+    wire        [     DELAY_W-1:0] delay;
+    wire                           use_held;
+    wire        [     DELAY_W-1:0] held_delay;
 
     wire signed [       ACC_W-1:0] lag_re;
     wire signed [       ACC_W-1:0] lag_im;
@@ -233,85 +229,59 @@ module hld_eng_align (
     );
 
     // ------------------------------------------------------------------------
-    // Read requests
+    // Buffer access and delay estimate
     // ------------------------------------------------------------------------
 
-    // Lag group g pairs u(n) with y(n + 16g .. n + 16g + 15), so the observed
-    // stream runs 15 samples ahead of the transmit stream. The filter pass
-    // runs the observed stream Li - 3 + 7 samples ahead.
-    wire [LAG_W-1:0] group_lag = {group, {GROUP_SHIFT{1'b0}}};
-    wire [STEP_W-1:0] lag_obs_index = {{(STEP_W - LAG_W) {1'b0}}, group_lag} + step;
-    wire [STEP_W-1:0] lag_tx_index = step - LAG_PRIME;
-    wire [STEP_W-1:0] pass_obs_index = ({{(STEP_W - LAG_W + 1) {1'b0}}, whole} - FILTER_BACK) +
-        step;
-    wire [STEP_W-1:0] pass_tx_index = step - FILTER_PRIME;
-    wire lag_tx_valid = (step >= LAG_PRIME);
-    wire pass_tx_valid = (step >= FILTER_PRIME);
-
-    wire [STEP_W-1:0] obs_index = lag_request ? lag_obs_index : pass_obs_index;
-    wire [STEP_W-1:0] tx_index = lag_request ? lag_tx_index : pass_tx_index;
-    wire tx_valid = lag_request ? lag_tx_valid : pass_tx_valid;
-    wire read_request = lag_request | pass_request;
-
-    // ------------------------------------------------------------------------
-    // Request tags, three clocks to the registered read data
-    // ------------------------------------------------------------------------
-
-    localparam TAG_DEPTH = 3;
-
-    reg [TAG_DEPTH:0] tag_valid_reg;
-    reg [TAG_DEPTH:0] tag_lag_reg;
-    reg [TAG_DEPTH:0] tag_obs_lane_reg;
-    reg [TAG_DEPTH:0] tag_tx_lane_reg;
-    reg [TAG_DEPTH:0] tag_pair_reg;
-    reg [TAG_DEPTH:0] tag_tx_energy_reg;
-    reg [TAG_DEPTH:0] tag_obs_energy_reg;
-
-    always @(posedge clk) begin
-        if (!rst_n || unit_clear) begin
-            tag_valid_reg      <= {(TAG_DEPTH + 1) {1'b0}};
-            tag_lag_reg        <= {(TAG_DEPTH + 1) {1'b0}};
-            tag_obs_lane_reg   <= {(TAG_DEPTH + 1) {1'b0}};
-            tag_tx_lane_reg    <= {(TAG_DEPTH + 1) {1'b0}};
-            tag_pair_reg       <= {(TAG_DEPTH + 1) {1'b0}};
-            tag_tx_energy_reg  <= {(TAG_DEPTH + 1) {1'b0}};
-            tag_obs_energy_reg <= {(TAG_DEPTH + 1) {1'b0}};
-        end else begin
-            tag_valid_reg <= {tag_valid_reg[TAG_DEPTH-1:0], read_request};
-            tag_lag_reg <= {tag_lag_reg[TAG_DEPTH-1:0], lag_request};
-            tag_obs_lane_reg <= {tag_obs_lane_reg[TAG_DEPTH-1:0], obs_index[0]};
-            tag_tx_lane_reg <= {tag_tx_lane_reg[TAG_DEPTH-1:0], tx_index[0]};
-            tag_pair_reg <= {tag_pair_reg[TAG_DEPTH-1:0], read_request & tx_valid};
-            tag_tx_energy_reg <= {
-                tag_tx_energy_reg[TAG_DEPTH-1:0],
-                lag_request & tx_valid & (group == TX_ENERGY_GROUP)
-            };
-            tag_obs_energy_reg <= {
-                tag_obs_energy_reg[TAG_DEPTH-1:0],
-                lag_request & tx_valid & (group == OBS_ENERGY_GROUP)
-            };
-        end
-    end
-
-    // ------------------------------------------------------------------------
-    // Read data
-    // ------------------------------------------------------------------------
-
-    reg     [IQ_W-1:0] rdata_reg[0:NUM_SLOTS-1];
-
-    integer            slot;
-    always @(posedge clk) begin
-        for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
-            rdata_reg[slot] <= buf_rdata[slot*DATA_W+:IQ_W];
-        end
-    end
-
-    wire [IQ_W-1:0] obs_sample = tag_obs_lane_reg[TAG_DEPTH] ? rdata_reg[SLOT_OBS1] :
-        rdata_reg[SLOT_OBS0];
-    wire [IQ_W-1:0] tx_sample = tag_tx_lane_reg[TAG_DEPTH] ? rdata_reg[SLOT_TX1] :
-        rdata_reg[SLOT_TX0];
-    wire lag_shift = tag_valid_reg[TAG_DEPTH] & tag_lag_reg[TAG_DEPTH];
-    wire pass_shift = tag_valid_reg[TAG_DEPTH] & ~tag_lag_reg[TAG_DEPTH];
+    hld_eng_align_buffer #(
+        .STEP_W        (STEP_W),
+        .GROUP_W       (GROUP_W),
+        .GROUP_SHIFT   (GROUP_SHIFT),
+        .NUM_GROUP_LAGS(NUM_GROUP_LAGS),
+        .CM_W          (CM_W),
+        .ERROR_W       (ERROR_W),
+        .QUOTIENT_W    (QUOTIENT_W)
+    ) u_buffer (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .clear           (clear),
+        .unit_clear      (unit_clear),
+        .job_abort       (job_abort),
+        .step            (step),
+        .group           (group),
+        .whole           (whole),
+        .lag_request     (lag_request),
+        .pass_request    (pass_request),
+        .error_pass      (error_pass),
+        .late            (late),
+        .written         (written),
+        .first_clash     (first_clash),
+        .write_valid     (write_valid),
+        .obs_sample      (obs_sample),
+        .tx_sample       (tx_sample),
+        .lag_shift       (lag_shift),
+        .pass_shift      (pass_shift),
+        .pair_valid      (pair_valid),
+        .tx_energy_valid (tx_energy_valid),
+        .obs_energy_valid(obs_energy_valid),
+        .error_valid     (error_valid),
+        .error_value     (error_value),
+        .half_den        (half_den),
+        .slope_mag       (slope_mag),
+        .slope_neg       (slope_neg),
+        .frac_dividend   (frac_dividend),
+        .frac_divisor    (frac_divisor),
+        .div_quotient    (div_quotient),
+        .peak_lag        (peak_lag),
+        .use_held        (use_held),
+        .held_delay      (held_delay),
+        .delay           (delay),
+        .delay_used      (delay_used),
+        .buf_en          (buf_en),
+        .buf_wr          (buf_wr),
+        .buf_addr        (buf_addr),
+        .buf_wdata       (buf_wdata),
+        .buf_rdata       (buf_rdata)
+    );
 
     // ------------------------------------------------------------------------
     // Lag search
@@ -329,9 +299,9 @@ module hld_eng_align (
         .shift         (lag_shift),
         .obs_sample    (obs_sample),
         .tx_sample     (tx_sample),
-        .accumulate    (tag_pair_reg[TAG_DEPTH]),
-        .tx_energy     (tag_tx_energy_reg[TAG_DEPTH]),
-        .obs_energy    (tag_obs_energy_reg[TAG_DEPTH]),
+        .accumulate    (pair_valid),
+        .tx_energy     (tx_energy_valid),
+        .obs_energy    (obs_energy_valid),
         .unload        (unload),
         .lag_re        (lag_re),
         .lag_im        (lag_im),
@@ -378,10 +348,6 @@ module hld_eng_align (
         .product(mul_product)
     );
 
-    wire [DIVIDEND_W-1:0] frac_dividend = {slope_mag, {SLOPE_SHIFT{1'b0}}} +
-        {{(DIVIDEND_W - CURVE_W - 1) {1'b0}}, half_den, 1'b0};
-    wire [DIVISOR_W-1:0] frac_divisor = {half_den, 2'b00};
-
     hld_seq_divider #(
         .DIVIDEND_W(DIVIDEND_W),
         .DIVISOR_W (DIVISOR_W),
@@ -400,18 +366,9 @@ module hld_eng_align (
         .quotient(div_quotient)
     );
 
-    wire [QUOTIENT_W-1:0] frac_mag = (div_quotient > FRAC_LIMIT) ? FRAC_LIMIT : div_quotient;
-    wire [DELAY_W-1:0] delay_base = {peak_lag[LAG_W-2:0], {FRAC_W{1'b0}}};
-    wire [DELAY_W-1:0] delay_step = {{(DELAY_W - QUOTIENT_W) {1'b0}}, frac_mag};
-    wire [DELAY_W-1:0] delay = (half_den == {CURVE_W{1'b0}}) ? delay_base :
-        slope_neg ? delay_base - delay_step : delay_base + delay_step;
-
     // ------------------------------------------------------------------------
     // Held delay
     // ------------------------------------------------------------------------
-
-    wire use_held;
-    wire [DELAY_W-1:0] held_delay;
 
     hld_eng_align_hold u_hold (
         .clk             (clk),
@@ -429,8 +386,6 @@ module hld_eng_align (
         .held            (held)
     );
 
-    assign delay_used = use_held ? held_delay : delay;
-
     // ------------------------------------------------------------------------
     // Filter, gain sums and error
     // ------------------------------------------------------------------------
@@ -441,7 +396,7 @@ module hld_eng_align (
         .clear      (unit_clear),
         .frac       (frac),
         .shift      (pass_shift),
-        .tap_valid  (tag_pair_reg[TAG_DEPTH]),
+        .tap_valid  (pair_valid),
         .obs_sample (obs_sample),
         .tx_sample  (tx_sample),
         .out_valid  (aligned_valid),
@@ -496,36 +451,6 @@ module hld_eng_align (
     );
 
     // ------------------------------------------------------------------------
-    // Error write-back
-    // ------------------------------------------------------------------------
-
-    // The read stream alternates lanes every clock and so do the errors.
-    // When the first error meets a read of its own lane, every error is
-    // held one clock so that each write finds its lane free.
-    reg                 held_valid_reg;
-    reg [2*ERROR_W-1:0] held_value_reg;
-
-    always @(posedge clk) begin
-        held_value_reg <= error_value;
-    end
-
-    always @(posedge clk) begin
-        if (!rst_n || unit_clear) begin
-            held_valid_reg <= 1'b0;
-        end else begin
-            held_valid_reg <= error_valid;
-        end
-    end
-
-    wire write_lane = written[0];
-    wire read_lane = obs_index[0];
-    assign first_clash = (written == {STEP_W{1'b0}}) && error_valid &&
-        read_request && (read_lane == write_lane);
-    wire write_late = late | first_clash;
-    assign write_valid = write_late ? held_valid_reg : error_valid;
-    wire [2*ERROR_W-1:0] write_value = write_late ? held_value_reg : error_value;
-
-    // ------------------------------------------------------------------------
     // Log of the energies
     // ------------------------------------------------------------------------
 
@@ -554,54 +479,5 @@ module hld_eng_align (
         .done     (log_u_done),
         .log_value(log_u)
     );
-
-    // ------------------------------------------------------------------------
-    // Buffer requests
-    // ------------------------------------------------------------------------
-
-    reg [NUM_SLOTS-1:0] buf_en_reg;
-    reg [NUM_SLOTS-1:0] buf_wr_reg;
-    reg [ADDR_W-1:0] buf_addr_reg[0:NUM_SLOTS-1];
-    reg [DATA_W-1:0] write_data_reg;
-
-    wire issue_read = read_request & ~job_abort & ~clear;
-    wire issue_write = error_pass & write_valid & ~job_abort & ~clear;
-    wire [ADDR_W-1:0] obs_word = obs_index[INDEX_W-1:1];
-    wire [ADDR_W-1:0] tx_word = tx_index[INDEX_W-1:1];
-    wire [ADDR_W-1:0] write_word = written[INDEX_W-1:1];
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            buf_en_reg <= {NUM_SLOTS{1'b0}};
-            buf_wr_reg <= {NUM_SLOTS{1'b0}};
-        end else begin
-            buf_en_reg[SLOT_TX0]  <= issue_read & tx_valid & ~tx_index[0];
-            buf_en_reg[SLOT_TX1]  <= issue_read & tx_valid & tx_index[0];
-            buf_en_reg[SLOT_OBS0] <= (issue_read & ~obs_index[0]) | (issue_write & ~write_lane);
-            buf_en_reg[SLOT_OBS1] <= (issue_read & obs_index[0]) | (issue_write & write_lane);
-            buf_wr_reg[SLOT_TX0]  <= 1'b0;
-            buf_wr_reg[SLOT_TX1]  <= 1'b0;
-            buf_wr_reg[SLOT_OBS0] <= issue_write & ~write_lane;
-            buf_wr_reg[SLOT_OBS1] <= issue_write & write_lane;
-        end
-    end
-
-    always @(posedge clk) begin
-        buf_addr_reg[SLOT_TX0]  <= tx_word;
-        buf_addr_reg[SLOT_TX1]  <= tx_word;
-        buf_addr_reg[SLOT_OBS0] <= (issue_write & ~write_lane) ? write_word : obs_word;
-        buf_addr_reg[SLOT_OBS1] <= (issue_write & write_lane) ? write_word : obs_word;
-        write_data_reg          <= {{(DATA_W - 2 * ERROR_W) {1'b0}}, write_value};
-    end
-
-    assign buf_en = buf_en_reg;
-    assign buf_wr = buf_wr_reg;
-    assign buf_addr = {
-        buf_addr_reg[SLOT_OBS1],
-        buf_addr_reg[SLOT_OBS0],
-        buf_addr_reg[SLOT_TX1],
-        buf_addr_reg[SLOT_TX0]
-    };
-    assign buf_wdata = {write_data_reg, write_data_reg, {(2 * DATA_W) {1'b0}}};
 
 endmodule

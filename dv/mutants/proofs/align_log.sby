@@ -10,7 +10,7 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang --top hld_eng_align -I . hld_defs.vh hld_seq_divider.v hld_log_table.v hld_fd_table.v hld_eng_align_mul.v hld_eng_align_lag.v hld_eng_align_peak.v hld_eng_align_filter.v hld_eng_align_gain.v hld_eng_align_error.v hld_eng_align_log.v hld_eng_align_hold.v hld_eng_align_seq.v hld_eng_align.v align_log_proof.sv
+read_slang --top hld_eng_align -I . hld_defs.vh hld_seq_divider.v hld_log_table.v hld_fd_table.v hld_eng_align_mul.v hld_eng_align_lag.v hld_eng_align_peak.v hld_eng_align_filter.v hld_eng_align_gain.v hld_eng_align_error.v hld_eng_align_log.v hld_eng_align_hold.v hld_eng_align_seq.v hld_eng_align_buffer.v hld_eng_align.v align_log_proof.sv
 prep -top hld_eng_align
 
 [files]
@@ -27,5 +27,6 @@ prep -top hld_eng_align
 ../../../rtl/engine/hld_eng_align_log.v
 ../../../rtl/engine/hld_eng_align_hold.v
 ../../../rtl/engine/hld_eng_align_seq.v
+../../../rtl/engine/hld_eng_align_buffer.v
 ../../../rtl/engine/hld_eng_align.v
 align_log_proof.sv

@@ -12,6 +12,7 @@ rtl/engine/hld_eng_align_error.v
 rtl/engine/hld_eng_align_gain.v
 rtl/engine/hld_eng_align_log.v
 rtl/engine/hld_eng_align_seq.v
+rtl/engine/hld_eng_align_buffer.v
 rtl/engine/hld_eng_align.v
 dv/checkers/hld_align_chk.sv
 dv/unit/align/hld_align_tb_top.v
