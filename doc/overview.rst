@@ -145,8 +145,10 @@ The engine units are listed in the table below.
 +----------------------------+----------------------------------------------------+
 | Module                     | Function                                           |
 +============================+====================================================+
-| ``hld_engine``             | Engine top, capture buffers, buffer and load port  |
-|                            | routing, hold of software swaps during a capture   |
+| ``hld_engine``             | Engine top, capture buffers                        |
++----------------------------+----------------------------------------------------+
+| ``hld_engine_control``     | Observation ready, buffer and load port routing,   |
+|                            | hold of software swaps during a capture            |
 +----------------------------+----------------------------------------------------+
 | ``hld_eng_regs``           | Engine registers and windows                       |
 +----------------------------+----------------------------------------------------+

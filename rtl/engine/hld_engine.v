@@ -105,23 +105,6 @@ module hld_engine (
     localparam REG_DATA_W = `HLD_REG_DATA_W;
 
     // ------------------------------------------------------------------------
-    // Observation ready
-    // ------------------------------------------------------------------------
-    // engine_reset is a register of the register file, so the ready stays one
-    // gate after registers.
-    reg obs_run_reg;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            obs_run_reg <= 1'b0;
-        end else begin
-            obs_run_reg <= 1'b1;
-        end
-    end
-
-    assign s_axis_obs_tready = obs_run_reg & ~engine_reset;
-
-    // ------------------------------------------------------------------------
     // Configuration and status
     // ------------------------------------------------------------------------
     wire [          SLOT_LEN_W-1:0] slot_len;
@@ -236,6 +219,7 @@ module hld_engine (
     wire [         LUT_ENTRY_W-1:0] sol_lut_wdata;
 
     wire [           NUM_PATHS-1:0] arm_req;
+    wire [           NUM_PATHS-1:0] swap_held;
 
     // ------------------------------------------------------------------------
     // Capture buffer ports
@@ -254,33 +238,57 @@ module hld_engine (
     wire [NUM_SLOTS*BUF_DATA_W-1:0] acc_buf_wdata;
     wire [NUM_SLOTS*BUF_DATA_W-1:0] buf_rdata;
 
-    reg  [           NUM_SLOTS-1:0] ram_en;
-    reg  [           NUM_SLOTS-1:0] ram_wr;
-    reg  [NUM_SLOTS*BUF_ADDR_W-1:0] ram_addr;
-    reg  [NUM_SLOTS*BUF_DATA_W-1:0] ram_wdata;
+    wire [           NUM_SLOTS-1:0] ram_en;
+    wire [           NUM_SLOTS-1:0] ram_wr;
+    wire [NUM_SLOTS*BUF_ADDR_W-1:0] ram_addr;
+    wire [NUM_SLOTS*BUF_DATA_W-1:0] ram_wdata;
 
-    // Only the busy unit reaches the buffers
-    always @* begin
-        ram_en    = {NUM_SLOTS{1'b0}};
-        ram_wr    = {NUM_SLOTS{1'b0}};
-        ram_addr  = cap_buf_addr;
-        ram_wdata = cap_buf_wdata;
-        if (cap_busy) begin
-            ram_en = cap_buf_en;
-            ram_wr = cap_buf_wr;
-        end else if (align_busy) begin
-            ram_en    = align_buf_en;
-            ram_wr    = align_buf_wr;
-            ram_addr  = align_buf_addr;
-            ram_wdata = align_buf_wdata;
-        end else if (acc_busy) begin
-            ram_en    = acc_buf_en;
-            ram_wr    = acc_buf_wr;
-            ram_addr  = acc_buf_addr;
-            ram_wdata = acc_buf_wdata;
-        end
-    end
+    // ------------------------------------------------------------------------
+    // Buffer, load strobe and swap request control
+    // ------------------------------------------------------------------------
+    hld_engine_control u_control (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .engine_reset     (engine_reset),
+        .s_axis_obs_tready(s_axis_obs_tready),
+        .capture_path_sel (capture_path_sel),
+        .obs_path_sel     (obs_path_sel),
+        .cap_busy         (cap_busy),
+        .cap_buf_en       (cap_buf_en),
+        .cap_buf_wr       (cap_buf_wr),
+        .cap_buf_addr     (cap_buf_addr),
+        .cap_buf_wdata    (cap_buf_wdata),
+        .align_busy       (align_busy),
+        .align_buf_en     (align_buf_en),
+        .align_buf_wr     (align_buf_wr),
+        .align_buf_addr   (align_buf_addr),
+        .align_buf_wdata  (align_buf_wdata),
+        .acc_busy         (acc_busy),
+        .acc_buf_en       (acc_buf_en),
+        .acc_buf_wr       (acc_buf_wr),
+        .acc_buf_addr     (acc_buf_addr),
+        .acc_buf_wdata    (acc_buf_wdata),
+        .ram_en           (ram_en),
+        .ram_wr           (ram_wr),
+        .ram_addr         (ram_addr),
+        .ram_wdata        (ram_wdata),
+        .sol_path         (sol_path),
+        .dpd_write_blocked(dpd_write_blocked),
+        .sol_write_blocked(sol_write_blocked),
+        .sol_term_wr      (sol_term_wr),
+        .sol_lut_wr       (sol_lut_wr),
+        .eng_term_wr      (eng_term_wr),
+        .eng_lut_wr       (eng_lut_wr),
+        .sw_swap_req      (sw_swap_req),
+        .holding          (holding),
+        .arm_req          (arm_req),
+        .swap_held        (swap_held),
+        .path_swap_req    (path_swap_req)
+    );
 
+    // ------------------------------------------------------------------------
+    // Capture buffers
+    // ------------------------------------------------------------------------
     genvar slot;
     generate
         for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin : g_buf
@@ -299,59 +307,15 @@ module hld_engine (
     endgenerate
 
     // ------------------------------------------------------------------------
-    // Engine load ports
+    // Load data, swap hold and events
     // ------------------------------------------------------------------------
-    // Data goes to every path, the strobes only to the path being served. The
-    // solver is cleared one clock into an engine reset, so the strobes are
-    // gated from its first clock.
-    wire load_open;
-
-    assign sol_write_blocked = dpd_write_blocked[sol_path];
-    assign load_open         = !engine_reset;
-
-    genvar path;
-    generate
-        for (path = 0; path < NUM_PATHS; path = path + 1) begin : g_load
-            wire served;
-
-            assign served                                       = (sol_path == path) && load_open;
-            assign eng_term_wr[path]                            = sol_term_wr & served;
-            assign eng_term_sel[path*TERM_W+:TERM_W]            = sol_term_sel;
-            assign eng_term_wdata[path*TERM_CFG_W+:TERM_CFG_W]  = sol_term_wdata;
-            assign eng_lut_wr[path]                             = sol_lut_wr & served;
-            assign eng_lut_term[path*TERM_W+:TERM_W]            = sol_lut_term;
-            assign eng_lut_idx[path*BIN_W+:BIN_W]               = sol_lut_idx;
-            assign eng_lut_wdata[path*LUT_ENTRY_W+:LUT_ENTRY_W] = sol_lut_wdata;
-        end
-    endgenerate
-
-    // ------------------------------------------------------------------------
-    // Swap requests
-    // ------------------------------------------------------------------------
-    // A software request meeting a capture of its path waits for the capture
-    // to end. The held requests are not cleared by the engine reset, which
-    // ends the capture and so releases them.
-    reg  [NUM_PATHS-1:0] swap_held_reg;
-    wire [NUM_PATHS-1:0] swap_held_next;
-    wire [NUM_PATHS-1:0] swap_release;
-
-    assign swap_held_next = (swap_held_reg | sw_swap_req) & holding;
-    assign swap_release   = swap_held_reg & ~holding;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            swap_held_reg <= {NUM_PATHS{1'b0}};
-        end else begin
-            swap_held_reg <= swap_held_next;
-        end
-    end
+    assign eng_term_sel     = {NUM_PATHS{sol_term_sel}};
+    assign eng_term_wdata   = {NUM_PATHS{sol_term_wdata}};
+    assign eng_lut_term     = {NUM_PATHS{sol_lut_term}};
+    assign eng_lut_idx      = {NUM_PATHS{sol_lut_idx}};
+    assign eng_lut_wdata    = {NUM_PATHS{sol_lut_wdata}};
 
     assign swap_hold        = holding;
-    assign path_swap_req    = arm_req | (sw_swap_req & ~holding) | swap_release;
-
-    // ------------------------------------------------------------------------
-    // Events
-    // ------------------------------------------------------------------------
     assign ev_job_fault     = ev_fault;
     assign ev_deadline_miss = ev_miss;
 
@@ -484,7 +448,7 @@ module hld_engine (
         .sol_vector_data (sol_vector_data),
         .ev_swap_done    (ev_swap_done),
         .swap_armed      (swap_armed),
-        .swap_held       (swap_held_reg),
+        .swap_held       (swap_held),
         .dpd_bank        (dpd_bank),
         .arm_req         (arm_req),
         .engine_owns     (engine_owns),
@@ -540,10 +504,6 @@ module hld_engine (
         .buf_wdata        (cap_buf_wdata),
         .buf_rdata        (buf_rdata)
     );
-
-    // The select shows 0 from the first clock of an engine reset, one clock
-    // before the capture registers are cleared.
-    assign obs_path_sel = capture_path_sel & {PATH_SEL_W{~engine_reset}};
 
     // ------------------------------------------------------------------------
     // Alignment
