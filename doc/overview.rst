@@ -193,6 +193,9 @@ which the sequencer drives.
 | ``hld_eng_solver_conv``      | Conversion to LUT entries and load of the        |
 |                              | inactive bank                                    |
 +------------------------------+--------------------------------------------------+
+| ``hld_eng_solver_select``    | Cache vector reads of the front end and the      |
+|                              | conversion, job clear                            |
++------------------------------+--------------------------------------------------+
 
 4.2 Slot budget
 ---------------

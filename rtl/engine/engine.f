@@ -33,6 +33,7 @@ rtl/engine/hld_eng_solver_conv.v
 rtl/engine/hld_eng_solver_datapath.v
 rtl/engine/hld_eng_solver_reader.v
 rtl/engine/hld_eng_solver_control.v
+rtl/engine/hld_eng_solver_select.v
 rtl/engine/hld_eng_solver.v
 rtl/engine/hld_engine_control.v
 rtl/engine/hld_engine.v

@@ -73,6 +73,7 @@ module hld_eng_solver (
     // ------------------------------------------------------------------------
 
     // job and loop position
+    wire                   job_clear;
     wire [NUM_BASIS_W-1:0] count;
     wire [       NE_W-1:0] na;
     wire [      BIN_W-1:0] bin_hr;
@@ -161,7 +162,7 @@ module hld_eng_solver (
     hld_eng_solver_control u_control (
         .clk            (clk),
         .rst_n          (rst_n),
-        .clear          (clear | abort),
+        .clear          (job_clear),
         .start          (start),
         .mode           (mode),
         .num_basis      (num_basis),
@@ -230,7 +231,7 @@ module hld_eng_solver (
     hld_eng_solver_reader u_reader (
         .clk          (clk),
         .rst_n        (rst_n),
-        .clear        (clear | abort),
+        .clear        (job_clear),
         .setup        (row_setup),
         .issue        (row_issue),
         .phase_factor (phase_factor),
@@ -256,7 +257,7 @@ module hld_eng_solver (
     hld_eng_solver_datapath u_datapath (
         .clk           (clk),
         .rst_n         (rst_n),
-        .clear         (clear | abort),
+        .clear         (job_clear),
         .row           (row[INDEX_W-1:0]),
         .col           (col[INDEX_W-1:0]),
         .phase_factor  (phase_factor),
@@ -296,11 +297,19 @@ module hld_eng_solver (
         .cache_vector  (cache_vector)
     );
 
-    // cache reads of the front end and the conversion
-    assign front_vec_re = cache_vector[2*COEF_W*front_vec_idx+:COEF_W];
-    assign front_vec_im = cache_vector[2*COEF_W*front_vec_idx+COEF_W+:COEF_W];
-    assign conv_coef_re = cache_vector[2*COEF_W*conv_idx+:COEF_W];
-    assign conv_coef_im = cache_vector[2*COEF_W*conv_idx+COEF_W+:COEF_W];
+    // cache reads and job clear
+    hld_eng_solver_select u_select (
+        .clear        (clear),
+        .abort        (abort),
+        .job_clear    (job_clear),
+        .cache_vector (cache_vector),
+        .front_vec_idx(front_vec_idx),
+        .front_vec_re (front_vec_re),
+        .front_vec_im (front_vec_im),
+        .conv_idx     (conv_idx),
+        .conv_coef_re (conv_coef_re),
+        .conv_coef_im (conv_coef_im)
+    );
 
     // ------------------------------------------------------------------------
     // Working RAM, front end, conversion
@@ -320,7 +329,7 @@ module hld_eng_solver (
     hld_eng_solver_front u_front (
         .clk      (clk),
         .rst_n    (rst_n),
-        .clear    (clear | abort),
+        .clear    (job_clear),
         .start    (front_start),
         .count    (count),
         .na       (na),
@@ -347,7 +356,7 @@ module hld_eng_solver (
     hld_eng_solver_conv u_conv (
         .clk          (clk),
         .rst_n        (rst_n),
-        .clear        (clear | abort),
+        .clear        (job_clear),
         .start        (conv_start),
         .count        (count),
         .highest_bin  (bin_hr),

@@ -9,5 +9,6 @@ rtl/engine/hld_eng_solver_conv.v
 rtl/engine/hld_eng_solver_datapath.v
 rtl/engine/hld_eng_solver_reader.v
 rtl/engine/hld_eng_solver_control.v
+rtl/engine/hld_eng_solver_select.v
 rtl/engine/hld_eng_solver.v
 dv/checkers/hld_solver_chk.sv
