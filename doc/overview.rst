@@ -145,8 +145,10 @@ The engine units are listed in the table below.
 +----------------------------+----------------------------------------------------+
 | Module                     | Function                                           |
 +============================+====================================================+
-| ``hld_engine``             | Engine top, capture buffers, buffer and load port  |
-|                            | routing, hold of software swaps during a capture   |
+| ``hld_engine``             | Engine top, capture buffers                        |
++----------------------------+----------------------------------------------------+
+| ``hld_engine_control``     | Observation ready, buffer and load port routing,   |
+|                            | hold of software swaps during a capture            |
 +----------------------------+----------------------------------------------------+
 | ``hld_eng_regs``           | Engine registers and windows                       |
 +----------------------------+----------------------------------------------------+
@@ -190,6 +192,9 @@ which the sequencer drives.
 +------------------------------+--------------------------------------------------+
 | ``hld_eng_solver_conv``      | Conversion to LUT entries and load of the        |
 |                              | inactive bank                                    |
++------------------------------+--------------------------------------------------+
+| ``hld_eng_solver_select``    | Cache vector reads of the front end and the      |
+|                              | conversion, job clear                            |
 +------------------------------+--------------------------------------------------+
 
 4.2 Slot budget
