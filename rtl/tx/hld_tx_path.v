@@ -76,25 +76,22 @@ module hld_tx_path (
     localparam IQ_W = `HLD_IQ_W;
     localparam BEAT_W = `HLD_BEAT_W;
     localparam INDEX_W = `HLD_INDEX_W;
-    localparam [INDEX_W-1:0] DPD_INDEX_START = -`HLD_DPD_INDEX_OFFSET;
 
     wire                         adv;
     wire                         out_ready;
+    wire                         in_push_valid;
     wire                         in_slice_ready;
     wire                         in_slice_valid;
     wire [             IQ_W-1:0] in_slice_data;
-    wire [             IQ_W-1:0] taken_data;
     wire                         out_slice_valid;
     wire                         out_push;
 
-    reg  [          INDEX_W-1:0] index_reg;
-    reg  [          INDEX_W-1:0] index_next;
-    reg  [          INDEX_W-1:0] dpd_index_reg;
-    reg  [          INDEX_W-1:0] dpd_index_next;
+    wire [          INDEX_W-1:0] index_reg;
+    wire [          INDEX_W-1:0] dpd_index_reg;
 
-    reg                          in_reg_real;
-    reg  [             IQ_W-1:0] in_reg_data;
-    reg                          in_reg_bank;
+    wire                         in_reg_real;
+    wire [             IQ_W-1:0] in_reg_data;
+    wire                         in_reg_bank;
 
     wire                         sample_bank;
     wire [`HLD_PULSE_BANK_W-1:0] pulse_bank0;
@@ -107,6 +104,7 @@ module hld_tx_path (
     wire                         null_bank1;
     wire [                  1:0] bank_in_use1;
     wire [                  1:0] bank_in_use2;
+    wire [                  1:0] bank_in_use;
 
     wire                         cfr1_real;
     wire [             IQ_W-1:0] cfr1_data;
@@ -122,27 +120,42 @@ module hld_tx_path (
     wire                         dpd_real;
     wire [           BEAT_W-1:0] dpd_data;
 
-    reg                          out_reg_real;
-    reg  [           BEAT_W-1:0] out_reg_data;
+    wire [           BEAT_W-1:0] out_reg_data;
 
     // ------------------------------------------------------------------------
-    // Advance enable
+    // Advance, sample index and stage registers
     // ------------------------------------------------------------------------
-    // The output slice ready is its registered not-full flag. The path reset
-    // is itself a register, so adv stays one gate after registers. The run
-    // register keeps the path still until the clock after rst_n is sampled
-    // high, so the reset ends on one edge for every port of the block.
-    reg                          run_reg;
+    hld_tx_path_control u_control (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .path_reset       (path_reset),
+        .s_axis_tx_tvalid (s_axis_tx_tvalid),
+        .s_axis_tx_tready (s_axis_tx_tready),
+        .in_push_valid    (in_push_valid),
+        .in_slice_ready   (in_slice_ready),
+        .in_slice_valid   (in_slice_valid),
+        .in_slice_data    (in_slice_data),
+        .out_ready        (out_ready),
+        .out_push         (out_push),
+        .out_slice_valid  (out_slice_valid),
+        .m_axis_dac_tvalid(m_axis_dac_tvalid),
+        .adv              (adv),
+        .ev_underflow     (ev_underflow),
+        .sample_index     (index_reg),
+        .dpd_index        (dpd_index_reg),
+        .sample_bank      (sample_bank),
+        .in_real          (in_reg_real),
+        .in_data          (in_reg_data),
+        .in_bank          (in_reg_bank),
+        .bank_in_use1     (bank_in_use1),
+        .bank_in_use2     (bank_in_use2),
+        .bank_in_use      (bank_in_use),
+        .dpd_real         (dpd_real),
+        .dpd_data         (dpd_data),
+        .out_data         (out_reg_data)
+    );
 
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            run_reg <= 1'b0;
-        end else begin
-            run_reg <= 1'b1;
-        end
-    end
-
-    assign adv = out_ready & ~path_reset & run_reg;
+    assign sample_index = index_reg;
 
     // ------------------------------------------------------------------------
     // Input slice
@@ -153,60 +166,13 @@ module hld_tx_path (
         .clk     (clk),
         .rst_n   (rst_n),
         .clear   (path_reset),
-        .s_tvalid(s_axis_tx_tvalid & run_reg),
+        .s_tvalid(in_push_valid),
         .s_tready(in_slice_ready),
         .s_tdata (s_axis_tx_tdata),
         .m_tvalid(in_slice_valid),
         .m_tready(adv),
         .m_tdata (in_slice_data)
     );
-
-    // Low in path reset so no transfer is accepted and dropped by the clear
-    assign s_axis_tx_tready = in_slice_ready & ~path_reset & run_reg;
-
-    assign taken_data       = in_slice_valid ? in_slice_data : {IQ_W{1'b0}};
-    assign ev_underflow     = adv & ~in_slice_valid;
-
-    // ------------------------------------------------------------------------
-    // Sample index
-    // ------------------------------------------------------------------------
-    // A second counter runs 103 behind for the actuator, to avoid a 32-bit
-    // subtract in front of it.
-    always @* begin
-        index_next     = index_reg;
-        dpd_index_next = dpd_index_reg;
-        if (adv) begin
-            index_next     = index_reg + 1'b1;
-            dpd_index_next = dpd_index_reg + 1'b1;
-        end
-    end
-
-    always @(posedge clk) begin
-        if (!rst_n || path_reset) begin
-            index_reg     <= {INDEX_W{1'b0}};
-            dpd_index_reg <= DPD_INDEX_START;
-        end else begin
-            index_reg     <= index_next;
-            dpd_index_reg <= dpd_index_next;
-        end
-    end
-
-    assign sample_index = index_reg;
-
-    // ------------------------------------------------------------------------
-    // Input register
-    // ------------------------------------------------------------------------
-    always @(posedge clk) begin
-        if (!rst_n || path_reset) begin
-            in_reg_real <= 1'b0;
-            in_reg_data <= {IQ_W{1'b0}};
-            in_reg_bank <= 1'b0;
-        end else if (adv) begin
-            in_reg_real <= in_slice_valid;
-            in_reg_data <= taken_data;
-            in_reg_bank <= sample_bank;
-        end
-    end
 
     // ------------------------------------------------------------------------
     // Pulse banks
@@ -224,7 +190,7 @@ module hld_tx_path (
         .shadow_car_weight(car_weight),
         .shadow_car_proto (car_proto),
         .commit           (cfr_commit),
-        .bank_in_use      (bank_in_use1 | bank_in_use2),
+        .bank_in_use      (bank_in_use),
         .pulse_bank0      (pulse_bank0),
         .pulse_bank1      (pulse_bank1),
         .thresh1_bank0    (thresh1_bank0),
@@ -341,20 +307,8 @@ module hld_tx_path (
     assign tap_index = dpd_index_reg;
 
     // ------------------------------------------------------------------------
-    // Output register and slice
+    // Output slice
     // ------------------------------------------------------------------------
-    always @(posedge clk) begin
-        if (!rst_n || path_reset) begin
-            out_reg_real <= 1'b0;
-            out_reg_data <= {BEAT_W{1'b0}};
-        end else if (adv) begin
-            out_reg_real <= dpd_real;
-            out_reg_data <= dpd_data;
-        end
-    end
-
-    assign out_push = adv & out_reg_real;
-
     hld_stream_fifo2 #(
         .WIDTH(BEAT_W)
     ) u_out_slice (
@@ -368,8 +322,5 @@ module hld_tx_path (
         .m_tready(m_axis_dac_tready),
         .m_tdata (m_axis_dac_tdata)
     );
-
-    // Low in path reset, the cleared slice is empty from the next clock
-    assign m_axis_dac_tvalid = out_slice_valid & ~path_reset;
 
 endmodule

@@ -31,6 +31,7 @@ prep -top hld_stream_path_formal
 [files]
 rtl/include/hld_defs.vh
 rtl/tx/hld_halfband.v
+rtl/tx/hld_tx_path_control.v
 rtl/tx/hld_tx_path.v
 rtl/tx/hld_cfr_cordic.v
 rtl/tx/hld_cfr_gen.v
@@ -52,6 +53,7 @@ dv/formal/stream/hld_stream_path_formal.sv
 
 [file path.f]
 hld_halfband.v
+hld_tx_path_control.v
 hld_tx_path.v
 hld_cfr_cordic.v
 hld_cfr_gen.v

@@ -133,7 +133,7 @@ module hld_stream_path_formal (
     assign take_real = in_count != 3'd0;
     assign take_data = take_real ? in_queue[in_read[1:0]] : '0;
 
-    assign out_push  = adv && dut.out_reg_real;
+    assign out_push  = adv && dut.u_control.out_reg_real;
     assign out_pop   = m_axis_dac_tvalid && m_axis_dac_tready;
     assign out_count = out_write - out_read;
 
