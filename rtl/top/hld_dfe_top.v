@@ -148,6 +148,14 @@ module hld_dfe_top (
     wire [      NUM_PATHS*LUT_ADDR_W-1:0] eng_lut_idx;
     wire [     NUM_PATHS*LUT_ENTRY_W-1:0] eng_lut_wdata;
 
+    wire [                 NUM_PATHS-1:0] term_wr;
+    wire [          NUM_PATHS*TERM_W-1:0] term_sel;
+    wire [      NUM_PATHS*TERM_CFG_W-1:0] term_wdata;
+    wire [                 NUM_PATHS-1:0] lut_wr;
+    wire [          NUM_PATHS*TERM_W-1:0] lut_term;
+    wire [      NUM_PATHS*LUT_ADDR_W-1:0] lut_idx;
+    wire [     NUM_PATHS*LUT_ENTRY_W-1:0] lut_wdata;
+
     // ------------------------------------------------------------------------
     // Register file
     // ------------------------------------------------------------------------
@@ -232,34 +240,39 @@ module hld_dfe_top (
     );
 
     // ------------------------------------------------------------------------
+    // Inactive bank write owner
+    // ------------------------------------------------------------------------
+    hld_dfe_top_write_select u_write_select (
+        .engine_owns   (engine_owns),
+        .dpd_term_wr   (dpd_term_wr),
+        .dpd_term_sel  (dpd_term_sel),
+        .dpd_term_wdata(dpd_term_wdata),
+        .dpd_lut_wr    (dpd_lut_wr),
+        .dpd_lut_term  (dpd_lut_term),
+        .dpd_lut_idx   (dpd_lut_idx),
+        .dpd_lut_wdata (dpd_lut_wdata),
+        .eng_term_wr   (eng_term_wr),
+        .eng_term_sel  (eng_term_sel),
+        .eng_term_wdata(eng_term_wdata),
+        .eng_lut_wr    (eng_lut_wr),
+        .eng_lut_term  (eng_lut_term),
+        .eng_lut_idx   (eng_lut_idx),
+        .eng_lut_wdata (eng_lut_wdata),
+        .term_wr       (term_wr),
+        .term_sel      (term_sel),
+        .term_wdata    (term_wdata),
+        .lut_wr        (lut_wr),
+        .lut_term      (lut_term),
+        .lut_idx       (lut_idx),
+        .lut_wdata     (lut_wdata)
+    );
+
+    // ------------------------------------------------------------------------
     // Transmit paths
     // ------------------------------------------------------------------------
     genvar path;
     generate
         for (path = 0; path < NUM_PATHS; path = path + 1) begin : g_path
-            wire                   term_wr;
-            wire [     TERM_W-1:0] term_sel;
-            wire [ TERM_CFG_W-1:0] term_wdata;
-            wire                   lut_wr;
-            wire [     TERM_W-1:0] lut_term;
-            wire [ LUT_ADDR_W-1:0] lut_idx;
-            wire [LUT_ENTRY_W-1:0] lut_wdata;
-
-            // Inactive bank writes from the owner of the bank
-            assign term_wr = engine_owns[path] ? eng_term_wr[path] : dpd_term_wr[path];
-            assign term_sel = engine_owns[path] ? eng_term_sel[path*TERM_W+:TERM_W] :
-                dpd_term_sel[path*TERM_W+:TERM_W];
-            assign term_wdata = engine_owns[path] ? eng_term_wdata[path*TERM_CFG_W+:TERM_CFG_W] :
-                dpd_term_wdata[path*TERM_CFG_W+:TERM_CFG_W];
-            assign lut_wr = engine_owns[path] ? eng_lut_wr[path] : dpd_lut_wr[path];
-            assign lut_term = engine_owns[path] ? eng_lut_term[path*TERM_W+:TERM_W] :
-                dpd_lut_term[path*TERM_W+:TERM_W];
-            assign lut_idx = engine_owns[path] ? eng_lut_idx[path*LUT_ADDR_W+:LUT_ADDR_W] :
-                dpd_lut_idx[path*LUT_ADDR_W+:LUT_ADDR_W];
-            assign lut_wdata = engine_owns[path] ?
-                eng_lut_wdata[path*LUT_ENTRY_W+:LUT_ENTRY_W] :
-                dpd_lut_wdata[path*LUT_ENTRY_W+:LUT_ENTRY_W];
-
             hld_tx_path u_tx_path (
                 .clk              (clk),
                 .rst_n            (rst_n),
@@ -281,14 +294,14 @@ module hld_dfe_top (
                 .boundary_period  (boundary_period[path*BOUNDARY_W+:BOUNDARY_W]),
                 .boundary_offset  (boundary_offset[path*BOUNDARY_W+:BOUNDARY_W]),
                 .boundary_restart (boundary_restart[path]),
-                .dpd_term_wr      (term_wr),
-                .dpd_term_sel     (term_sel),
-                .dpd_term_wdata   (term_wdata),
+                .dpd_term_wr      (term_wr[path]),
+                .dpd_term_sel     (term_sel[path*TERM_W+:TERM_W]),
+                .dpd_term_wdata   (term_wdata[path*TERM_CFG_W+:TERM_CFG_W]),
                 .dpd_term_rdata   (dpd_term_rdata[path*TERM_RDATA_W+:TERM_RDATA_W]),
-                .dpd_lut_wr       (lut_wr),
-                .dpd_lut_term     (lut_term),
-                .dpd_lut_idx      (lut_idx),
-                .dpd_lut_wdata    (lut_wdata),
+                .dpd_lut_wr       (lut_wr[path]),
+                .dpd_lut_term     (lut_term[path*TERM_W+:TERM_W]),
+                .dpd_lut_idx      (lut_idx[path*LUT_ADDR_W+:LUT_ADDR_W]),
+                .dpd_lut_wdata    (lut_wdata[path*LUT_ENTRY_W+:LUT_ENTRY_W]),
                 .commit_pending   (commit_pending[path]),
                 .cfr_bank         (cfr_bank[path]),
                 .cfr_active       (cfr_active[path]),

@@ -1,1 +1,2 @@
+rtl/top/hld_dfe_top_write_select.v
 rtl/top/hld_dfe_top.v
