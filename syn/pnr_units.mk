@@ -15,7 +15,9 @@ PNR_ALL_UNITS := halfband capture builder sched regfile eng_regs actuator \
                  solver_datapath \
                  align_lag align_filter align_error align_peak align_gain \
                  align_seq align_mul align_hold align_log \
-                 align_divider
+                 align_divider align_buffer \
+                 engine_control solver_select ram \
+                 path_control slice_in slice_out write_select
 
 # Half-band interpolator, full size (17,783 cells)
 PNR_TOP_halfband     := hld_halfband
@@ -160,3 +162,32 @@ PNR_DEFINES_align_divider :=
 PNR_VARS_align_divider = VERILOG_TOP_PARAMS="DIVIDEND_W 58 DIVISOR_W 55 QUOTIENT_W 5" \
                          PRE_CTS_TCL=$(PNR_WORK)/$(PNR_UNIT)/src/syn/hold_buffers.tcl \
                          HLD_MAX_BUFFER_PERCENT=40
+
+# Logic of the structural parents. The alignment, the engine, the solver,
+# the transmit path and the top hold only unit instances and wiring, and
+# their own logic sits in these modules, each laid out at full size.
+PNR_TOP_align_buffer := hld_eng_align_buffer
+PNR_DEFINES_align_buffer :=
+PNR_TOP_engine_control := hld_engine_control
+PNR_DEFINES_engine_control :=
+PNR_TOP_solver_select := hld_eng_solver_select
+PNR_DEFINES_solver_select :=
+PNR_TOP_path_control := hld_tx_path_control
+PNR_DEFINES_path_control :=
+PNR_TOP_write_select := hld_dfe_top_write_select
+PNR_DEFINES_write_select :=
+
+# The RAM wrapper as the four capture buffers and the solver's working RAM
+# use it (2,048 words of 39 bits, one macro). The core is sized for the
+# 166.6 um tall macro rather than for the cells.
+PNR_TOP_ram          := hld_ram_sp
+PNR_DEFINES_ram      :=
+PNR_VARS_ram         := HLD_CORE_UTILIZATION=10
+
+# Input and output slices of a transmit path
+PNR_TOP_slice_in     := hld_stream_fifo2
+PNR_DEFINES_slice_in :=
+PNR_VARS_slice_in    := VERILOG_TOP_PARAMS="WIDTH 32"
+PNR_TOP_slice_out    := hld_stream_fifo2
+PNR_DEFINES_slice_out :=
+PNR_VARS_slice_out   := VERILOG_TOP_PARAMS="WIDTH 64"
