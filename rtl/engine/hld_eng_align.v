@@ -102,8 +102,7 @@ module hld_eng_align (
     wire        [     MUL_A_W-1:0] mul_a;
     wire        [     MUL_B_W-1:0] mul_b;
     wire                           div_start;
-    wire        [     CURVE_W-1:0] half_den;
-    wire        [        CM_W-1:0] slope_mag;
+    wire                           flat_peak;
     wire                           slope_neg;
     wire        [     DELAY_W-1:0] delay_used;
     wire                           gain_start;
@@ -211,8 +210,9 @@ module hld_eng_align (
         .mul_product   (mul_product),
         .div_start     (div_start),
         .div_done      (div_done),
-        .half_den      (half_den),
-        .slope_mag     (slope_mag),
+        .frac_dividend (frac_dividend),
+        .frac_divisor  (frac_divisor),
+        .flat_peak     (flat_peak),
         .slope_neg     (slope_neg),
         .hold_update   (hold_update),
         .delay_used    (delay_used),
@@ -237,7 +237,6 @@ module hld_eng_align (
         .GROUP_W       (GROUP_W),
         .GROUP_SHIFT   (GROUP_SHIFT),
         .NUM_GROUP_LAGS(NUM_GROUP_LAGS),
-        .CM_W          (CM_W),
         .ERROR_W       (ERROR_W),
         .QUOTIENT_W    (QUOTIENT_W)
     ) u_buffer (
@@ -265,11 +264,8 @@ module hld_eng_align (
         .obs_energy_valid(obs_energy_valid),
         .error_valid     (error_valid),
         .error_value     (error_value),
-        .half_den        (half_den),
-        .slope_mag       (slope_mag),
+        .flat_peak       (flat_peak),
         .slope_neg       (slope_neg),
-        .frac_dividend   (frac_dividend),
-        .frac_divisor    (frac_divisor),
         .div_quotient    (div_quotient),
         .peak_lag        (peak_lag),
         .use_held        (use_held),

@@ -9,7 +9,6 @@ module hld_eng_align_buffer #(
     parameter GROUP_W        = 3,
     parameter GROUP_SHIFT    = 4,
     parameter NUM_GROUP_LAGS = 16,
-    parameter CM_W           = 52,
     parameter ERROR_W        = 18,
     parameter QUOTIENT_W     = 5
 ) (
@@ -45,11 +44,8 @@ module hld_eng_align_buffer #(
     input wire [2*ERROR_W-1:0] error_value,
 
     // fractional delay
-    input  wire [          CM_W:0] half_den,
-    input  wire [        CM_W-1:0] slope_mag,
+    input  wire                    flat_peak,
     input  wire                    slope_neg,
-    output wire [        CM_W+5:0] frac_dividend,
-    output wire [        CM_W+2:0] frac_divisor,
     input  wire [  QUOTIENT_W-1:0] div_quotient,
     // the top lag bit is not part of the delay
     // verilator lint_off UNUSEDSIGNAL
@@ -82,8 +78,6 @@ module hld_eng_align_buffer #(
     localparam FRAC_W = `HLD_FRAC_W;
     localparam INDEX_W = ADDR_W + 1;
     localparam LAG_W = `HLD_LAG_W;
-    localparam CURVE_W = CM_W + 1;
-    localparam DIVIDEND_W = CM_W + 6;
     localparam DELAY_W = `HLD_DELAY_W;
 
     localparam [GROUP_W-1:0] TX_ENERGY_GROUP = 0;
@@ -92,7 +86,6 @@ module hld_eng_align_buffer #(
     localparam [STEP_W-1:0] LAG_PRIME = NUM_GROUP_LAGS - 1;
     localparam [STEP_W-1:0] FILTER_PRIME = 7;
     localparam [STEP_W-1:0] FILTER_BACK = 3;
-    localparam SLOPE_SHIFT = 6;
     localparam [QUOTIENT_W-1:0] FRAC_LIMIT = 5'd16;
 
     localparam SLOT_TX0 = 0;
@@ -187,14 +180,10 @@ module hld_eng_align_buffer #(
     // Fractional delay
     // ------------------------------------------------------------------------
 
-    assign frac_dividend = {slope_mag, {SLOPE_SHIFT{1'b0}}} +
-        {{(DIVIDEND_W - CURVE_W - 1) {1'b0}}, half_den, 1'b0};
-    assign frac_divisor = {half_den, 2'b00};
-
     wire [QUOTIENT_W-1:0] frac_mag = (div_quotient > FRAC_LIMIT) ? FRAC_LIMIT : div_quotient;
     wire [   DELAY_W-1:0] delay_base = {peak_lag[LAG_W-2:0], {FRAC_W{1'b0}}};
     wire [   DELAY_W-1:0] delay_step = {{(DELAY_W - QUOTIENT_W) {1'b0}}, frac_mag};
-    assign delay = (half_den == {CURVE_W{1'b0}}) ? delay_base :
+    assign delay = flat_peak ? delay_base :
         slope_neg ? delay_base - delay_step : delay_base + delay_step;
 
     assign delay_used = use_held ? held_delay : delay;

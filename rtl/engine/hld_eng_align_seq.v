@@ -69,8 +69,9 @@ module hld_eng_align_seq #(
     input  wire [2*`HLD_CORR_MIN_W+MUL_B_W-1:0] mul_product,
     output reg                                  div_start,
     input  wire                                 div_done,
-    output wire [                       CM_W:0] half_den,
-    output wire [                     CM_W-1:0] slope_mag,
+    output wire [                     CM_W+5:0] frac_dividend,
+    output wire [                     CM_W+2:0] frac_divisor,
+    output wire                                 flat_peak,
     output wire                                 slope_neg,
     output reg                                  hold_update,
     input  wire [             `HLD_DELAY_W-1:0] delay_used,
@@ -600,8 +601,12 @@ module hld_eng_align_seq #(
     assign frac           = frac_reg;
     assign late           = late_reg;
     assign written        = written_reg;
-    assign half_den       = half_den_reg;
-    assign slope_mag      = slope_mag_reg[CM_W-1:0];
     assign slope_neg      = slope_neg_reg;
+
+    // The divider operands are formed here, next to their registers, because
+    // the 58-bit sum does not fit in the port budget of the alignment buffer.
+    assign frac_dividend  = {slope_mag_reg[CM_W-1:0], 6'd0} + {4'd0, half_den_reg, 1'b0};
+    assign frac_divisor   = {half_den_reg, 2'b00};
+    assign flat_peak      = (half_den_reg == {CURVE_W{1'b0}});
 
 endmodule
