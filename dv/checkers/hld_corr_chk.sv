@@ -213,7 +213,7 @@ bind hld_eng_corr hld_corr_chk u_hld_corr_chk (
     .ne_b_req (ne_b_req),
     .ne_b_ack (ne_b_ack),
     .job_start(job_start),
-    .z_ready  (z_ready_reg)
+    .z_ready  (z_ready)
 );
 
 bind hld_eng_corr_ne hld_corr_ne_chk u_hld_corr_ne_chk (

@@ -25,6 +25,7 @@ rtl/engine/hld_eng_corr_mac.v
 rtl/engine/hld_eng_corr_stream.v
 rtl/engine/hld_eng_corr_target.v
 rtl/engine/hld_eng_corr_ne.v
+rtl/engine/hld_eng_corr_control.v
 rtl/engine/hld_eng_corr.v
 rtl/engine/hld_eng_solver_mul.v
 rtl/engine/hld_eng_solver_isqrt.v
