@@ -231,11 +231,26 @@ module hld_path_regs (
 
     wire                commit_busy;
     wire                swap_busy;
+    wire                bank_blocked;
     wire                write_blocked;
+    wire                swap_barred;
+    wire                bank_barred;
     wire                command;
-    reg                 refused;
     reg                 read_only;
+    reg                 commit_kind;
+    reg                 swap_kind;
+    reg                 bank_kind;
+    wire                flight_refused;
+    wire                status_refused;
     wire                wr_accept;
+
+    // The ready terms are kept as nets, because synthesis otherwise merges
+    // the decode with the late status ports and puts the ports deeper in the
+    // command strobes.
+    (* keep *)
+    wire                commit_ready;
+    (* keep *)
+    wire                swap_ready;
 
     // Reserved data bits are ignored
     /* verilator lint_off UNUSEDSIGNAL */
@@ -245,38 +260,56 @@ module hld_path_regs (
 
     assign commit_busy   = commit_pending || commit_flight_reg;
     assign swap_busy     = swap_armed || swap_flight_reg;
-    assign write_blocked = dpd_write_blocked || swap_busy;
+    assign bank_blocked  = dpd_write_blocked || swap_armed;
+    assign write_blocked = bank_blocked || swap_flight_reg;
+    assign swap_barred   = swap_armed || engine_owns_next;
+    assign bank_barred   = bank_blocked || engine_owns_next;
     assign command       = wr_data[0];
 
+    // Writes by the guard that can refuse them
     always @* begin
-        refused   = 1'b0;
-        read_only = 1'b0;
+        read_only   = 1'b0;
+        commit_kind = 1'b0;
+        swap_kind   = 1'b0;
+        bank_kind   = 1'b0;
         case (wr_kind)
             KIND_NONE:         read_only = 1'b1;
             KIND_PATH_STATUS:  read_only = 1'b1;
             KIND_SAMPLE_INDEX: read_only = 1'b1;
             KIND_SWAP_INDEX:   read_only = 1'b1;
             KIND_SWITCH_INDEX: read_only = 1'b1;
-            KIND_SWAP_REQ:     refused = command && (swap_busy || engine_owns_next);
-            KIND_COMMIT:       refused = command && commit_busy;
-            KIND_THRESH1:      refused = commit_busy;
-            KIND_THRESH2:      refused = commit_busy;
-            KIND_CAR_CTRL:     refused = commit_busy;
-            KIND_CAR_FREQ:     refused = commit_busy;
-            KIND_CAR_WEIGHT:   refused = commit_busy;
-            KIND_CAR_PROTO:    refused = commit_busy;
-            KIND_TERM_CFG:     refused = write_blocked || engine_owns_next;
-            KIND_LUT:          refused = write_blocked || engine_owns_next;
-            default:           refused = 1'b0;
+            KIND_SWAP_REQ:     swap_kind = command;
+            KIND_COMMIT:       commit_kind = command;
+            KIND_THRESH1:      commit_kind = 1'b1;
+            KIND_THRESH2:      commit_kind = 1'b1;
+            KIND_CAR_CTRL:     commit_kind = 1'b1;
+            KIND_CAR_FREQ:     commit_kind = 1'b1;
+            KIND_CAR_WEIGHT:   commit_kind = 1'b1;
+            KIND_CAR_PROTO:    commit_kind = 1'b1;
+            KIND_TERM_CFG:     bank_kind = 1'b1;
+            KIND_LUT:          bank_kind = 1'b1;
+            default:           ;
         endcase
     end
 
-    assign wr_error = read_only || refused;
+    // The status and ownership ports arrive late in the clock, so they join
+    // the decode and the flight registers only in the last gates of the
+    // refusal and of every command strobe.
+    assign flight_refused = (commit_kind && commit_flight_reg) ||
+        ((swap_kind || bank_kind) && swap_flight_reg);
+    assign status_refused = (commit_kind && commit_pending) || (swap_kind && swap_barred) ||
+        (bank_kind && bank_barred);
+    assign wr_error  = read_only || flight_refused || status_refused;
     assign wr_accept = wr_en && !wr_error;
 
-    assign cfr_commit = wr_accept && (wr_kind == KIND_COMMIT) && command;
-    assign swap_req = wr_accept && (wr_kind == KIND_SWAP_REQ) && command;
-    assign boundary_restart = wr_accept &&
+    assign commit_ready = wr_en && (wr_kind == KIND_COMMIT) && command && !commit_flight_reg;
+    assign swap_ready   = wr_en && (wr_kind == KIND_SWAP_REQ) && command && !swap_flight_reg;
+
+    assign cfr_commit = commit_ready && !commit_pending;
+    assign swap_req   = swap_ready && !swap_barred;
+
+    // Boundary writes are never refused
+    assign boundary_restart = wr_en &&
         ((wr_kind == KIND_BOUNDARY_PERIOD) || (wr_kind == KIND_BOUNDARY_OFFSET));
 
     // A path held in reset drops a commit, so none is waited for
@@ -423,14 +456,26 @@ module hld_path_regs (
     reg  [       8:0] late_word_reg;
     reg  [COEF_W-1:0] late_data_reg;
 
+    (* keep *)
+    wire              term_ready;
+    (* keep *)
+    wire              lut_ready;
     wire              term_accept;
     wire              lut_accept;
+    wire              bank_direct;
     wire              late_write;
     wire [       8:0] bank_word;
     wire [COEF_W-1:0] bank_data;
 
-    assign term_accept = wr_accept && (wr_kind == KIND_TERM_CFG);
-    assign lut_accept  = wr_accept && (wr_kind == KIND_LUT);
+    assign term_ready  = wr_en && (wr_kind == KIND_TERM_CFG) && !swap_flight_reg;
+    assign lut_ready   = wr_en && (wr_kind == KIND_LUT) && !swap_flight_reg;
+    assign term_accept = term_ready && !bank_barred;
+    assign lut_accept  = lut_ready && !bank_barred;
+
+    // Accepted and passed on in its own clock. The strobes take this term of
+    // their own rather than the accept terms, whose fanout to the capture
+    // enables would slow the late ports.
+    assign bank_direct = !(bank_barred || engine_owns);
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -453,8 +498,8 @@ module hld_path_regs (
     assign bank_word      = late_write ? late_word_reg : wr_word[8:0];
     assign bank_data      = late_write ? late_data_reg : wr_data[COEF_W-1:0];
 
-    assign dpd_term_wr    = (term_accept && !engine_owns) || late_term_wr_reg;
-    assign dpd_lut_wr     = (lut_accept && !engine_owns) || late_lut_wr_reg;
+    assign dpd_term_wr    = (term_ready && bank_direct) || late_term_wr_reg;
+    assign dpd_lut_wr     = (lut_ready && bank_direct) || late_lut_wr_reg;
     assign dpd_term_sel   = bank_word[2:0];
     assign dpd_term_wdata = bank_data[TERM_CFG_W-1:0];
     assign dpd_lut_term   = bank_word[6+:TERM_W];
