@@ -16,7 +16,7 @@ PNR_ALL_UNITS := halfband capture builder sched regfile eng_regs actuator \
                  align_lag align_filter align_error align_peak align_gain \
                  align_seq align_mul align_hold align_log \
                  align_divider align_buffer \
-                 engine_control solver_select ram \
+                 corr_control engine_control solver_select ram \
                  path_control slice_in slice_out write_select
 
 # Half-band interpolator, full size (17,783 cells)
@@ -163,19 +163,32 @@ PNR_VARS_align_divider = VERILOG_TOP_PARAMS="DIVIDEND_W 58 DIVISOR_W 55 QUOTIENT
                          PRE_CTS_TCL=$(PNR_WORK)/$(PNR_UNIT)/src/syn/hold_buffers.tcl \
                          HLD_MAX_BUFFER_PERCENT=40
 
-# Logic of the structural parents. The alignment, the engine, the solver,
-# the transmit path and the top hold only unit instances and wiring, and
-# their own logic sits in these modules, each laid out at full size.
+# Logic of the structural parents. The alignment, the accumulator, the
+# engine, the solver, the transmit path and the top hold only unit
+# instances and wiring, and their own logic sits in these modules, each
+# laid out at full size.
+# Most of these have far more port bits than cells, so their cores are
+# sized for the pins (about 9.4 pin positions per um of core edge) rather
+# than for the cells. The operand inputs of the alignment buffer load flops
+# directly (syn/hold_buffers.tcl).
 PNR_TOP_align_buffer := hld_eng_align_buffer
 PNR_DEFINES_align_buffer :=
+PNR_VARS_align_buffer = PRE_CTS_TCL=$(PNR_WORK)/$(PNR_UNIT)/src/syn/hold_buffers.tcl \
+                        HLD_MAX_BUFFER_PERCENT=40
+PNR_TOP_corr_control := hld_eng_corr_control
+PNR_DEFINES_corr_control :=
+PNR_VARS_corr_control := HLD_CORE_UTILIZATION=15
 PNR_TOP_engine_control := hld_engine_control
 PNR_DEFINES_engine_control :=
+PNR_VARS_engine_control := HLD_CORE_UTILIZATION=12
 PNR_TOP_solver_select := hld_eng_solver_select
 PNR_DEFINES_solver_select :=
+PNR_VARS_solver_select := HLD_CORE_UTILIZATION=20
 PNR_TOP_path_control := hld_tx_path_control
 PNR_DEFINES_path_control :=
 PNR_TOP_write_select := hld_dfe_top_write_select
 PNR_DEFINES_write_select :=
+PNR_VARS_write_select := HLD_CORE_UTILIZATION=12
 
 # The RAM wrapper as the four capture buffers and the solver's working RAM
 # use it (2,048 words of 39 bits, one macro). The core is sized for the
