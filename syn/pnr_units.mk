@@ -192,10 +192,14 @@ PNR_VARS_write_select := HLD_CORE_UTILIZATION=12
 
 # The RAM wrapper as the four capture buffers and the solver's working RAM
 # use it (2,048 words of 39 bits, one macro). The core is sized for the
-# 166.6 um tall macro rather than for the cells.
+# 166.6 um tall macro rather than for the cells. The macro's data and
+# address pins take input ports directly, and their hold padding takes
+# more buffers than the resizer's default cap (syn/hold_buffers.tcl).
 PNR_TOP_ram          := hld_ram_sp
 PNR_DEFINES_ram      :=
-PNR_VARS_ram         := HLD_CORE_UTILIZATION=10
+PNR_VARS_ram          = HLD_CORE_UTILIZATION=10 \
+                        PRE_CTS_TCL=$(PNR_WORK)/$(PNR_UNIT)/src/syn/hold_buffers.tcl \
+                        HLD_MAX_BUFFER_PERCENT=60
 
 # Input and output slices of a transmit path
 PNR_TOP_slice_in     := hld_stream_fifo2
