@@ -1553,6 +1553,7 @@ const std::vector<HldTestInfo>& hld_tests() {
     hld_add_reset_hold_tests(&list);
     hld_add_reset_probe_tests(&list);
     hld_add_period_tests(&list);
+    hld_add_bank_edge_tests(&list);
     return list;
   }();
   return tests;

@@ -66,5 +66,7 @@ void hld_add_reset_hold_tests(std::vector<HldTestInfo>* list);
 void hld_add_reset_probe_tests(std::vector<HldTestInfo>* list);
 // job period of 0, appended to the list
 void hld_add_period_tests(std::vector<HldTestInfo>* list);
+// inactive bank writes, swaps and path resets at their deciding clocks, appended to the list
+void hld_add_bank_edge_tests(std::vector<HldTestInfo>* list);
 
 #endif
