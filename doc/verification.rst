@@ -1332,6 +1332,83 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                                       | release exactly when they come before the |                  |        |
 |                                       | first clock of the reset                  |                  |        |
 +---------------------------------------+-------------------------------------------+------------------+--------+
+| ``swap_write_edge`` (linear)          | Path 1 flowing in every clock. One        | 4.4, 5.5, 7      | 1, 2   |
+|                                       | ``DPD_TERM_CFG`` or ``DPD_LUT`` write per |                  |        |
+|                                       | software swap, performed three clocks     |                  |        |
+|                                       | before and after the ``SWAP_REQ``, in     |                  |        |
+|                                       | each clock from two before to two after   |                  |        |
+|                                       | the swap beat, and in each clock from two |                  |        |
+|                                       | before to two after the 16th advance      |                  |        |
+|                                       | after it. The answer against section 4.4, |                  |        |
+|                                       | the term read back after both swaps,      |                  |        |
+|                                       | ``SWAP_INDEX``, and lane 0 of every beat  |                  |        |
+|                                       | against the table that the specification  |                  |        |
+|                                       | puts on air                               |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``swap_drain_stall`` (linear)         | Path 3 with its DAC held not ready inside | 3.2, 4.4, 7      | 1, 2   |
+|                                       | the drain, around its 16th advance,       |                  |        |
+|                                       | around the swap beat and in every other   |                  |        |
+|                                       | clock. The advances, the DAC handshakes,  |                  |        |
+|                                       | the swap beat and the 16th advance are    |                  |        |
+|                                       | computed from section 3.2. A term write   |                  |        |
+|                                       | in each clock from two before to two      |                  |        |
+|                                       | after the 16th advance, its answer, the   |                  |        |
+|                                       | term read back and ``SWAP_INDEX``. A path |                  |        |
+|                                       | reset in a stalled drain: a write before  |                  |        |
+|                                       | it refused, one in the reset accepted     |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``reset_backpressure`` (linear)       | Path 2 with both slices full behind a DAC | 3.1, 3.2, 4.4    | 1, 2   |
+|                                       | held not ready. Path resets with          |                  |        |
+|                                       | ``tready`` of the DAC returning in the    |                  |        |
+|                                       | clock before, in and after the first      |                  |        |
+|                                       | clock of the reset, and from two clocks   |                  |        |
+|                                       | before to two after its release. No       |                  |        |
+|                                       | transfer in the reset, a sample taken in  |                  |        |
+|                                       | the first clock after it and              |                  |        |
+|                                       | ``SAMPLE_INDEX`` 1 in the second. Between |                  |        |
+|                                       | resets every beat is a sample accepted    |                  |        |
+|                                       | since the last reset, in order, 122       |                  |        |
+|                                       | clocks later. A swap armed across a reset |                  |        |
+|                                       | waits, with the DAC not ready, for the    |                  |        |
+|                                       | 200th advance after it                    |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_handover_write``                | Path 0 in MONITOR with a ``SWAP_REQ``     | 3.1, 4.4, 6.2, 7 | 1      |
+|                                       | held by each capture and handed over in   |                  |        |
+|                                       | clock h = e + 7. A term write, a          |                  |        |
+|                                       | ``DPD_LUT`` write or the first clock of a |                  |        |
+|                                       | path reset in each clock from h - 2 to h  |                  |        |
+|                                       | + 3. Writes accepted up to h and refused  |                  |        |
+|                                       | from h + 1, the term read back, the swap  |                  |        |
+|                                       | beat and bank, and lane 0 of every beat   |                  |        |
+|                                       | against the table put on air. A swap      |                  |        |
+|                                       | handed over before or in a reset takes    |                  |        |
+|                                       | the 30th advance after it. Every MONITOR  |                  |        |
+|                                       | job commits                               |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_mode_bank_write``               | Path 0 entering ADAPT from OFF and        | 4.4, 6.8, 7      | 1      |
+|                                       | leaving it to OFF and to MONITOR, with a  |                  |        |
+|                                       | term or ``DPD_LUT`` write in clock 0, 1   |                  |        |
+|                                       | or 2 of the slot of the change. The       |                  |        |
+|                                       | answer by the old mode in clock 0 and by  |                  |        |
+|                                       | the new one from clock 1, the term read   |                  |        |
+|                                       | back before the starting-vector load, and |                  |        |
+|                                       | after leaving ADAPT a software swap that  |                  |        |
+|                                       | puts the written bank on air. Lane 0 of   |                  |        |
+|                                       | every beat against the written banks and  |                  |        |
+|                                       | the starting vectors                      |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
+| ``eng_arm_path_reset``                | ADAPT path 0 whose starting-vector swap   | 3.1, 4.4, 6.1, 7 | 1      |
+|                                       | is armed in clock a, clock 0 of slot 2,   |                  |        |
+|                                       | with a path reset beginning in each clock |                  |        |
+|                                       | from a - 2 to a + 2 or ending in each of  |                  |        |
+|                                       | them. The swap stays armed through the    |                  |        |
+|                                       | reset with the loaded terms in the armed  |                  |        |
+|                                       | bank, takes the 37th advance after the    |                  |        |
+|                                       | reset (``SWAP_INDEX``), and the job       |                  |        |
+|                                       | commits and completes without a miss.     |                  |        |
+|                                       | Lane 0 of every beat against the starting |                  |        |
+|                                       | vectors                                   |                  |        |
++---------------------------------------+-------------------------------------------+------------------+--------+
 
 Every test also compares all four paths with the model in every clock, as
 section 1 describes. In every engine test the harness compares
