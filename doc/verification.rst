@@ -1390,12 +1390,13 @@ covers. Tests marked "linear" also run the specification-only reference.
 |                                       | term or ``DPD_LUT`` write in clock 0, 1   |                  |        |
 |                                       | or 2 of the slot of the change. The       |                  |        |
 |                                       | answer by the old mode in clock 0 and by  |                  |        |
-|                                       | the new one from clock 1, the term read   |                  |        |
-|                                       | back before the starting-vector load, and |                  |        |
-|                                       | after leaving ADAPT a software swap that  |                  |        |
-|                                       | puts the written bank on air. Lane 0 of   |                  |        |
-|                                       | every beat against the written banks and  |                  |        |
-|                                       | the starting vectors                      |                  |        |
+|                                       | the new one from clock 1, and the term    |                  |        |
+|                                       | read back. An entering path returns to    |                  |        |
+|                                       | OFF before any job and a leaving one      |                  |        |
+|                                       | after its starting vector, and a software |                  |        |
+|                                       | swap then puts the written bank on air.   |                  |        |
+|                                       | Lane 0 of every beat against the written  |                  |        |
+|                                       | banks and the starting vectors            |                  |        |
 +---------------------------------------+-------------------------------------------+------------------+--------+
 | ``eng_arm_path_reset``                | ADAPT path 0 whose starting-vector swap   | 3.1, 4.4, 6.1, 7 | 1      |
 |                                       | is armed in clock a, clock 0 of slot 2,   |                  |        |

@@ -897,12 +897,14 @@ void test_eng_handover_write(HldEnv& env) {
 // ============================================================================
 // Path 0 alone, slots of 5,000 clocks. Entering: OFF in the engine reset,
 // MODE = ADAPT written in slot 0, so the change is made in clock 1 of slot
-// 1. Leaving: ADAPT from the engine reset, the starting vector loaded in
-// slot 1 and swapped in at the start of slot 2, MODE written in slot 2, so
-// the change is made in clock 1 of slot 3. DPD_TERM_CFG[7] or DPD_LUT is
-// written in clock 0, 1 or 2 of the slot of the change, and a write in
-// clock 1 is judged by the new mode. After leaving ADAPT a software swap
-// puts the written bank on air.
+// 1. The phase of 5 releases no job before the path is back in OFF from
+// clock 1 of slot 2, because the starting-vector load would overwrite the
+// whole inactive bank. Leaving: ADAPT from the engine reset, the starting
+// vector loaded in slot 1 and swapped in at the start of slot 2, MODE
+// written in slot 2, so the change is made in clock 1 of slot 3.
+// DPD_TERM_CFG[7] or DPD_LUT is written in clock 0, 1 or 2 of the slot of
+// the change, and a write in clock 1 is judged by the new mode. Back in
+// OFF or MONITOR a software swap puts the written bank on air.
 struct ModeCase {
   uint32_t from;
   uint32_t to;
@@ -936,7 +938,7 @@ void test_eng_mode_bank_write(HldEnv& env) {
     EngineSet s;
     s.path = p;
     s.mode = c.from;
-    s.phase = entering ? 1 : 0;
+    s.phase = entering ? 5 : 0;
     s.start = HldIq{60000 - 700 * (k % 20), 2000 + 300 * (k % 20)};
     const uint32_t marker_new = marker_of(k) ^ 0x1E;
     const HldIq fresh = entry_of(k, true);
@@ -984,21 +986,20 @@ void test_eng_mode_bank_write(HldEnv& env) {
     env.check(seen == target.marker, tag + ": DPD_TERM_CFG[7] reads " + hld_hex(seen) + ", " + hld_hex(target.marker) +
                                          " expected");
 
+    // back to OFF with no job, then software owns the bank again
+    int owned_slot = change;
     if (entering) {
-      // the starting vector of the job of slot 1 loads in slot 2 and goes on air at the start of slot 3
-      skip_window(&windows, tag + ", starting-vector swap", slot_start(3));
-      banks.table[banks.inactive()] = start_table(s.start);
-      banks.active ^= 1;
-      open_window(&windows, tag + ", starting vector", slot_start(3) + 3, true, banks.table[banks.active], true);
-      if (slot_start(3) + 300 > env.now()) env.run(slot_start(3) + 300 - env.now());
-    } else {
-      // software owns the bank again and puts it on air
-      write_okay_at(env, HLD_SWAP_REQ(p), 1, slot_start(3) + 300, tag);
-      banks.active ^= 1;
-      open_window(&windows, tag + ", written bank", slot_start(3) + 301, true, banks.table[banks.active], true);
-      env.run(200);
+      write_okay_at(env, HLD_MODE(p), HLD_MODE_OFF, slot_start(1) + 500, tag);
+      owned_slot = 2;
+      status = read_at(env, HLD_PATH_STATUS(p), slot_start(2) + 100, tag);
+      env.check(mode_of(status) == HLD_MODE_OFF,
+                tag + ": PATH_STATUS " + hld_hex(status) + " in slot 2, MODE OFF expected");
     }
-    check_outcome(env, p, kHldOutCommitted, tag + ", starting-vector job");
+    write_okay_at(env, HLD_SWAP_REQ(p), 1, slot_start(owned_slot) + 300, tag);
+    banks.active ^= 1;
+    open_window(&windows, tag + ", written bank", slot_start(owned_slot) + 301, true, banks.table[banks.active], true);
+    env.run(200);
+    if (!entering) check_outcome(env, p, kHldOutCommitted, tag + ", starting-vector job");
     status = env.rd(HLD_PATH_STATUS(p));
     env.check(!(status & HLD_PATH_STATUS_SWAP_ARMED) && (status & HLD_PATH_STATUS_DPD_VALID) &&
                   int((status & HLD_PATH_STATUS_DPD_BANK) != 0) == banks.active,
