@@ -34,33 +34,39 @@ The block runs on one clock of 368.64 MHz (three times the NR base rate of
 
 The units and their instances are listed in the table below.
 
-+----------------------------+-----------+---------------------------------------------+
-| Module                     | Instances | Function                                    |
-+============================+===========+=============================================+
-| ``hld_dfe_top``            | 1         | Top level                                   |
-+----------------------------+-----------+---------------------------------------------+
-| ``hld_tx_path``            | 4         | One transmit path and its flow control      |
-+----------------------------+-----------+---------------------------------------------+
-| ``hld_stream_fifo2``       | 2 per     | Two-entry input and output slices           |
-|                            | path      |                                             |
-+----------------------------+-----------+---------------------------------------------+
-| ``hld_cfr_stage``          | 2 per     | Peak detection, CORDIC excess, pool of 8    |
-|                            | path      | pulse generators, clip fallback             |
-+----------------------------+-----------+---------------------------------------------+
-| ``hld_pulse_builder``      | 1 per     | Composite pulse from the carrier settings,  |
-|                            | path      | two banks, commit and switch                |
-+----------------------------+-----------+---------------------------------------------+
-| ``hld_halfband``           | 1 per     | 23-tap half-band, 2x                        |
-|                            | path      |                                             |
-+----------------------------+-----------+---------------------------------------------+
-| ``hld_dpd_actuator``       | 1 per     | 8-term GMP actuator, two LUT banks, swap at |
-|                            | path      | a boundary beat                             |
-+----------------------------+-----------+---------------------------------------------+
-| ``hld_regfile``            | 1         | AXI4-Lite registers, counters, interrupt    |
-+----------------------------+-----------+---------------------------------------------+
-| ``hld_ram_1r1w``,          |           | RAM wrappers, mapped to the ASAP7 macros    |
-| ``hld_ram_sp``             |           | when ``HLD_ASAP7_MACROS`` is defined        |
-+----------------------------+-----------+---------------------------------------------+
++------------------------------+-----------+---------------------------------------------+
+| Module                       | Instances | Function                                    |
++==============================+===========+=============================================+
+| ``hld_dfe_top``              | 1         | Top level                                   |
++------------------------------+-----------+---------------------------------------------+
+| ``hld_dfe_top_write_select`` | 1         | Owner select of each path's predistortion   |
+|                              |           | term and table write ports                  |
++------------------------------+-----------+---------------------------------------------+
+| ``hld_tx_path``              | 4         | One transmit path                           |
++------------------------------+-----------+---------------------------------------------+
+| ``hld_tx_path_control``      | 1 per     | Advance enable, slice handshakes, sample    |
+|                              | path      | index and the input and output registers    |
++------------------------------+-----------+---------------------------------------------+
+| ``hld_stream_fifo2``         | 2 per     | Two-entry input and output slices           |
+|                              | path      |                                             |
++------------------------------+-----------+---------------------------------------------+
+| ``hld_cfr_stage``            | 2 per     | Peak detection, CORDIC excess, pool of 8    |
+|                              | path      | pulse generators, clip fallback             |
++------------------------------+-----------+---------------------------------------------+
+| ``hld_pulse_builder``        | 1 per     | Composite pulse from the carrier settings,  |
+|                              | path      | two banks, commit and switch                |
++------------------------------+-----------+---------------------------------------------+
+| ``hld_halfband``             | 1 per     | 23-tap half-band, 2x                        |
+|                              | path      |                                             |
++------------------------------+-----------+---------------------------------------------+
+| ``hld_dpd_actuator``         | 1 per     | 8-term GMP actuator, two LUT banks, swap at |
+|                              | path      | a boundary beat                             |
++------------------------------+-----------+---------------------------------------------+
+| ``hld_regfile``              | 1         | AXI4-Lite registers, counters, interrupt    |
++------------------------------+-----------+---------------------------------------------+
+| ``hld_ram_1r1w``,            |           | RAM wrappers, mapped to the ASAP7 macros    |
+| ``hld_ram_sp``               |           | when ``HLD_ASAP7_MACROS`` is defined        |
++------------------------------+-----------+---------------------------------------------+
 
 3. Transmit path
 ================
@@ -163,8 +169,14 @@ The engine units are listed in the table below.
 | ``hld_eng_align``          | 65-lag correlation, fractional delay, gain, error  |
 |                            | write-back and NMSE                                |
 +----------------------------+----------------------------------------------------+
+| ``hld_eng_align_buffer``   | Buffer reads and write-back of the alignment, read |
+|                            | tags and the delay estimate                        |
++----------------------------+----------------------------------------------------+
 | ``hld_eng_corr``           | Basis generation, fit target, 16 complex MACs and  |
 |                            | the block floating point normal equations          |
++----------------------------+----------------------------------------------------+
+| ``hld_eng_corr_control``   | Job control, entry walk, pass data and buffer      |
+|                            | ports of the accumulator                           |
 +----------------------------+----------------------------------------------------+
 | ``hld_eng_solver``         | Equilibration, Cholesky, substitution, conversion  |
 |                            | to LUT entries and the load of the inactive bank   |
