@@ -86,9 +86,10 @@ export VERILOG_DEFINES     += $(HLD_UNIT_DEFINES)
 # Floorplan and placement. A unit's core is sized from its cell area; the
 # density leaves room for the buffers and resizing of timing repair.
 HLD_CORE_UTILIZATION ?= 45
+HLD_CORE_ASPECT_RATIO ?= 1
 HLD_PLACE_DENSITY    ?= 0.60
 export CORE_UTILIZATION    = $(HLD_CORE_UTILIZATION)
-export CORE_ASPECT_RATIO   = 1
+export CORE_ASPECT_RATIO   = $(HLD_CORE_ASPECT_RATIO)
 export CORE_MARGIN         = 2
 export PLACE_DENSITY       = $(HLD_PLACE_DENSITY)
 

@@ -37,9 +37,15 @@ PNR_VARS_builder     := HLD_CORE_UTILIZATION=30
 # Scheduler with health monitor and coefficient store, full size (38,144)
 PNR_TOP_sched        := hld_eng_sched
 PNR_DEFINES_sched    :=
-# The coefficient store holds a RAM macro 166.6 um tall, which does not fit
-# in the square core of 45 %, so the core is sized for 25 %.
-PNR_VARS_sched       := HLD_CORE_UTILIZATION=25
+# The coefficient store holds a RAM macro 166.6 um tall. A square core
+# sized for it (25 %) gave a clock insertion delay of about 450 ps at WC,
+# and the hold padding of its 3,381 input-loaded flops stopped at the
+# resizer's buffer cap 300 ps short. The core is therefore tall enough for
+# the macro at 40 % (aspect ratio 1.6), and the cap is raised
+# (syn/hold_buffers.tcl).
+PNR_VARS_sched        = HLD_CORE_UTILIZATION=40 HLD_CORE_ASPECT_RATIO=1.6 \
+                        PRE_CTS_TCL=$(PNR_WORK)/$(PNR_UNIT)/src/syn/hold_buffers.tcl \
+                        HLD_MAX_BUFFER_PERCENT=40
 
 # Register file with the engine registers: 42,632 cells together, with no
 # module holding both but the whole design (one is in the top, the other in
