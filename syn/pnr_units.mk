@@ -180,7 +180,7 @@ PNR_VARS_align_divider = VERILOG_TOP_PARAMS="DIVIDEND_W 58 DIVISOR_W 55 QUOTIENT
 PNR_TOP_align_buffer := hld_eng_align_buffer
 PNR_DEFINES_align_buffer :=
 PNR_VARS_align_buffer = PRE_CTS_TCL=$(PNR_WORK)/$(PNR_UNIT)/src/syn/hold_buffers.tcl \
-                        HLD_MAX_BUFFER_PERCENT=40
+                        HLD_MAX_BUFFER_PERCENT=100
 PNR_TOP_corr_control := hld_eng_corr_control
 PNR_DEFINES_corr_control :=
 PNR_VARS_corr_control := HLD_CORE_UTILIZATION=15
