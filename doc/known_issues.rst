@@ -119,16 +119,24 @@ them without failing.
 |                                    |                | the CORDIC pass; the pool and the stage  |
 |                                    |                | were not laid out on this release        |
 +------------------------------------+----------------+------------------------------------------+
-| Logic of split units not laid out  | Not run        | The accumulator, the solver and the      |
-|                                    |                | alignment are laid out as their modules  |
-|                                    |                | (section 4.2 of the synthesis results).  |
-|                                    |                | Their own top-level logic is not laid    |
-|                                    |                | out: the accumulator's 2,658 cells, the  |
-|                                    |                | solver's working RAM macro and the       |
-|                                    |                | alignment's 1,325 cells. The input and   |
-|                                    |                | output slices are not laid out either,   |
-|                                    |                | and the whole design is not laid out in  |
-|                                    |                | one piece                                |
+| Wires between the units not laid   | Not run        | Every module that makes a cell is inside |
+| out                                |                | a laid-out unit (section 4.2 of the      |
+|                                    |                | synthesis results), but the whole design |
+|                                    |                | is not laid out in one piece, so the     |
+|                                    |                | wires between the units are not. A path  |
+|                                    |                | that crosses units is timed whole only   |
+|                                    |                | before placement by make synth, and      |
+|                                    |                | after routing only at the ports of each  |
+|                                    |                | unit against the budget of the SDC. That |
+|                                    |                | budget assumes a unit registers each     |
+|                                    |                | port on one side. The owner select of    |
+|                                    |                | the top (hld_dfe_top_write_select) and   |
+|                                    |                | the cache vector select of the solver    |
+|                                    |                | (hld_eng_solver_select) are              |
+|                                    |                | combinational from their inputs to their |
+|                                    |                | outputs, so a path through them runs     |
+|                                    |                | through three units, each held to its    |
+|                                    |                | own budget                               |
 +------------------------------------+----------------+------------------------------------------+
 | Gate-level simulation of the whole | Not run        | Both builds of the whole-design netlist  |
 | design                             |                | (the top-level test in Verilator and the |
@@ -342,15 +350,6 @@ them without failing.
 |                                    |                | ``a_cfr_active`` of ``hld_builder_chk``  |
 |                                    |                | would report                             |
 +------------------------------------+----------------+------------------------------------------+
-| Drain end clock in                 | Weakness       | Section 4.4 refuses inactive bank writes |
-| ``swap_write_block``               |                | up to and including the clock of the     |
-|                                    |                | 16th advance after the swap beat entered |
-|                                    |                | the actuator. ``swap_write_block``       |
-|                                    |                | checks writes performed up to 15 clocks  |
-|                                    |                | after the swap beat and from 17 clocks   |
-|                                    |                | on, so the clock of the 16th advance is  |
-|                                    |                | not checked                              |
-+------------------------------------+----------------+------------------------------------------+
 | Solve slot timing in the model     | Weakness       | The engine model gives a refresh no      |
 |                                    |                | clocks in its solve slot and commits     |
 |                                    |                | every solvable refresh whatever the slot |
@@ -442,4 +441,29 @@ them without failing.
 | in the specification-only          |                | any value for a word of the coefficient  |
 | reference                          |                | store that has not been written since    |
 |                                    |                | ``rst_n``, although section 5.7 gives 0  |
++------------------------------------+----------------+------------------------------------------+
+| Owner select of the table write    | Weakness       | A fault that selects the predistortion   |
+| strobe                             |                | table write strobe of a path by          |
+|                                    |                | engine_owns_next instead of engine_owns  |
+|                                    |                | in the owner select of the top was not   |
+|                                    |                | caught by any top-level test             |
+|                                    |                | (eng_mode_bank_write,                    |
+|                                    |                | eng_mode_write_edge, eng_reset_arm_clock |
+|                                    |                | and eng_reset_load_end_windows were      |
+|                                    |                | tried). It may not be observable at the  |
+|                                    |                | ports, which has not been shown          |
++------------------------------------+----------------+------------------------------------------+
+| Mutants m10 and m30 after the      | Weakness       | The write refusal of hld_path_regs was   |
+| split refusal                      |                | split into a part from the decode and    |
+|                                    |                | registers and a part from the late       |
+|                                    |                | ports. m10 and m30 keep their operators  |
+|                                    |                | on the lines that now do the job, but no |
+|                                    |                | single line reproduces their old effect. |
+|                                    |                | m10 now also refuses a table write while |
+|                                    |                | a swap request is in flight and          |
+|                                    |                | DPD_WRITE_BLOCKED is low. m30 now also   |
+|                                    |                | fires on refused and read-only writes of |
+|                                    |                | other kinds, and no longer while a swap  |
+|                                    |                | is in flight or armed or the engine      |
+|                                    |                | takes the path                           |
 +------------------------------------+----------------+------------------------------------------+

@@ -233,15 +233,19 @@ misses a criterion.
 |                        | and 40 ps minimum in, 1085 ps maximum and -20 ps  |
 |                        | minimum out; the budget is given in the SDC       |
 +------------------------+---------------------------------------------------+
-| Floorplan              | 45 % core utilization (30 % for ``builder`` and   |
-|                        | ``regfile``, 25 % for ``sched``, 20 % for         |
-|                        | ``cfr_gen``, 12 % for ``corr_ne``), square core,  |
-|                        | 2 um margin, placement density 0.60               |
+| Floorplan              | 45 % core utilization, square core, 2 um margin,  |
+|                        | placement density 0.60; the units of section 4.2  |
+|                        | with many ports or a RAM macro have a lower       |
+|                        | utilization, and ``sched`` a core of aspect       |
+|                        | ratio 1.6                                         |
 +------------------------+---------------------------------------------------+
 | Timing repair          | every failing endpoint (``TNS_END_PERCENT`` 100)  |
 |                        | after placement, clock tree and global routing,   |
 |                        | hold repaired to a 10 ps margin (0 for            |
-|                        | ``corr_ne``)                                      |
+|                        | ``corr_ne``); for the units of section 4.2 whose  |
+|                        | inputs mostly load flops, the resizer's buffer    |
+|                        | cap after the clock tree is raised from 20 % of   |
+|                        | the instances (``syn/hold_buffers.tcl``)          |
 +------------------------+---------------------------------------------------+
 | Corners                | WC (SS) for setup and repair, BC (FF) checked     |
 |                        | too; parasitics extracted from the routed wires   |
@@ -269,6 +273,21 @@ The units laid out are given in the table below with their size defines and
 their cells in synthesis. A unit that cannot be reduced below 40,000 cells
 is split, and its modules are laid out on their own, each at full size
 unless defines are given.
+
+The modules that hold the split units are structural. The top
+(``hld_dfe_top``), the transmit path (``hld_tx_path``), the engine
+(``hld_engine``), the alignment (``hld_eng_align``), the accumulator
+(``hld_eng_corr``) and the solver (``hld_eng_solver``) contain only unit
+instances, RAM wrapper instances and wires, and the logic of their own sits
+in one module each (``hld_dfe_top_write_select``, ``hld_tx_path_control``,
+``hld_engine_control``, ``hld_eng_align_buffer``, ``hld_eng_corr_control``
+and ``hld_eng_solver_select``), which is a unit. The RAM wrapper of the
+capture buffers and of the solver's working RAM (``ram``) and the two
+stream slices of a path (``slice_in``, ``slice_out``) are units too, so
+every module that makes a cell is inside a laid-out unit. The wires that
+join the units are not laid out, because the whole design is not laid out
+in one piece. A path between units is timed whole by ``make synth``
+(section 3) and at each end by the port budget of its units.
 
 +---------------------+-----------------------------+----------------------------+---------+--------------------------------+
 | Unit                | Module                      | Size defines               | Cells   | Reason                         |
@@ -372,9 +391,15 @@ can differ by a few percent from a run of the module alone: a solver
 multiplier has 13,206 cells in the solver and 12,960 in the datapath run.
 ``cfr_gen`` has 3,657 ports, which do not fit along the edge of a 45 % core
 (pin placement fails), so its core is sized for 20 %, and ``builder``
-(4,490 port bits) and ``regfile`` (4,873) for 30 %. ``sched`` holds the
+(4,490 port bits) and ``regfile`` (4,873) for 30 %. ``corr_control``
+(2,165 port bits), ``solver_select`` (1,645), ``engine_control`` (880) and
+``write_select`` (664) have far more port bits than cells, so their cores
+are sized for their pins (15, 20, 12 and 12 %). ``sched`` holds the
 coefficient store's 166.6 um tall RAM macro, which does not fit in a
-square core of 45 %, so its core is sized for 25 %. Hold is repaired to a
+square core of 45 %. Its core has an aspect ratio of 1.6 at 40 %, because
+a square core at 25 % gave its flops a clock insertion delay of about
+450 ps at WC. The ``ram`` unit holds the same macro and little else, so
+its core is sized for 10 %. Hold is repaired to a
 10 ps margin rather than to zero, because detailed routing can take a few
 picoseconds off a hold slack that was repaired on global-route parasitics
 (a table macro pin of the actuator ended 1.3 ps short at BC).
@@ -382,7 +407,13 @@ picoseconds off a hold slack that was repaired on global-route parasitics
 sized for the macro (12 %). Over 2,000 of its flops take a port directly,
 and hold repair to the 10 ps margin reached the buffer limit of the
 resizer (RSZ-0060) after clock tree synthesis, so its hold is repaired to
-zero.
+zero. The units ``sched``, ``ram``, ``align_buffer`` and ``align_divider``
+also have many flops or macro pins loaded straight from input ports. Each
+such input is padded up to the clock insertion delay of the unit, which
+takes more buffers than the resizer's default cap of 20 % of the
+instances, so ``syn/hold_buffers.tcl`` raises the cap of the repair after
+clock tree synthesis to 40 % (``sched``, ``align_divider``), 60 % (``ram``)
+or 100 % (``align_buffer``). The hold margin stays 10 ps.
 
 The reductions and splits are as follows:
 
@@ -409,8 +440,8 @@ The reductions and splits are as follows:
   51,695. Fewer multiply-accumulators also fail lint, because the pass
   width ``HLD_CORR_PASS_W`` has no guard while the normal-equation address
   is built from the pass and the lane. The 4-lane count was taken with that
-  width unchanged. The accumulator's own logic (2,658 cells at 4 lanes) is
-  not laid out.
+  width unchanged. The accumulator's own logic is laid out as
+  ``corr_control``.
 * Solver (105,619 cells). Its control does not elaborate cleanly with 8 or
   16 basis entries: its idle state constant takes the width of the basis
   index, and a part select of the normal-equation address runs out of
@@ -418,21 +449,24 @@ The reductions and splits are as follows:
   1,150 cells of inverse and cache registers (46,471 at 8 entries), while
   its two multipliers (12,960 cells each), its root and its divider do not
   shrink. The datapath is laid out at 2 entries and the other modules at
-  full size. The working RAM macro at the solver's top is not laid out.
+  full size, its working RAM as the unit ``ram``.
 * Alignment (225,991 cells). Its lag correlator works on 16 lags at a time
   (138,536 cells), a count that ``hld_eng_align`` sets itself, so
   ``HLD_ALIGN_GROUP_LAGS`` sets only the default of the correlator laid out
   on its own. The rest of the alignment holds 87,455 cells and has no size
   of its own, so its modules are laid out at full size. The widths of the
   divider's instance are passed as parameters of the top
-  (``VERILOG_TOP_PARAMS``), which did not reach synthesis in its run
-  (section 4.3). The alignment's own logic (1,325 cells) is
-  not laid out.
+  (``VERILOG_TOP_PARAMS``), which the slang front end applies with ``-G``,
+  and so are the widths of the two stream slices. The alignment's own
+  logic is laid out as ``align_buffer``. The divider operands and the
+  flat-peak test are formed in the sequencer, next to their registers,
+  because the 58-bit operand sum ran from the input ports of
+  ``align_buffer`` to its output ports and missed their budget by 29.6 ps
+  after placement.
 
 The register file and the engine registers hold 45,941 cells together,
 but no module holds both but the whole design (one sits in the top, the
-other in the engine), so the two are laid out separately. The input and
-output slices are not laid out.
+other in the engine), so the two are laid out separately.
 
 4.3 Results
 -----------

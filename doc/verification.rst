@@ -2379,8 +2379,12 @@ proofs took 36 s (``cfr_stage.sby sums``), 135 s (``product``) and 15 s
 (``align_log.sby``).
 
 That set did not hold row m30, the decode of ``SWAP_REQ`` in
-``hld_path_regs.v``, whose fault moves the swap request from ``SWAP_REQ``
-writes to every other accepted write with bit 0 set. The row ran by itself
+``hld_path_regs.v``, whose fault moved the swap request from ``SWAP_REQ``
+writes to every other accepted write with bit 0 set. The write refusal has
+since been split into a ready term from the decode and the registers and a
+bar from the late input ports, and m30 sits on the ready term
+(``swap_ready``), where it fires on every other write with bit 0 set
+while no swap request is in flight. The row ran by itself
 with ``make mutants MUTANT_UNITS=regs MUTANT_ROWS=m30 JOBS=2`` in 116 s at a
 load average near 19. The baseline of ``swap`` passed in 66 s, and the row
 was killed in 50 s. The bound checker of the actuator reported a swap
