@@ -2383,8 +2383,9 @@ That set did not hold row m30, the decode of ``SWAP_REQ`` in
 writes to every other accepted write with bit 0 set. The write refusal has
 since been split into a ready term from the decode and the registers and a
 bar from the late input ports, and m30 sits on the ready term
-(``swap_ready``), where it fires on every other write with bit 0 set
-while no swap request is in flight. The row ran by itself
+(``swap_ready``), where it fires on every other write with bit 0 set,
+refused and read-only writes included, while no swap is in flight or
+armed and the engine does not take the path. The row ran by itself
 with ``make mutants MUTANT_UNITS=regs MUTANT_ROWS=m30 JOBS=2`` in 116 s at a
 load average near 19. The baseline of ``swap`` passed in 66 s, and the row
 was killed in 50 s. The bound checker of the actuator reported a swap
