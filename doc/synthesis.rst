@@ -407,13 +407,14 @@ picoseconds off a hold slack that was repaired on global-route parasitics
 sized for the macro (12 %). Over 2,000 of its flops take a port directly,
 and hold repair to the 10 ps margin reached the buffer limit of the
 resizer (RSZ-0060) after clock tree synthesis, so its hold is repaired to
-zero. The units ``sched``, ``ram``, ``align_buffer`` and ``align_divider``
-also have many flops or macro pins loaded straight from input ports. Each
+zero. The units ``sched``, ``ram``, ``align_buffer``, ``corr_control`` and
+``align_divider`` also have many flops or macro pins loaded straight from
+input ports. Each
 such input is padded up to the clock insertion delay of the unit, which
 takes more buffers than the resizer's default cap of 20 % of the
 instances, so ``syn/hold_buffers.tcl`` raises the cap of the repair after
-clock tree synthesis to 40 % (``sched``, ``align_divider``), 60 % (``ram``)
-or 100 % (``align_buffer``). The hold margin stays 10 ps.
+clock tree synthesis to 40 % (``sched``, ``corr_control``,
+``align_divider``), 60 % (``ram``) or 100 % (``align_buffer``). The hold margin stays 10 ps.
 
 The reductions and splits are as follows:
 

@@ -175,15 +175,17 @@ PNR_VARS_align_divider = VERILOG_TOP_PARAMS="DIVIDEND_W 58 DIVISOR_W 55 QUOTIENT
 # laid out at full size.
 # Most of these have far more port bits than cells, so their cores are
 # sized for the pins (about 9.4 pin positions per um of core edge) rather
-# than for the cells. The operand inputs of the alignment buffer load flops
-# directly (syn/hold_buffers.tcl).
+# than for the cells. Many inputs of the alignment buffer and the
+# accumulator control load flops directly (syn/hold_buffers.tcl).
 PNR_TOP_align_buffer := hld_eng_align_buffer
 PNR_DEFINES_align_buffer :=
 PNR_VARS_align_buffer = PRE_CTS_TCL=$(PNR_WORK)/$(PNR_UNIT)/src/syn/hold_buffers.tcl \
                         HLD_MAX_BUFFER_PERCENT=100
 PNR_TOP_corr_control := hld_eng_corr_control
 PNR_DEFINES_corr_control :=
-PNR_VARS_corr_control := HLD_CORE_UTILIZATION=15
+PNR_VARS_corr_control = HLD_CORE_UTILIZATION=15 \
+                        PRE_CTS_TCL=$(PNR_WORK)/$(PNR_UNIT)/src/syn/hold_buffers.tcl \
+                        HLD_MAX_BUFFER_PERCENT=40
 PNR_TOP_engine_control := hld_engine_control
 PNR_DEFINES_engine_control :=
 PNR_VARS_engine_control := HLD_CORE_UTILIZATION=12
