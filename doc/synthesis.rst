@@ -38,11 +38,10 @@ The main settings are given in the table below.
 +------------------------+---------------------------------------------------+
 
 The whole design (``hld_dfe_top``) is synthesized in one run by
-``make synth``. Sections 2 and 3 were measured by ``make synth`` on this
-release's RTL. On the 8-core machine, shared with the CI run for its last
-part, the run took 35 minutes, of which the Yosys step took 31 minutes and
-2.3 GB of memory, and the timing report on the flattened netlist about 11
-GB. ``make synth`` fails when the Yosys log reports an
+``make synth``. Section 3 and the whole-design figures of section 2 were
+measured by ``make synth`` on this release's RTL. The run took 68 minutes
+on the 8-core machine beside several layouts, with 2.3 GB of memory in the
+Yosys step and over 7 GB in the timing report on the flattened netlist. ``make synth`` fails when the Yosys log reports an
 undriven net. ``HLD_TOP`` still selects a unit for a shorter run.
 
 Timing is checked by OpenSTA on the synthesized netlist. The paths from
@@ -53,7 +52,10 @@ placement.
 =================
 
 The cells and area of the whole design and of its units are given in the
-table below, measured by ``make synth`` on the previous release's RTL, which differs from this release in ``hld_eng_sched_path.v`` alone. On this release's RTL ``make synth`` gives 2,778,484 cells, about 387,000 um^2 and a worst setup slack of 928.2 ps. A unit's
+table below, measured by ``make synth`` on an earlier RTL, before the
+logic of the structural modules moved into units of its own (section 4.2).
+On this release's RTL ``make synth`` gives 2,773,046 cells, 386,619.5 um^2
+and a worst setup slack of 883.8 ps. A unit's
 figure includes its submodules and macros (275.2 um^2 for each table macro,
 3,368 um^2 for each engine buffer macro), counted from the per-module
 statistics of the run. The design totals 2,785,224 cells and 387,459.4 um^2.
@@ -124,81 +126,162 @@ been made.
 =========
 
 No setup path fails at the WC corner before placement. The worst setup
-slack of the whole design was 934.7 ps on that RTL, and the total negative slack is 0.
-The worst setup slack of each unit is given in the table below, measured
-by ``make synth`` on the previous release's RTL (report ``synth_unit_slack.rpt``). Each
-row holds the endpoints inside the unit and not inside a unit listed below
-it, and the four paths share their rows.
+slack of the whole design is 883.8 ps, and the total negative slack is 0,
+measured by ``make synth`` on this release's RTL. The worst setup slack of
+each instance is given in the table below (report ``synth_unit_slack.rpt``).
+Each row holds the endpoints inside the instance and not inside an instance
+listed below it, and the four paths share their rows.
 
-+---------------------------------------------+-----------------+
-| Unit (endpoints inside it)                  | Worst slack     |
-|                                             | (ps)            |
-+=============================================+=================+
-| Top-level outputs                           | 1393.4          |
-+---------------------------------------------+-----------------+
-| CFR stage, own logic                        | 1430.7          |
-+---------------------------------------------+-----------------+
-| CFR stage, pulse generators                 | 1209.8          |
-+---------------------------------------------+-----------------+
-| CFR stage, CORDIC                           | 1313.4          |
-+---------------------------------------------+-----------------+
-| CFR stage, pulse pool                       | 1296.0          |
-+---------------------------------------------+-----------------+
-| Pulse builder, own logic                    | 1355.8          |
-+---------------------------------------------+-----------------+
-| Pulse builder, tap pipeline                 | 1297.2          |
-+---------------------------------------------+-----------------+
-| Pulse builder, dividers                     | 1972.2          |
-+---------------------------------------------+-----------------+
-| Half-band interpolator                      | 1390.8          |
-+---------------------------------------------+-----------------+
-| DPD actuator, own logic                     | 1272.0          |
-+---------------------------------------------+-----------------+
-| DPD actuator, magnitude root                | 946.0           |
-+---------------------------------------------+-----------------+
-| DPD actuator, term sums                     | 1006.1          |
-+---------------------------------------------+-----------------+
-| DPD actuator, complex multipliers           | 1009.6          |
-+---------------------------------------------+-----------------+
-| DPD actuator, table macros                  | 1167.4          |
-+---------------------------------------------+-----------------+
-| Input and output slices                     | 1366.9          |
-+---------------------------------------------+-----------------+
-| Transmit path, own logic                    | 2174.4          |
-+---------------------------------------------+-----------------+
-| Engine, own logic and capture buffer macros | 1623.2          |
-+---------------------------------------------+-----------------+
-| Alignment, lag correlator                   | 934.7           |
-+---------------------------------------------+-----------------+
-| Alignment, other parts                      | 1112.7          |
-+---------------------------------------------+-----------------+
-| Capture                                     | 1214.0          |
-+---------------------------------------------+-----------------+
-| Correlation accumulator                     | 1141.0          |
-+---------------------------------------------+-----------------+
-| Solver, front end                           | 1029.5          |
-+---------------------------------------------+-----------------+
-| Solver, other parts                         | 1182.1          |
-+---------------------------------------------+-----------------+
-| Scheduler and coefficient store             | 1481.8          |
-+---------------------------------------------+-----------------+
-| Engine registers, per-job configuration and | 1550.2          |
-| counters                                    |                 |
-+---------------------------------------------+-----------------+
-| Register file                               | 1428.2          |
-+---------------------------------------------+-----------------+
++----------------------------------------------------------+--------------+
+| Instance (endpoints inside it)                           | Worst slack  |
+|                                                          | (ps)         |
++==========================================================+==============+
+| ``g_path[*].u_tx_path/u_builder``                        | 1571.2       |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_builder/u_divider0``             | 1961.4       |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_builder/u_divider1``             | 1961.4       |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_builder/u_pipe``                 | 1326.4       |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_cfr1``                           | 1430.7       |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_cfr1/g_gen[*].u_gen``            | 1248.2       |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_cfr1/u_cordic``                  | 1270.2       |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_cfr1/u_pool``                    | 1296.0       |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_cfr2``                           | 1430.7       |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_cfr2/g_gen[*].u_gen``            | 1248.2       |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_cfr2/u_cordic``                  | 1270.2       |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_cfr2/u_pool``                    | 1296.0       |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_control``                        | 2110.6       |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_dpd``                            | 1209.8       |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_dpd/g_term[*].u_cmul0``          | 947.4        |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_dpd/g_term[*].u_cmul1``          | 947.4        |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_dpd/g_term[*].u_lut0``           | 1105.2       |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_dpd/g_term[*].u_lut1``           | 1105.2       |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_dpd/u_isqrt0``                   | 883.8        |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_dpd/u_isqrt1``                   | 883.8        |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_dpd/u_sum_i0``                   | 943.9        |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_dpd/u_sum_i1``                   | 943.9        |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_dpd/u_sum_q0``                   | 943.9        |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_dpd/u_sum_q1``                   | 943.9        |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_halfband``                       | 1390.8       |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_in_slice``                       | 1366.6       |
++----------------------------------------------------------+--------------+
+| ``g_path[*].u_tx_path/u_out_slice``                      | 1405.9       |
++----------------------------------------------------------+--------------+
+| Top-level outputs                                        | 1383.0       |
++----------------------------------------------------------+--------------+
+| ``u_engine/g_buf[*].u_ram``                              | 2220.0       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_align/u_buffer``                            | 1733.8       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_align/u_divider``                           | 1533.3       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_align/u_error``                             | 1126.3       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_align/u_filter``                            | 1163.1       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_align/u_gain``                              | 1595.9       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_align/u_hold``                              | 1768.5       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_align/u_lag``                               | 941.5        |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_align/u_log_error``                         | 1912.3       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_align/u_log_tx``                            | 1912.3       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_align/u_mul``                               | 2050.1       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_align/u_peak``                              | 1557.8       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_align/u_seq``                               | 1493.5       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_capture``                                   | 1575.7       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_capture/u_obs_seg``                         | 1267.7       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_capture/u_tx_seg``                          | 1317.9       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_control``                                   | 1836.6       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_corr/g_mac[*].u_left``                      | 1533.7       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_corr/g_mac[*].u_mac``                       | 1141.0       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_corr/g_mac[*].u_right``                     | 1533.7       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_corr/u_control``                            | 1778.4       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_corr/u_ne``                                 | 1884.6       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_corr/u_stream``                             | 1473.6       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_corr/u_target``                             | 1229.2       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_regs``                                      | 1826.1       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_regs/g_count[*].u_counter``                 | 2042.7       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_regs/u_job``                                | 1876.4       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_regs/u_window``                             | 1628.6       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_sched``                                     | 1663.1       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_sched/g_path[*].u_path``                    | 1447.8       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_sched/u_store``                             | 1570.6       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_solver/u_control``                          | 1757.9       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_solver/u_conv``                             | 1165.3       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_solver/u_datapath``                         | 1010.5       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_solver/u_front``                            | 917.1        |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_solver/u_ram``                              | 1286.2       |
++----------------------------------------------------------+--------------+
+| ``u_engine/u_solver/u_reader``                           | 1984.8       |
++----------------------------------------------------------+--------------+
+| ``u_regfile``                                            | 1694.1       |
++----------------------------------------------------------+--------------+
+| ``u_regfile/g_path[*].u_path_regs``                      | 1730.8       |
++----------------------------------------------------------+--------------+
+| ``u_regfile/g_path[*].u_path_regs/g_count[*].u_counter`` | 1660.8       |
++----------------------------------------------------------+--------------+
+| ``u_regfile/u_axil_slave``                               | 1474.7       |
++----------------------------------------------------------+--------------+
 
-The worst path of the design (934.7 ps) is in the lag correlator of the
-alignment. It runs from a transmit sample register through the six buffers
-that fan the sample out to the lag products, then through a product and its
-accumulation to a lag register. Before placement its buffer trees are the
+The worst path of the design (883.8 ps) is in the actuator's magnitude
+root of each transmit path, from the square sum to the first root bit. The
+next are the complex multipliers and the term sums of the actuator (947.4
+and 943.9 ps), the lag correlator of the alignment (941.5 ps) and the
+solver's front end (917.1 ps). Before placement the buffer trees are the
 ones Yosys builds inside each module, so these are left to the buffering of
-placement. The next are the actuator's magnitude root in each transmit path
-(946.0 ps) and the solver's front end (1029.5 ps). The refusal of a register
-write, from the scheduler's mode change through ``engine_owns_next`` to the
-AXI4-Lite write response, ends at ``bresp_reg`` of the AXI4-Lite slave,
-whose endpoints have at least 1461.5 ps of slack, so it needs no pipeline
-stage. The worst path of each unit is written to ``synth_unit_paths.rpt``.
+placement. The worst path of each unit is written to ``synth_unit_paths.rpt``.
 
 Before clock tree synthesis one hold check fails, by 1.0 ps, at the write
 enable of the normal-equation macro, which its store now drives straight
