@@ -2401,7 +2401,12 @@ Verilator build. The netlist's modules are renamed with the prefix
 ``clk`` and ``rst_n`` gets the same random value in both, uniform or with
 the weight or mask given for the unit in ``dv/gls/units.txt``. ``rst_n`` is
 low for the first 16 clocks, and from then on every output is compared in
-every clock, just before the rising edge, for 20,000 clocks. The run prints
+every clock, just before the rising edge, for 20,000 clocks. A unit without
+``rst_n`` (a combinational unit or the RAM wrapper) is compared from the
+first clock. A unit laid out with top parameters (``VERILOG_TOP_PARAMS`` in
+its flow settings) has its RTL elaborated with the same values. Every RTL
+port must have the width of its netlist port, or no clock is run and the
+check fails. The run prints
 how often each output changed and the count and first and last clock of
 its mismatches. A data output that is not reset can carry a qualifier
 (``pulse_bank0?null_bank0=0`` for the pulse builder), so it is compared
@@ -2419,7 +2424,9 @@ the unit's netlist. The control outputs of each unit are listed in
 ``dv/gls/units.txt`` (the one-bit flags, ready, valid, response and result
 outputs), and a unit without control outputs must have every output known.
 The register file also has its AXI4-Lite ready and valid outputs and
-``irq`` checked low through the reset.
+``irq`` checked low through the reset. A unit without ``rst_n`` must have
+its control outputs known after the eight clocks of the reset bench, in
+which its inputs are known.
 
 Two runs on the half-band netlist showed that the checks can fail: with one
 ``XNOR2x2`` cell of the netlist replaced by an ``XOR2x2``, the compare (on

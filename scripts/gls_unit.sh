@@ -37,8 +37,22 @@ read -r _ controls low stimulus <<< "$row"
 [[ $low == - ]] && low=""
 [[ $stimulus == - ]] && stimulus=""
 
+# top parameters of the unit's layout, VERILOG_TOP_PARAMS="NAME VALUE ..."
+vars=${GLS_VARS:-}
+params=()
+shown=""
+if [[ $vars == *VERILOG_TOP_PARAMS* ]]; then
+    [[ $vars =~ VERILOG_TOP_PARAMS=\"([^\"]*)\" ]] || fail "VERILOG_TOP_PARAMS not parsed in: $vars"
+    read -r -a words <<< "${BASH_REMATCH[1]}"
+    (( ${#words[@]} > 0 && ${#words[@]} % 2 == 0 )) || fail "VERILOG_TOP_PARAMS is not NAME VALUE pairs: ${BASH_REMATCH[1]}"
+    for (( k = 0; k < ${#words[@]}; k += 2 )); do
+        params+=(--param "${words[k]}=${words[k + 1]}")
+        shown+=" ${words[k]}=${words[k + 1]}"
+    done
+fi
+
 mkdir -p "$work"
-echo "gls-unit: $unit ($top $defines), netlist $netlist"
+echo "gls-unit: $unit ($top $defines$shown), netlist $netlist"
 
 # A netlist of the whole design holds the unit as one shared module, so the
 # unit's module and the modules below it are taken out of the netlist.
@@ -77,7 +91,7 @@ if [[ $mode == compare ]]; then
     fi
     python3 dv/gls/gls_bench.py rename "$work/netlist.v" "$top" "$work/gate.v" || fail "netlist not renamed"
     python3 dv/gls/gls_bench.py compare "$work/netlist.v" "$top" "$work/compare_tb.sv" --gate-top "gate_$top" \
-        --clocks "$clocks" "${stimulus_args[@]}" || fail "bench not generated"
+        --clocks "$clocks" "${stimulus_args[@]}" "${params[@]}" || fail "bench not generated"
 
     # size defines of the unit's layout, -D NAME=VALUE as +define+
     vdefines=()

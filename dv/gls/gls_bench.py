@@ -239,8 +239,18 @@ def compare(args):
     unknown = set(table) - {p[1] for p in inputs}
     if unknown:
         fail(f"stimulus names no input of {args.top}: {sorted(unknown)}")
-    if "clk" not in {p[1] for p in port_list if p[0] == "input"}:
-        fail(f"{args.top} has no clk input")
+    input_names = {p[1] for p in port_list if p[0] == "input"}
+    if "clk" not in input_names and "rst_n" in input_names:
+        fail(f"{args.top} has rst_n but no clk input")
+    parameters = []
+    for item in args.param or []:
+        m = re.fullmatch(r"([A-Za-z_]\w*)=(\S+)", item)
+        if not m:
+            fail(f"parameter {item} is not NAME=VALUE")
+        parameters.append(f".{m.group(1)}({m.group(2)})")
+
+    # A unit without rst_n is compared from the first clock of the bench
+    first_check = "reset_clocks" if "rst_n" in input_names else "0"
 
     v = []
     v.append("`timescale 1ns / 1ps\n\nmodule gls_compare_tb;\n\n")
@@ -255,6 +265,8 @@ def compare(args):
     v.append("    integer compared;\n    integer mismatches;\n\n")
 
     for prefix, module in (("rtl", args.top), ("gate", args.gate_top)):
+        if prefix == "rtl" and parameters:
+            module += " #(" + ", ".join(parameters) + ")"
         v.append(f"    {module} {prefix} (\n")
         connections = []
         for direction, name, _ in port_list:
@@ -288,6 +300,11 @@ def compare(args):
     v.append(f"        if (!$value$plusargs(\"reset_clocks=%d\", reset_clocks)) reset_clocks = {args.reset_clocks};\n")
     v.append("        void'($urandom(seed));\n")
     v.append("        compared = 0;\n        mismatches = 0;\n")
+    v.append("\n        // RTL port widths against the netlist, no clock is run on a difference\n")
+    for _, name, width in port_list:
+        v.append(f"        if ($bits(rtl.{name}) != {width}) begin\n")
+        v.append(f"            $display(\"gls_compare: FAIL {args.top} port {name} has %0d bits in the RTL and {width} in the netlist\", $bits(rtl.{name}));\n")
+        v.append("            clocks = 0;\n        end\n")
     for _, name, _ in outputs:
         v.append(f"        toggles_{name} = 0;\n        errors_{name} = 0;\n")
         v.append(f"        first_{name} = -1;\n        final_{name} = -1;\n")
@@ -311,7 +328,7 @@ def compare(args):
         if name in table and table[name][3] > 0:
             v.append(f"            if (clock < {table[name][3]}) {name} = {width}'h{table[name][4]:X};\n")
     v.append("            #4;\n")
-    v.append("            if (clock >= reset_clocks) check;\n")
+    v.append(f"            if (clock >= {first_check}) check;\n")
     v.append("            #1 clk = 1'b1;\n            #5 clk = 1'b0;\n        end\n\n")
     for _, name, width in outputs:
         v.append(f"        $display(\"toggles {name} %0d mismatches %0d first %0d last %0d\", toggles_{name}, errors_{name}, first_{name}, final_{name});\n")
@@ -449,6 +466,7 @@ def main():
     p.add_argument("--reset-clocks", type=int, default=16)
     p.add_argument("--stimulus", action="append")
     p.add_argument("--qualify", action="append")
+    p.add_argument("--param", action="append")
     p.set_defaults(run=compare)
 
     p = sub.add_parser("reset")
