@@ -2563,6 +2563,23 @@ that it was built from. The runs with seed 1 are given in the table below.
 | Unit reset from X           | The same 17 routed units     | Pass, every control output | ``make gls-reset GLS_UNIT=<unit>``   |
 |                             |                              | known from clock 1         |                                      |
 +-----------------------------+------------------------------+----------------------------+--------------------------------------+
+| Unit against RTL, 20,000    | Routed ``align_buffer``,     | Pass, no mismatch          | ``make gls GLS_UNIT=<unit>``         |
+| clocks, seeds 1 to 3        | ``corr_control``,            |                            |                                      |
+|                             | ``engine_control``,          |                            |                                      |
+|                             | ``solver_select``, ``ram``,  |                            |                                      |
+|                             | ``path_control``,            |                            |                                      |
+|                             | ``slice_in``, ``slice_out``, |                            |                                      |
+|                             | ``write_select`` and         |                            |                                      |
+|                             | ``align_seq``                |                            |                                      |
++-----------------------------+------------------------------+----------------------------+--------------------------------------+
+| Unit reset from X, seeds 1  | The same units but ``ram``   | Pass, every control output | ``make gls-reset GLS_UNIT=<unit>``   |
+| to 3                        |                              | known from clock 1         |                                      |
++-----------------------------+------------------------------+----------------------------+--------------------------------------+
+| Unit reset from X           | Routed ``ram``               | Fails: its one output      | ``make gls-reset GLS_UNIT=ram``      |
+|                             |                              | (``rd_data``) is not       |                                      |
+|                             |                              | reset, so the check does   |                                      |
+|                             |                              | not apply                  |                                      |
++-----------------------------+------------------------------+----------------------------+--------------------------------------+
 | Unit against RTL, 20,000    | Modules of ``halfband``,     | Pass, no mismatch          | ``make gls GLS_UNIT=<unit>           |
 | clocks                      | ``cfr_gen``, ``cfr_cordic``, |                            | NETLIST=<whole-design netlist>``     |
 |                             | ``capture``, ``builder``,    |                            |                                      |
