@@ -372,98 +372,130 @@ join the units are not laid out, because the whole design is not laid out
 in one piece. A path between units is timed whole by ``make synth``
 (section 3) and at each end by the port budget of its units.
 
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| Unit                | Module                      | Size defines               | Cells   | Reason                         |
-+=====================+=============================+============================+=========+================================+
-| ``halfband``        | ``hld_halfband``            | none                       | 17,783  | Full size                      |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``capture``         | ``hld_eng_capture``         | none                       | 18,114  | Full size                      |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``builder``         | ``hld_pulse_builder``       | none                       | 31,171  | Full size                      |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``sched``           | ``hld_eng_sched``           | none                       | 42,098  | Full size, with the health     |
-|                     |                             |                            |         | monitor and the coefficient    |
-|                     |                             |                            |         | store                          |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``regfile``         | ``hld_regfile``             | none                       | 33,063  | Full size, apart from the      |
-|                     |                             |                            |         | engine registers               |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``eng_regs``        | ``hld_eng_regs``            | none                       | 11,010  | Full size                      |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``actuator``        | ``hld_dpd_actuator``        | ``HLD_DPD_NUM_TERMS=1``,   | 32,993  | 1 of 8 terms, with 2 table     |
-|                     |                             | ``HLD_DPD_TERM_W=1``       |         | macros                         |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``cfr_gen``         | ``hld_cfr_gen``             | none                       | 12,874  | Stage split, one pulse         |
-|                     |                             |                            |         | generator on a 20 % core       |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``cfr_cordic``      | ``hld_cfr_cordic``          | none                       | 16,694  | Stage split, its CORDIC        |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``cfr_pool``        | ``hld_cfr_pool``            | none                       | 7,166   | Stage split, pulse pool        |
-|                     |                             |                            |         | (allocation and contribution   |
-|                     |                             |                            |         | sum)                           |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``cfr_stage``       | ``hld_cfr_stage``           | ``HLD_CFR_NUM_GEN=1``,     | 41,124  | Stage split, the rest of the   |
-|                     |                             | ``HLD_CFR_GEN_W=1``        |         | stage at 1 of 8 generators.    |
-|                     |                             |                            |         | Above 40,000                   |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``corr_target``     | ``hld_eng_corr_target``     | none                       | 29,966  | Accumulator split, target unit |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``corr_mac``        | ``hld_eng_corr_mac``        | none                       | 10,062  | Accumulator split, one         |
-|                     |                             |                            |         | multiply-accumulator           |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``corr_gen``        | ``hld_eng_corr_gen``        | none                       | 4,753   | Accumulator split, one basis   |
-|                     |                             |                            |         | generator                      |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``corr_stream``     | ``hld_eng_corr_stream``     | none                       | 12,559  | Accumulator split, sample      |
-|                     |                             |                            |         | stream                         |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``corr_ne``         | ``hld_eng_corr_ne``         | none                       | 5,425   | Accumulator split,             |
-|                     |                             |                            |         | normal-equation store with its |
-|                     |                             |                            |         | RAM macro                      |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``solver_front``    | ``hld_eng_solver_front``    | none                       | 15,962  | Solver split, front end        |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``solver_conv``     | ``hld_eng_solver_conv``     | none                       | 13,497  | Solver split, conversion       |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``solver_control``  | ``hld_eng_solver_control``  | none                       | 943     | Solver split, control          |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``solver_reader``   | ``hld_eng_solver_reader``   | none                       | 634     | Solver split, normal-equation  |
-|                     |                             |                            |         | reader                         |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``solver_datapath`` | ``hld_eng_solver_datapath`` | ``HLD_MAX_BASIS=2``,       | 39,633  | Solver split, datapath at 2 of |
-|                     |                             | ``HLD_VEC_W=96``,          |         | 32 basis entries (74,542 cells |
-|                     |                             | ``HLD_NUM_BASIS_W=2``,     |         | at full size)                  |
-|                     |                             | ``HLD_BASIS_INDEX_W=1``    |         |                                |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``align_lag``       | ``hld_eng_align_lag``       | ``HLD_ALIGN_GROUP_LAGS=2`` | 21,845  | Alignment split, lag           |
-|                     |                             |                            |         | correlator at 2 of 16 lags in  |
-|                     |                             |                            |         | flight (138,536 cells at full  |
-|                     |                             |                            |         | size)                          |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``align_filter``    | ``hld_eng_align_filter``    | none                       | 34,329  | Alignment split, filter        |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``align_error``     | ``hld_eng_align_error``     | none                       | 29,118  | Alignment split, error         |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``align_peak``      | ``hld_eng_align_peak``      | none                       | 7,109   | Alignment split, peak search   |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``align_gain``      | ``hld_eng_align_gain``      | none                       | 6,312   | Alignment split, gain          |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``align_seq``       | ``hld_eng_align_seq``       | none                       | 5,012   | Alignment split, sequencer     |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``align_mul``       | ``hld_eng_align_mul``       | none                       | 1,606   | Alignment split, multiplier    |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``align_hold``      | ``hld_eng_align_hold``      | none                       | 488     | Alignment split, delay hold    |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``align_log``       | ``hld_eng_align_log``       | none                       | 330     | Alignment split, logarithm     |
-|                     |                             |                            |         | (one of two)                   |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
-| ``align_divider``   | ``hld_seq_divider``         | parameters of its instance | 1,501   | Alignment split, divider       |
-|                     |                             | in the alignment           |         |                                |
-+---------------------+-----------------------------+----------------------------+---------+--------------------------------+
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| Unit                | Module                        | Size defines               | Cells   | Reason                         |
++=====================+===============================+============================+=========+================================+
+| ``halfband``        | ``hld_halfband``              | none                       | 17,783  | Full size                      |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``capture``         | ``hld_eng_capture``           | none                       | 18,114  | Full size                      |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``builder``         | ``hld_pulse_builder``         | none                       | 31,171  | Full size                      |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``sched``           | ``hld_eng_sched``             | none                       | 42,098  | Full size, with the health     |
+|                     |                               |                            |         | monitor and the coefficient    |
+|                     |                               |                            |         | store                          |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``regfile``         | ``hld_regfile``               | none                       | 32,942  | Full size, apart from the      |
+|                     |                               |                            |         | engine registers               |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``eng_regs``        | ``hld_eng_regs``              | none                       | 11,010  | Full size                      |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``actuator``        | ``hld_dpd_actuator``          | ``HLD_DPD_NUM_TERMS=1``,   | 32,993  | 1 of 8 terms, with 2 table     |
+|                     |                               | ``HLD_DPD_TERM_W=1``       |         | macros                         |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``cfr_gen``         | ``hld_cfr_gen``               | none                       | 12,874  | Stage split, one pulse         |
+|                     |                               |                            |         | generator on a 20 % core       |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``cfr_cordic``      | ``hld_cfr_cordic``            | none                       | 16,694  | Stage split, its CORDIC        |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``cfr_pool``        | ``hld_cfr_pool``              | none                       | 7,166   | Stage split, pulse pool        |
+|                     |                               |                            |         | (allocation and contribution   |
+|                     |                               |                            |         | sum)                           |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``cfr_stage``       | ``hld_cfr_stage``             | ``HLD_CFR_NUM_GEN=1``,     | 41,124  | Stage split, the rest of the   |
+|                     |                               | ``HLD_CFR_GEN_W=1``        |         | stage at 1 of 8 generators.    |
+|                     |                               |                            |         | Above 40,000                   |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``corr_target``     | ``hld_eng_corr_target``       | none                       | 29,966  | Accumulator split, target unit |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``corr_mac``        | ``hld_eng_corr_mac``          | none                       | 10,062  | Accumulator split, one         |
+|                     |                               |                            |         | multiply-accumulator           |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``corr_gen``        | ``hld_eng_corr_gen``          | none                       | 4,753   | Accumulator split, one basis   |
+|                     |                               |                            |         | generator                      |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``corr_stream``     | ``hld_eng_corr_stream``       | none                       | 12,559  | Accumulator split, sample      |
+|                     |                               |                            |         | stream                         |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``corr_ne``         | ``hld_eng_corr_ne``           | none                       | 5,425   | Accumulator split,             |
+|                     |                               |                            |         | normal-equation store with its |
+|                     |                               |                            |         | RAM macro                      |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``solver_front``    | ``hld_eng_solver_front``      | none                       | 15,962  | Solver split, front end        |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``solver_conv``     | ``hld_eng_solver_conv``       | none                       | 13,497  | Solver split, conversion       |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``solver_control``  | ``hld_eng_solver_control``    | none                       | 943     | Solver split, control          |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``solver_reader``   | ``hld_eng_solver_reader``     | none                       | 634     | Solver split, normal-equation  |
+|                     |                               |                            |         | reader                         |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``solver_datapath`` | ``hld_eng_solver_datapath``   | ``HLD_MAX_BASIS=2``,       | 39,633  | Solver split, datapath at 2 of |
+|                     |                               | ``HLD_VEC_W=96``,          |         | 32 basis entries (74,542 cells |
+|                     |                               | ``HLD_NUM_BASIS_W=2``,     |         | at full size)                  |
+|                     |                               | ``HLD_BASIS_INDEX_W=1``    |         |                                |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``align_lag``       | ``hld_eng_align_lag``         | ``HLD_ALIGN_GROUP_LAGS=2`` | 21,845  | Alignment split, lag           |
+|                     |                               |                            |         | correlator at 2 of 16 lags in  |
+|                     |                               |                            |         | flight (138,536 cells at full  |
+|                     |                               |                            |         | size)                          |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``align_filter``    | ``hld_eng_align_filter``      | none                       | 34,329  | Alignment split, filter        |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``align_error``     | ``hld_eng_align_error``       | none                       | 29,118  | Alignment split, error         |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``align_peak``      | ``hld_eng_align_peak``        | none                       | 7,109   | Alignment split, peak search   |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``align_gain``      | ``hld_eng_align_gain``        | none                       | 6,312   | Alignment split, gain          |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``align_seq``       | ``hld_eng_align_seq``         | none                       | 5,431   | Alignment split, sequencer     |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``align_mul``       | ``hld_eng_align_mul``         | none                       | 1,606   | Alignment split, multiplier    |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``align_hold``      | ``hld_eng_align_hold``        | none                       | 488     | Alignment split, delay hold    |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``align_log``       | ``hld_eng_align_log``         | none                       | 330     | Alignment split, logarithm     |
+|                     |                               |                            |         | (one of two)                   |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``align_divider``   | ``hld_seq_divider``           | parameters of its instance | 1,501   | Alignment split, divider       |
+|                     |                               | in the alignment           |         |                                |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``align_buffer``    | ``hld_eng_align_buffer``      | none                       | 1,036   | Alignment logic: buffer reads, |
+|                     |                               |                            |         | read tags, write-back and      |
+|                     |                               |                            |         | delay estimate                 |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``corr_control``    | ``hld_eng_corr_control``      | none                       | 4,247   | Accumulator logic: job         |
+|                     |                               |                            |         | control, entry walk, pass data |
+|                     |                               |                            |         | and buffer ports               |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``engine_control``  | ``hld_engine_control``        | none                       | 566     | Engine logic: observation      |
+|                     |                               |                            |         | ready, buffer and load port    |
+|                     |                               |                            |         | routing, swap hold             |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``solver_select``   | ``hld_eng_solver_select``     | none                       | 5,229   | Solver logic: cache vector     |
+|                     |                               |                            |         | reads, job clear               |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``ram``             | ``hld_ram_sp``                | none                       | 40      | Capture buffer and solver      |
+|                     |                               |                            |         | working RAM, one macro         |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``path_control``    | ``hld_tx_path_control``       | none                       | 752     | Transmit path logic: advance   |
+|                     |                               |                            |         | enable, slice handshakes,      |
+|                     |                               |                            |         | index and registers            |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``slice_in``        | ``hld_stream_fifo2``          | ``WIDTH`` 32               | 277     | Input slice of a path          |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``slice_out``       | ``hld_stream_fifo2``          | ``WIDTH`` 64               | 523     | Output slice of a path         |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
+| ``write_select``    | ``hld_dfe_top_write_select``  | none                       | 488     | Top logic: owner select of the |
+|                     |                               |                            |         | term and table write ports     |
++---------------------+-------------------------------+----------------------------+---------+--------------------------------+
 
-The cells of the first nine units apart from ``actuator`` were measured by
-``make synth`` on this release's RTL (section 2). The count of
-``solver_datapath`` is that of the earlier RTL. The others were measured by a
+The cells of ``regfile``, ``align_seq`` and the units after
+``align_divider`` are those of the synthesis step of their own layout run
+on this release's RTL. The cells of the other units of the first nine
+apart from ``actuator`` were measured by ``make synth`` on an earlier RTL
+that is the same for them (section 2). The count of ``solver_datapath`` is
+that of the earlier RTL. The others were measured by a
 synthesis-only run of the flow with the settings of ``make
 pnr``, each with its submodules. ``actuator``, ``cfr_pool``,
 ``cfr_stage``, ``corr_ne``, ``solver_datapath`` and ``align_lag`` were
