@@ -494,7 +494,7 @@ The cells of ``regfile``, ``align_seq`` and the units after
 ``align_divider`` are those of the synthesis step of their own layout run
 on this release's RTL. The cells of the other units of the first nine
 apart from ``actuator`` were measured by ``make synth`` on an earlier RTL
-that is the same for them (section 2). The count of ``solver_datapath`` is
+(section 2). The count of ``solver_datapath`` is
 that of the earlier RTL. The others were measured by a
 synthesis-only run of the flow with the settings of ``make
 pnr``, each with its submodules. ``actuator``, ``cfr_pool``,
