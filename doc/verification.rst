@@ -2575,6 +2575,11 @@ that it was built from. The runs with seed 1 are given in the table below.
 | Unit reset from X, seeds 1  | The same units but ``ram``   | Pass, every control output | ``make gls-reset GLS_UNIT=<unit>``   |
 | to 3                        |                              | known from clock 1         |                                      |
 +-----------------------------+------------------------------+----------------------------+--------------------------------------+
+| Unit against RTL and reset  | Routed ``align_peak``,       | Pass, no mismatch, every   | ``make gls GLS_UNIT=<unit>``,        |
+| from X, 20,000 clocks, seed | ``align_gain``,              | control output known from  | ``make gls-reset GLS_UNIT=<unit>``   |
+| 1                           | ``align_divider`` and        | clock 1                    |                                      |
+|                             | ``corr_target``              |                            |                                      |
++-----------------------------+------------------------------+----------------------------+--------------------------------------+
 | Unit reset from X           | Routed ``ram``               | Fails: its one output      | ``make gls-reset GLS_UNIT=ram``      |
 |                             |                              | (``rd_data``) is not       |                                      |
 |                             |                              | reset, so the check does   |                                      |
