@@ -145,23 +145,25 @@ them without failing.
 |                                    |                | memory and the cost per cell are given   |
 |                                    |                | in the verification plan, section 11.4.  |
 |                                    |                | Both checks ran instead on the routed    |
-|                                    |                | netlists of the current RTL of           |
-|                                    |                | ``halfband``, ``cfr_cordic``,            |
-|                                    |                | ``cfr_gen``, ``capture``, ``actuator``,  |
-|                                    |                | ``solver_front``, ``solver_conv``,       |
-|                                    |                | ``corr_ne``, ``align_lag``,              |
-|                                    |                | ``align_filter``, ``builder``,           |
-|                                    |                | ``solver_datapath``, ``solver_control``, |
-|                                    |                | ``eng_regs``, ``solver_reader``,         |
-|                                    |                | ``align_hold`` and ``align_log``, with   |
-|                                    |                | seed 1 and no mismatch and every control |
-|                                    |                | output known from the first clock        |
-|                                    |                | (``builder`` also on seeds 2 and 3,      |
-|                                    |                | ``solver_datapath`` on seed 2). The      |
-|                                    |                | units not laid out were checked only on  |
-|                                    |                | synthesized netlists, which does not     |
-|                                    |                | count, and no netlist run covers the     |
-|                                    |                | connections between the units            |
+|                                    |                | netlists of the current RTL of 30 units  |
+|                                    |                | with no mismatch and every control       |
+|                                    |                | output known from the first clock: the   |
+|                                    |                | 17 of the earlier releases,              |
+|                                    |                | align_buffer, corr_control,              |
+|                                    |                | engine_control, solver_select,           |
+|                                    |                | path_control, slice_in, slice_out,       |
+|                                    |                | write_select and align_seq on seeds 1 to |
+|                                    |                | 3, and align_peak, align_gain,           |
+|                                    |                | align_divider and corr_target on seed 1. |
+|                                    |                | The ram unit passes against the RTL and  |
+|                                    |                | fails the reset check, because its one   |
+|                                    |                | output is not reset. corr_gen, corr_mac, |
+|                                    |                | corr_stream and cfr_pool passed their    |
+|                                    |                | layouts, but their routed netlists were  |
+|                                    |                | removed before they were checked, and    |
+|                                    |                | align_mul was never checked. No netlist  |
+|                                    |                | run covers the connections between the   |
+|                                    |                | units                                    |
 +------------------------------------+----------------+------------------------------------------+
 | Pulse bank valid with entries not  | Weakness       | The whole-design netlist of the earlier  |
 | written since reset                |                | RTL failed ``make gls GLS_UNIT=builder   |
