@@ -158,12 +158,10 @@ them without failing.
 |                                    |                | The ram unit passes against the RTL and  |
 |                                    |                | fails the reset check, because its one   |
 |                                    |                | output is not reset. corr_gen, corr_mac, |
-|                                    |                | corr_stream and cfr_pool passed their    |
-|                                    |                | layouts, but their routed netlists were  |
-|                                    |                | removed before they were checked, and    |
-|                                    |                | align_mul was never checked. No netlist  |
-|                                    |                | run covers the connections between the   |
-|                                    |                | units                                    |
+|                                    |                | corr_stream, cfr_pool and align_mul pass |
+|                                    |                | their layouts but were not checked on    |
+|                                    |                | their routed netlists. No netlist run    |
+|                                    |                | covers the connections between the units |
 +------------------------------------+----------------+------------------------------------------+
 | Pulse bank valid with entries not  | Weakness       | The whole-design netlist of the earlier  |
 | written since reset                |                | RTL failed ``make gls GLS_UNIT=builder   |
