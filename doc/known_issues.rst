@@ -63,61 +63,52 @@ them without failing.
 |                                    |                | ``eng_linearization_32``, and was not    |
 |                                    |                | timed on two                             |
 +------------------------------------+----------------+------------------------------------------+
-| Layout of the units                | Partly run     | ``make pnr`` defines 31 units (section   |
-|                                    |                | 4.2 of the synthesis results). 18 of     |
-|                                    |                | them pass every criterion, laid out on   |
-|                                    |                | RTL that this release leaves unchanged   |
-|                                    |                | or, for ``eng_regs``, on this release's  |
-|                                    |                | RTL: ``halfband``, ``capture``,          |
-|                                    |                | ``builder``, ``eng_regs``, ``actuator``, |
-|                                    |                | ``cfr_gen``, ``cfr_cordic``,             |
-|                                    |                | ``corr_ne``, ``solver_front``,           |
-|                                    |                | ``solver_conv``, ``solver_control``,     |
-|                                    |                | ``solver_reader``, ``solver_datapath``,  |
-|                                    |                | ``align_lag``, ``align_filter``,         |
-|                                    |                | ``align_mul``, ``align_hold`` and        |
-|                                    |                | ``align_log``. ``eng_regs`` passes setup |
-|                                    |                | at WC by 0.5 ps only. ``regfile`` misses |
-|                                    |                | setup at WC by 0.9 ps in its first       |
-|                                    |                | layout, on one path from the input port  |
-|                                    |                | ``swap_armed[2]`` to the output port     |
-|                                    |                | ``dpd_term_wr[2]`` that holds two        |
-|                                    |                | hold-repair buffers, and was not laid    |
-|                                    |                | out again. Eleven units were not laid    |
-|                                    |                | out for lack of time on the shared       |
-|                                    |                | machine, where a unit took 5 to 75       |
-|                                    |                | minutes: ``sched``, ``cfr_pool``,        |
-|                                    |                | ``cfr_stage``, ``corr_target``,          |
-|                                    |                | ``corr_mac``, ``corr_gen``,              |
-|                                    |                | ``corr_stream``, ``align_error``,        |
-|                                    |                | ``align_peak``, ``align_gain`` and       |
-|                                    |                | ``align_seq``. The detailed routing of   |
-|                                    |                | ``sched`` was stopped by the kernel at   |
-|                                    |                | 12.8 GB beside another layout and the    |
-|                                    |                | CI, and its run on this release's RTL    |
-|                                    |                | had not ended at the release, so it has  |
-|                                    |                | no result. The run of                    |
-|                                    |                | ``align_divider`` stopped in clock tree  |
-|                                    |                | synthesis (hold repair reached the       |
-|                                    |                | buffer limit of the resizer, RSZ-0060)   |
-|                                    |                | and had taken the divider's default      |
-|                                    |                | widths, because its top parameters did   |
-|                                    |                | not reach synthesis, so the divider has  |
-|                                    |                | no result either                         |
+| Layout of the units                | Missed target  | make pnr lays out 40 units (section 4.2  |
+|                                    |                | of the synthesis results). 36 of them    |
+|                                    |                | pass every criterion after routing, 18   |
+|                                    |                | of those laid out on this release and 18 |
+|                                    |                | on earlier RTL that this release leaves  |
+|                                    |                | unchanged for them. sched misses hold.   |
+|                                    |                | Its flops take input ports through a few |
+|                                    |                | gates, and against the 40 ps minimum     |
+|                                    |                | input delay the hold repair after clock  |
+|                                    |                | tree synthesis stopped at -302.5 ps in a |
+|                                    |                | square core at 25 % (a 450 ps clock      |
+|                                    |                | insertion delay) and at -229.6 ps in a   |
+|                                    |                | core of aspect ratio 1.6 at 40 % with a  |
+|                                    |                | raised buffer cap, where the resizer     |
+|                                    |                | inserted no more buffers although the    |
+|                                    |                | endpoints have over 1,300 ps of setup    |
+|                                    |                | slack. Both runs were stopped after that |
+|                                    |                | step, so sched has no routed figures.    |
+|                                    |                | The layout of regfile on this release    |
+|                                    |                | was stopped once by the kernel for       |
+|                                    |                | memory in detailed routing and had not   |
+|                                    |                | ended at the release, so the RTL mend of |
+|                                    |                | its 0.9 ps miss (a floorplan estimate of |
+|                                    |                | 432.1 ps of slack on the path, 188.9 ps  |
+|                                    |                | before) is not confirmed by a layout.    |
+|                                    |                | cfr_stage was stopped in detailed        |
+|                                    |                | routing with 13,572 router violations in |
+|                                    |                | its second iteration, and align_error    |
+|                                    |                | was stopped twice in detailed routing to |
+|                                    |                | free memory, so neither has a result on  |
+|                                    |                | this release. make pnr therefore fails   |
 +------------------------------------+----------------+------------------------------------------+
 | Crest-reduction stage above 40,000 | Missed target  | No size macro gets the stage below       |
 | cells                              |                | 40,000 cells: at 1 of its 8 generators   |
 |                                    |                | it still holds 41,124, because its       |
 |                                    |                | CORDIC, one generator and its sample     |
 |                                    |                | delay do not shrink. Its generator,      |
-|                                    |                | CORDIC and pulse pool (``hld_cfr_pool``) |
-|                                    |                | are units of ``make pnr`` at full size,  |
-|                                    |                | and the rest of the stage (sample delay, |
-|                                    |                | detection, clip and rounding) is the     |
-|                                    |                | stage at 1 generator, the only unit      |
-|                                    |                | above 40,000 cells. The generator and    |
-|                                    |                | the CORDIC pass; the pool and the stage  |
-|                                    |                | were not laid out on this release        |
+|                                    |                | CORDIC and pulse pool are units of make  |
+|                                    |                | pnr at full size and pass, and the rest  |
+|                                    |                | of the stage (sample delay, detection,   |
+|                                    |                | clip and rounding) is the stage at 1     |
+|                                    |                | generator, the only unit above 40,000    |
+|                                    |                | cells. Its first layout was stopped in   |
+|                                    |                | detailed routing with 13,572 router      |
+|                                    |                | violations at 20 % of the second         |
+|                                    |                | iteration                                |
 +------------------------------------+----------------+------------------------------------------+
 | Wires between the units not laid   | Not run        | Every module that makes a cell is inside |
 | out                                |                | a laid-out unit (section 4.2 of the      |

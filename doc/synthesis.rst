@@ -594,79 +594,96 @@ hold slack at each corner on the extracted parasitics, violations after
 the router's last iteration and signal nets without a routed wire. A unit
 passes with every net routed, no router violation and no negative slack.
 
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| Unit                | Cells  | Area    | Util. | WNS WC | Hold   | WNS BC | Hold   | DRC | Unrouted | Status  |
-|                     |        | (um^2)  | (%)   | (ps)   | WC     | (ps)   | BC     |     |          |         |
-|                     |        |         |       |        | (ps)   |        | (ps)   |     |          |         |
-+=====================+========+=========+=======+========+========+========+========+=====+==========+=========+
-| ``halfband``        | 17,221 | 2276.0  | 45.0  | 1008.9 | 47.5   | 1323.5 | 27.4   | 0   | 0        | pass    |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``capture``         | 19,814 | 2415.0  | 50.0  | 1028.7 | 47.9   | 1439.9 | 29.0   | 0   | 0        | pass    |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``builder``         | 36,595 | 4950.0  | 34.0  | 629.5  | 56.5   | 1200.9 | 24.6   | 0   | 0        | pass    |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``sched``           |        |         |       |        |        |        |        |     |          | not run |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``regfile``         | 39,585 | 5020.0  | 34.0  | -0.9   | 101.2  | 297.0  | 36.5   | 0   | 0        | miss    |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``eng_regs``        | 12,983 | 1720.0  | 52.0  | 0.5    | 51.4   | 260.0  | 32.0   | 0   | 0        | pass    |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``actuator``        | 34,055 | 4910.0  | 47.0  | 625.5  | 97.1   | 1193.1 | 18.1   | 0   | 0        | pass    |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``cfr_gen``         | 16,295 | 1842.0  | 24.0  | 887.3  | 19.0   | 1261.5 | 14.3   | 0   | 0        | pass    |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``cfr_cordic``      | 15,753 | 1946.0  | 45.0  | 771.7  | 47.2   | 1249.4 | 28.6   | 0   | 0        | pass    |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``cfr_pool``        |        |         |       |        |        |        |        |     |          | not run |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``cfr_stage``       |        |         |       |        |        |        |        |     |          | not run |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``corr_target``     |        |         |       |        |        |        |        |     |          | not run |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``corr_mac``        |        |         |       |        |        |        |        |     |          | not run |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``corr_gen``        |        |         |       |        |        |        |        |     |          | not run |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``corr_stream``     |        |         |       |        |        |        |        |     |          | not run |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``corr_ne``         | 8,862  | 4349.0  | 13.0  | 865.4  | 51.2   | 1237.5 | 16.5   | 0   | 0        | pass    |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``solver_front``    | 16,621 | 1925.0  | 47.0  | 85.7   | 66.6   | 320.0  | 35.9   | 0   | 0        | pass    |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``solver_conv``     | 13,787 | 1738.0  | 47.0  | 61.7   | 56.1   | 323.3  | 32.8   | 0   | 0        | pass    |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``solver_control``  | 1,291  | 146.0   | 55.0  | 268.1  | 18.8   | 417.1  | 28.4   | 0   | 0        | pass    |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``solver_reader``   | 659    | 86.0    | 50.0  | 286.0  | 18.5   | 422.8  | 30.2   | 0   | 0        | pass    |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``solver_datapath`` | 39,776 | 5077.0  | 47.0  | 25.1   | 57.4   | 921.3  | 25.3   | 0   | 0        | pass    |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``align_lag``       | 21,776 | 2726.0  | 46.0  | 826.0  | 65.3   | 1354.2 | 37.2   | 0   | 0        | pass    |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``align_filter``    | 34,171 | 4354.0  | 46.0  | 934.3  | 66.6   | 1367.3 | 32.6   | 0   | 0        | pass    |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``align_error``     |        |         |       |        |        |        |        |     |          | not run |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``align_peak``      |        |         |       |        |        |        |        |     |          | not run |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``align_gain``      |        |         |       |        |        |        |        |     |          | not run |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``align_seq``       |        |         |       |        |        |        |        |     |          | not run |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``align_mul``       | 1,909  | 227.0   | 52.0  | 1273.4 | 35.0   | 1471.2 | 36.5   | 0   | 0        | pass    |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``align_hold``      | 603    | 73.0    | 55.0  | 216.4  | 16.5   | 395.0  | 27.2   | 0   | 0        | pass    |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``align_log``       | 411    | 63.0    | 55.0  | 1256.4 | 19.8   | 1469.6 | 27.5   | 0   | 0        | pass    |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
-| ``align_divider``   |        |         |       |        |        |        |        |     |          | failed  |
-+---------------------+--------+---------+-------+--------+--------+--------+--------+-----+----------+---------+
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| Unit                  | Cells    | Area      | Util.   | WNS WC   | Hold     | WNS BC   | Hold     | DRC   | Unrouted   | Status    |
+|                       |          | (um^2)    | (%)     | (ps)     | WC       | (ps)     | BC       |       |            |           |
+|                       |          |           |         |          | (ps)     |          | (ps)     |       |            |           |
++=======================+==========+===========+=========+==========+==========+==========+==========+=======+============+===========+
+| ``halfband``          | 17,221   | 2276.0    | 45.0    | 1008.9   | 47.5     | 1323.5   | 27.4     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``capture``           | 19,814   | 2415.0    | 50.0    | 1028.7   | 47.9     | 1439.9   | 29.0     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``builder``           | 36,595   | 4950.0    | 34.0    | 629.5    | 56.5     | 1200.9   | 24.6     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``sched``             |          |           |         |          |          |          |          |       |            | miss      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``regfile``           |          |           |         |          |          |          |          |       |            | stopped   |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``eng_regs``          | 12,983   | 1720.0    | 52.0    | 0.5      | 51.4     | 260.0    | 32.0     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``actuator``          | 34,055   | 4910.0    | 47.0    | 625.5    | 97.1     | 1193.1   | 18.1     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``cfr_gen``           | 16,295   | 1842.0    | 24.0    | 887.3    | 19.0     | 1261.5   | 14.3     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``cfr_cordic``        | 15,753   | 1946.0    | 45.0    | 771.7    | 47.2     | 1249.4   | 28.6     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``cfr_pool``          | 8,482    | 1096.0    | 51.0    | 189.9    | 25.1     | 377.5    | 22.5     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``cfr_stage``         |          |           |         |          |          |          |          |       |            | stopped   |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``corr_target``       | 32,966   | 4122.0    | 49.0    | 55.2     | 50.1     | 322.5    | 22.3     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``corr_mac``          | 10,022   | 1257.0    | 46.0    | 246.3    | 36.7     | 1001.1   | 27.3     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``corr_gen``          | 5,355    | 593.0     | 50.0    | 927.5    | 17.5     | 1366.3   | 24.8     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``corr_stream``       | 13,126   | 1733.0    | 47.0    | 316.3    | 53.6     | 1022.2   | 24.7     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``corr_ne``           | 8,862    | 4349.0    | 13.0    | 865.4    | 51.2     | 1237.5   | 16.5     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``corr_control``      | 7,497    | 844.0     | 22.0    | 234.5    | 51.0     | 403.9    | 30.1     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``solver_front``      | 16,621   | 1925.0    | 47.0    | 85.7     | 66.6     | 320.0    | 35.9     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``solver_conv``       | 13,787   | 1738.0    | 47.0    | 61.7     | 56.1     | 323.3    | 32.8     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``solver_control``    | 1,291    | 146.0     | 55.0    | 268.1    | 18.8     | 417.1    | 28.4     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``solver_reader``     | 659      | 86.0      | 50.0    | 286.0    | 18.5     | 422.8    | 30.2     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``solver_datapath``   | 39,776   | 5077.0    | 47.0    | 25.1     | 57.4     | 921.3    | 25.3     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``solver_select``     | 6,581    | 608.0     | 25.0    | 9.1      | 84.5     | 264.7    | 52.7     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``align_lag``         | 21,776   | 2726.0    | 46.0    | 826.0    | 65.3     | 1354.2   | 37.2     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``align_filter``      | 34,171   | 4354.0    | 46.0    | 934.3    | 66.6     | 1367.3   | 32.6     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``align_error``       |          |           |         |          |          |          |          |       |            | stopped   |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``align_peak``        | 7,416    | 1003.0    | 48.0    | 709.9    | 48.5     | 1221.1   | 31.8     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``align_gain``        | 6,777    | 836.0     | 47.0    | 1262.4   | 24.7     | 1454.1   | 26.3     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``align_seq``         | 6,123    | 722.0     | 50.0    | 124.7    | 20.9     | 330.9    | 24.5     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``align_mul``         | 1,909    | 227.0     | 52.0    | 1273.4   | 35.0     | 1471.2   | 36.5     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``align_hold``        | 603      | 73.0      | 55.0    | 216.4    | 16.5     | 395.0    | 27.2     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``align_log``         | 411      | 63.0      | 55.0    | 1256.4   | 19.8     | 1469.6   | 27.5     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``align_divider``     | 1,897    | 235.0     | 55.0    | 1230.0   | 34.2     | 1440.6   | 35.0     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``align_buffer``      | 2,326    | 267.0     | 72.0    | 128.8    | 13.4     | 352.4    | 24.2     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``engine_control``    | 1,383    | 133.0     | 24.0    | 105.3    | 12.8     | 327.0    | 24.6     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``ram``               | 928      | 3570.0    | 11.0    | 1178.4   | 167.4    | 1415.2   | 108.6    | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``path_control``      | 1,148    | 153.0     | 60.0    | 275.5    | 16.5     | 419.0    | 29.9     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``slice_in``          | 401      | 56.0      | 58.0    | 1311.9   | 18.8     | 1483.4   | 31.6     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``slice_out``         | 822      | 112.0     | 60.0    | 1185.5   | 15.0     | 1434.7   | 29.3     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
+| ``write_select``      | 1,112    | 94.0      | 24.0    | 240.2    | 84.2     | 393.6    | 52.0     | 0     | 0          | pass      |
++-----------------------+----------+-----------+---------+----------+----------+----------+----------+-------+------------+-----------+
 
-Eighteen of the 31 units pass every criterion after routing: ``halfband``,
-``capture``, ``builder``, ``eng_regs``, ``actuator``, ``cfr_gen``, ``cfr_cordic``,
-``corr_ne``, ``solver_front``, ``solver_conv``, ``solver_control``,
-``solver_reader``, ``solver_datapath``, ``align_lag``, ``align_filter``,
-``align_mul``, ``align_hold`` and ``align_log``.
+Thirty-six of the 40 units pass every criterion after routing. The units
+laid out on this release's RTL are ``corr_target``, ``corr_mac``, ``corr_gen``, ``corr_stream``, ``corr_control``, ``cfr_pool``, ``align_peak``, ``align_gain``, ``align_seq``, ``align_divider``, ``align_buffer``, ``engine_control``, ``solver_select``, ``ram``, ``path_control``, ``slice_in``, ``slice_out`` and ``write_select``. The others that pass
+were laid out on earlier RTL that this release leaves unchanged for them:
+``halfband``, ``capture``, ``builder``, ``eng_regs``, ``actuator``, ``cfr_gen``, ``cfr_cordic``, ``corr_ne``, ``solver_front``, ``solver_conv``, ``solver_control``, ``solver_reader``, ``solver_datapath``, ``align_lag``, ``align_filter``, ``align_mul``, ``align_hold`` and ``align_log``. Four units have no passing result: ``sched`` misses hold, and the runs of ``regfile``, ``cfr_stage`` and ``align_error`` on this release did not reach the end (below), so ``make pnr`` fails.
 
 ``solver_datapath`` missed setup at WC in its first layout by 732.9 ps,
 from ``lambda`` through the pivot to ``pivot_fault`` and from ``row``
@@ -682,44 +699,52 @@ port ``reg_rd_addr`` to the output port ``reg_rd_data``. The read data is
 selected in groups of 16 words by ``reg_rd_addr[5:2]``, and the compare of
 ``reg_rd_addr[15:6]`` that picks the group enters only the last AND-OR.
 This path is the worst of the unit, with 0.5 ps of setup slack at WC
-(``reg_rd_addr[5]`` to ``reg_rd_data[9]``, 7 logic cells and 4 buffers),
-the least margin of any passing unit. The run of ``align_divider``
-stopped in clock tree synthesis, where hold repair reached the buffer limit
-of the resizer (RSZ-0060), and it had taken the divider's default widths
-rather than those of the alignment, because the top parameters did not
-reach synthesis. It has no result.
+(``reg_rd_addr[5]`` to ``reg_rd_data[9]``, 7 logic cells and 4 buffers).
 
-``regfile`` was laid out once, on this release's RTL, and misses setup at
-WC by 0.9 ps on one path, from the input port ``swap_armed[2]`` through
+``regfile`` missed setup at WC by 0.9 ps in its layout on the previous
+release's RTL, on the path from the input port ``swap_armed[2]`` through
 the write refusal of the path registers to the output port
-``dpd_term_wr[2]``, on which hold repair had placed two buffers. Every
-other criterion passes.
+``dpd_term_wr[2]``, which hold repair had slowed with two buffers. The
+refusal is now split into a ready term from the decode and the registers
+and a bar from the late ports (``swap_armed``, ``dpd_write_blocked``,
+``engine_owns_next``, ``engine_owns``, ``commit_pending``), which enter at
+the last gate or two. Yosys proves the new path registers equal to the old.
+The floorplan estimate of the worst path from an input port to an output
+port went from 188.9 to 432.1 ps of setup slack at WC. The layout of this
+RTL was stopped once by the kernel for memory in detailed routing and its
+second run had not ended when this release was made, so the unit has no
+result.
 
 Every port has a budget of 1085 ps of the 2712 ps clock on either side
 (section 4.1), which assumes that a unit registers each port on one side,
 so a path from an input port straight to an output port keeps 542 ps for
-its logic. A scan of the other units with Yosys found such paths of at most
-14 generic gate levels (in the scheduler), against 20 on the read path that
-failed.
+its logic. The logic units of the structural modules have such paths by
+nature. The owner select (``write_select``) and the cache vector select
+(``solver_select``) are combinational, and ``solver_select`` passes with
+9.1 ps of setup slack at WC, the least margin after ``eng_regs``.
 
-``sched`` has no result. One run was stopped by the kernel at 12.8 GB in
-detailed routing while another layout and the CI ran on the 24 GB machine,
-and the run on this release's RTL had not ended when the release was made.
-Eleven units, ``sched`` among them, were not laid out for lack of
-time on the shared machine: ``sched``, ``cfr_pool``, ``cfr_stage``, ``corr_target``, ``corr_mac``, ``corr_gen``,
-``corr_stream``, ``align_error``, ``align_peak``, ``align_gain`` and
-``align_seq``.
+``sched`` misses hold. Its store macro is 166.6 um tall, and in a square
+core at 25 % the clock reached its flops about 450 ps after the edge at
+WC. Its 3,381 flops that load input ports directly need that much padding
+against the 40 ps minimum input delay, and the hold repair after clock
+tree synthesis stopped at -302.5 ps when the resizer reached its buffer
+cap. The second layout has a core of aspect ratio 1.6 at 40 % and a raised
+cap (section 4.2). The insertion delay fell to about 394 ps, but the
+repair inserted no more buffers from -229.6 ps on (3,023 endpoints, 3.8 %
+more area), although the worst endpoints have over 1,300 ps of setup
+slack, and the run was stopped there. A tree of ``BUFx12f`` buffers on the
+same placement cut the insertion delay by 35 ps only. Both runs are
+counted as attempts, and the miss is in the known issues.
 
-Every unit in the table was laid out from RTL that this release leaves
-unchanged. The change of this release is in the path state of the
-scheduler (``hld_eng_sched_path.v``), which no laid-out unit holds. The
-units laid out before the last change to the
-shared header lack the smallest slot length there, and ``halfband``,
-``cfr_gen`` and ``cfr_cordic`` also the size macro of the lag correlator.
-None of them uses either macro.
+``cfr_stage`` (the stage at 1 generator, 41,124 cells) was stopped in
+detailed routing, with 13,572 router violations at 20 % of its second
+iteration and 12 GB of memory, to free the machine for ``regfile`` and the
+CI. It has no result. The layout of ``align_error`` was stopped twice in
+detailed routing to free memory and had not ended when this release was
+made, so it has no result either.
 
 The hold slack at BC is the smallest margin of most units, between 14 and
-37 ps.
+53 ps.
 
 5. What was not run
 ===================

@@ -23,13 +23,32 @@ runs on one 368.64 MHz clock and targets the ASAP7 PDK.
 
 This release is not yet 1.0. Every feature is built and tested at the top
 level. `make synth` times the whole design of this release with no failing
-setup path before placement (worst slack 928.2 ps). The layout
-has not passed: `make pnr` defines 31 units on ASAP7, of which 18 pass on
-RTL that this release leaves unchanged (`eng_regs` by 0.5 ps of setup
-slack), `regfile` misses setup
-by 0.9 ps in its first layout, and the others were not laid out. The
-whole-design netlist is too large for gate-level simulation on the build
-machine (see the known issues).
+setup path before placement (worst slack 883.8 ps). `make pnr` lays out
+the design unit by unit (see Layout below) and still fails: 36 of its 40
+units pass every criterion after routing, `sched` misses hold after clock
+tree synthesis by 229.6 ps at WC in its second layout, and the layouts of
+`regfile`, `cfr_stage` and `align_error` on this release did not reach the
+end. The whole-design netlist is too large for gate-level simulation on the
+build machine (see the known issues).
+
+## Layout
+
+`make pnr` lays out the design with the stock OpenROAD flow on ASAP7 from
+one `syn/config.mk` and one `syn/constraints.sdc`, unit by unit, because
+the design holds about 2.8 million cells. The 40 units are listed in
+`syn/pnr_units.mk` and in section 4.2 of `doc/synthesis.rst`. Every module
+that makes a cell sits inside one unit. The modules that hold the units
+(`hld_dfe_top`, `hld_tx_path`, `hld_engine`, `hld_eng_align`,
+`hld_eng_corr` and `hld_eng_solver`) contain only instances and wires, and
+their own logic is a unit of its own. Units below 40,000 cells are laid out
+at full size. Four are laid out at reduced sizes through the size macros of
+`rtl/include/hld_defs.vh`: the predistortion actuator at 1 of its 8 terms,
+the solver datapath at 2 of its 32 basis entries, the lag correlator at 2
+of the 16 lags it works on at a time, and the crest-reduction stage at 1 of
+its 8 generators, which still holds 41,124 cells. The wires between the
+units are not laid out. `make pnr` runs the units one after another and
+fails when a unit misses a criterion; a unit took 3 to 95 minutes on two to
+four cores, so the whole run takes many hours. `PNR_UNITS` selects units.
 
 ## Features
 
@@ -46,7 +65,7 @@ machine (see the known issues).
 | Mode changes that wait for swaps armed or held by the old owner, writes in the clock of a change judged by the new mode, whole-vector read of the last good window | Built and tested |
 | Requests of software and engine on one register, bank or store decided in the specification: engine configuration taken per job, slot length taken at the boundary, `GAIN_REF` latch against writes, held delay against `QUARANTINE_CLEAR`, commit writes in the switch clock, loads into a path held in reset, last good window outside ADAPT | Built and tested, each in the deciding clock and the clocks beside it |
 | Fixed job timing of the engine (alignment end 13,628 clocks after the capture end, accumulation end a stated count later), capture results at the end of a slot kept with their own class, slots of at least 64 clocks | Built and tested |
-| Layout unit by unit with the OpenROAD flow (`make pnr`), reduced sizes and splits through the shared header | Flow built; 18 of 31 units laid out and passing, `regfile` 0.9 ps short of setup (`doc/synthesis.rst` section 4.3) |
+| Layout unit by unit with the OpenROAD flow (`make pnr`), every module that makes a cell inside one of 40 units, reduced sizes through the shared header | Flow built; 36 of 40 units laid out and passing, `sched` missing hold, three units without a result on this release (`doc/synthesis.rst` section 4.3) |
 | Gate-level checks of netlists against the RTL and from unknown state (`make gls`, `make gls-reset`) | Built; run on the routed netlists of the laid-out units, not on the whole design (see the known issues) |
 
 ## Measured results
@@ -80,9 +99,9 @@ after six refreshes.
 | RTL line and branch coverage | at least 90 % each | 99.6 % of line points, 99.1 % of branch points, 63 of 63 cover points, with the runs marked `plain` in `dv/tb/long_runs.txt` built without counters | `make coverage` |
 | Formal proofs | every proof passes | 19 of 19 tasks pass (k-induction or proof where the table of the verification plan says so, the scheduler bounded at 24 clocks) | `make formal` |
 | Mutants run in CI | every row killed, proved equivalent or waived (at most two) | 36 rows of 9 units: 31 killed (m25 by `make lint`), 4 proved equivalent by proofs that the target runs, 1 waived (m09); m28 left the table because synthesis refuses it | `make mutants` as `.ci/run` calls it |
-| Whole-design synthesis at the WC corner | no failing setup path before placement | worst setup slack 928.2 ps, 2,778,484 cells, 387,000 um^2 (as the report rounds it) | `make synth` |
-| Layout after routing: every net routed, no router violation, no negative setup or hold slack at WC and BC | every unit | 18 of 31 units laid out and passing, `eng_regs` with +0.5 ps setup slack at WC; `regfile` -0.9 ps setup at WC in its first layout; `align_divider` stopped in clock tree synthesis; the others not run | `make pnr PNR_UNITS=...` |
-| Routed netlists against the RTL and from X | bit-exact outputs, control outputs known from reset | the routed netlists of 17 units (every passing unit but `align_mul`): no mismatch on seed 1 (`builder` on seeds 1 to 3), every control output known from the first clock | `make gls GLS_UNIT=...`, `make gls-reset GLS_UNIT=...` |
+| Whole-design synthesis at the WC corner | no failing setup path before placement | worst setup slack 883.8 ps, 2,773,046 cells, 386,619.5 um^2 | `make synth` |
+| Layout after routing: every net routed, no router violation, no negative setup or hold slack at WC and BC | every unit | 36 of 40 units pass; `sched` misses hold by 229.6 ps at WC after clock tree synthesis (second layout, not routed); `regfile`, `cfr_stage` and `align_error` have no result on this release; `solver_select` passes with 9.1 ps and `eng_regs` with 0.5 ps of setup slack at WC | `make pnr PNR_UNITS=...` |
+| Routed netlists against the RTL and from X | bit-exact outputs, control outputs known from reset | the routed netlists of 30 units and `ram`: no mismatch on seed 1 (ten units of this release on seeds 1 to 3), every control output known from the first clock; `ram` fails the reset check because its one output is not reset, and `corr_gen`, `corr_mac`, `corr_stream`, `cfr_pool` and `align_mul` were not checked | `make gls GLS_UNIT=...`, `make gls-reset GLS_UNIT=...` |
 | CI run time, eight cores | about half an hour | 1,522 s (25 min), passed, on a clean clone with an empty HOME, with nothing else running | `env -i HOME=... PATH=... CI=true bash .ci/run` |
 | CI run time, two cores | under 75 minutes (CI limit 120) | not measured on this release (see the known issues) | the same command under `taskset -c 0,1` |
 
@@ -107,7 +126,7 @@ stage fails.
 | `make formal` | SymbiYosys proofs of the stream slices, the AXI4-Lite slave, the pulse pool, the predistortion banks, the scheduler and the event counter |
 | `make mutants` | Runs the mutant table of `dv/mutants/` against the tests named in it, `JOBS` rows at a time, and the equivalence proofs named in its waivers |
 | `make synth` | OpenROAD flow synthesis of the whole design on ASAP7 with the RAM macros, then cells, area and worst paths of each unit; `HLD_TOP` selects a unit |
-| `make pnr` | OpenROAD flow layout (floorplan to routing) of each unit of `syn/pnr_units.mk` on ASAP7, reduced units with their size defines, then cells, area, utilization, worst setup and hold slack at WC and BC, router violations and unrouted nets per unit; `PNR_UNITS` selects units, not run in CI |
+| `make pnr` | OpenROAD flow layout (floorplan to routing) of each of the 40 units of `syn/pnr_units.mk` on ASAP7, reduced units with their size defines, then cells, area, utilization, worst setup and hold slack at WC and BC, router violations and unrouted nets per unit; `PNR_UNITS` selects units, not run in CI |
 | `make gls` | The top-level test `GLS_TEST` (`reg_access`) on the whole-design netlist of `make synth` in Verilator with the ASAP7 cells (Liberty views), its port trace compared with that of the RTL run; with `GLS_UNIT`, the unit's routed netlist against its RTL under random stimulus, every output in every clock; not run in CI |
 | `make gls-reset` | The netlist started from X in Icarus with the ASAP7 cell models, every control output known and the handshake outputs low from the first reset edge; `GLS_UNIT` as for `make gls`; not run in CI |
 
