@@ -183,17 +183,22 @@ them without failing.
 |                                    |                | the Verilog models                       |
 +------------------------------------+----------------+------------------------------------------+
 | CI run time on two cores           | Not measured   | A run on two cores has not been measured |
-|                                    |                | on this release. On eight cores with     |
-|                                    |                | nothing else running, ``.ci/run`` passed |
-|                                    |                | on a clean clone with an empty HOME in   |
-|                                    |                | 1,522 s with 11,755 s of processor time  |
-|                                    |                | (coverage 10,182 s, mutants 1,237 s,     |
-|                                    |                | formal 276 s, lint with elaboration 55   |
-|                                    |                | s). Divided over two cores that          |
-|                                    |                | processor time is about 98 minutes,      |
-|                                    |                | below the CI limit of 120 minutes but    |
-|                                    |                | above the target of 75, and the stages   |
-|                                    |                | would not share two cores perfectly      |
+|                                    |                | on this release. On six cores of the     |
+|                                    |                | 8-core machine, beside layouts of other  |
+|                                    |                | units, .ci/run passed on a clean clone   |
+|                                    |                | with an empty HOME in 3,003 s with       |
+|                                    |                | 14,255 s of processor time (coverage     |
+|                                    |                | 12,213 s, mutants 1,586 s, formal 381 s, |
+|                                    |                | lint with elaboration 75 s). Divided     |
+|                                    |                | over two cores that is about 119         |
+|                                    |                | minutes, at the CI limit of 120 and      |
+|                                    |                | above the target of 75. The processor    |
+|                                    |                | time of the previous release, measured   |
+|                                    |                | with nothing else running, was 11,755 s, |
+|                                    |                | so part of the rise comes from the       |
+|                                    |                | layouts sharing the machine, and the six |
+|                                    |                | new top-level tests add about 40 s of    |
+|                                    |                | plain run time                           |
 +------------------------------------+----------------+------------------------------------------+
 | Mutant m09 waived                  | Weakness       | The fault changes a reset value that     |
 |                                    |                | only empty beats read, so no test can    |

@@ -1555,10 +1555,10 @@ select, or the default of a state case that only an unused encoding
 reaches. A point that is merely hard to reach gets a test.
 
 The figures below were measured by ``make coverage`` as ``.ci/run`` calls
-it, with ``JOBS=8`` on an 8-core machine that ran nothing else. The target
-took 1,520 s beside the other stages of ``.ci/run``, every test passed
-except those of the known-failing list, and all 63 cover points were
-reached. The figures per unit folder are given in the table below, and
+it, with ``JOBS=6`` on six cores of an 8-core machine that also ran
+layouts. The target took 2,999 s beside the other stages of ``.ci/run``,
+every test passed except those of the known-failing list, and all 63 cover
+points were reached. The figures per unit folder are given in the table below, and
 those per file in ``build/coverage/report.txt``.
 
 +-----------------+--------------------------+--------------------------+
@@ -1566,7 +1566,7 @@ those per file in ``build/coverage/report.txt``.
 +=================+==========================+==========================+
 | ``rtl/common``  | 14 of 14 (100.0 %)       | 26 of 26 (100.0 %)       |
 +-----------------+--------------------------+--------------------------+
-| ``rtl/engine``  | 1,108 of 1,114 (99.5 %)  | 909 of 920 (98.8 %)      |
+| ``rtl/engine``  | 1,108 of 1,114 (99.5 %)  | 911 of 922 (98.8 %)      |
 +-----------------+--------------------------+--------------------------+
 | ``rtl/regs``    | 111 of 111 (100.0 %)     | 78 of 78 (100.0 %)       |
 +-----------------+--------------------------+--------------------------+
@@ -1574,7 +1574,7 @@ those per file in ``build/coverage/report.txt``.
 +-----------------+--------------------------+--------------------------+
 | ``rtl/tx``      | 412 of 412 (100.0 %)     | 254 of 254 (100.0 %)     |
 +-----------------+--------------------------+--------------------------+
-| Total           | 1,645 of 1,651 (99.6 %)  | 1,281 of 1,292 (99.1 %)  |
+| Total           | 1,645 of 1,651 (99.6 %)  | 1,283 of 1,294 (99.1 %)  |
 +-----------------+--------------------------+--------------------------+
 
 Seven points were excluded, all case defaults of the kinds above. The 17
@@ -1588,7 +1588,7 @@ points missed are listed in the table below.
 |                                      |        | unjudged candidate is applied and    |
 |                                      |        | the default of the store's task case |
 +--------------------------------------+--------+--------------------------------------+
-| ``hld_eng_align.v``,                 | 4      | A flat correlation peak (zero        |
+| ``hld_eng_align_buffer.v``,          | 4      | A flat correlation peak (zero        |
 | ``hld_eng_align_seq.v``,             |        | parabola denominator) and the        |
 | ``hld_eng_align_log.v``              |        | logarithm of zero                    |
 +--------------------------------------+--------+--------------------------------------+

@@ -102,7 +102,7 @@ after six refreshes.
 | Whole-design synthesis at the WC corner | no failing setup path before placement | worst setup slack 883.8 ps, 2,773,046 cells, 386,619.5 um^2 | `make synth` |
 | Layout after routing: every net routed, no router violation, no negative setup or hold slack at WC and BC | every unit | 36 of 40 units pass; `sched` misses hold by 229.6 ps at WC after clock tree synthesis (second layout, not routed); `regfile`, `cfr_stage` and `align_error` have no result on this release; `solver_select` passes with 9.1 ps and `eng_regs` with 0.5 ps of setup slack at WC | `make pnr PNR_UNITS=...` |
 | Routed netlists against the RTL and from X | bit-exact outputs, control outputs known from reset | the routed netlists of 30 units and `ram`: no mismatch on seed 1 (ten units of this release on seeds 1 to 3), every control output known from the first clock; `ram` fails the reset check because its one output is not reset, and `corr_gen`, `corr_mac`, `corr_stream`, `cfr_pool` and `align_mul` were not checked | `make gls GLS_UNIT=...`, `make gls-reset GLS_UNIT=...` |
-| CI run time, eight cores | about half an hour | 1,522 s (25 min), passed, on a clean clone with an empty HOME, with nothing else running | `env -i HOME=... PATH=... CI=true bash .ci/run` |
+| CI run time, eight cores | about half an hour | not measured alone on this release; 3,003 s (50 min), passed, on six of the eight cores beside layouts, on a clean clone with an empty HOME | `env -i HOME=... PATH=... CI=true bash .ci/run` under `taskset -c 0-5` |
 | CI run time, two cores | under 75 minutes (CI limit 120) | not measured on this release (see the known issues) | the same command under `taskset -c 0,1` |
 
 ## Use
