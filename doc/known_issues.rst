@@ -91,9 +91,10 @@ them without failing.
 |                                    |                | cfr_stage was stopped in detailed        |
 |                                    |                | routing with 13,572 router violations in |
 |                                    |                | its second iteration, and align_error    |
-|                                    |                | was stopped twice in detailed routing to |
-|                                    |                | free memory, so neither has a result on  |
-|                                    |                | this release. make pnr therefore fails   |
+|                                    |                | was stopped three times in detailed      |
+|                                    |                | routing to free memory, so neither has a |
+|                                    |                | result on this release. make pnr         |
+|                                    |                | therefore fails                          |
 +------------------------------------+----------------+------------------------------------------+
 | Crest-reduction stage above 40,000 | Missed target  | No size macro gets the stage below       |
 | cells                              |                | 40,000 cells: at 1 of its 8 generators   |

@@ -739,7 +739,7 @@ counted as attempts, and the miss is in the known issues.
 ``cfr_stage`` (the stage at 1 generator, 41,124 cells) was stopped in
 detailed routing, with 13,572 router violations at 20 % of its second
 iteration and 12 GB of memory, to free the machine for ``regfile`` and the
-CI. It has no result. The layout of ``align_error`` was stopped twice in
+CI. It has no result. The layout of ``align_error`` was stopped three times in
 detailed routing to free memory and had not ended when this release was
 made, so it has no result either.
 
