@@ -751,8 +751,12 @@ The hold slack at BC is the smallest margin of most units, between 14 and
 
 The following steps have not been run:
 
-* floorplan to routing of the whole design in one piece, and of the units
-  marked ``not run`` or ``failed`` in section 4.3;
+* floorplan to routing of the whole design in one piece, so the wires
+  between the units are not laid out;
+* routing to the end of the units marked ``stopped`` in section 4.3, and of
+  ``sched``, whose runs were stopped after clock tree synthesis;
+* a new layout of the units that pass on earlier RTL (section 4.3), whose
+  RTL this release leaves unchanged;
 * simulation of the whole-design netlist, which exceeds the memory of the
   build machine (verification plan, section 11); the gate-level checks ran
-  on the routed netlists of the laid-out units.
+  on the routed netlists of most of the laid-out units.
